@@ -1,0 +1,164 @@
+==========================================
+Maybole-ATCM microarchitecture
+==========================================
+
+.. ===========================================================================
+.. microarchitecture.rst : unit partition and internal interfaces
+.. ===========================================================================
+
+1 Structure
+===========
+
+The block runs on one clock. The external reset is released through
+``mbt_rst_sync`` and every unit receives the synchronized ``rst_n``. Control
+registers are reset asynchronously. RAM contents and data held in FIFOs are
+not reset.
+
+The sample path (``mbt_ing``, ``mbt_log``, ``mbt_red``) carries one sample per
+cycle. The view path carries one view record per accepted view. Records leave
+ingest with the last beat of the packet. Angle (``mbt_ang``) and the z
+reference (``mbt_zrf``) work on that record while log and reduce still process
+the samples, and ``mbt_view_join`` pairs each record with its metric. Fit,
+modulation, limiter, checker and link then follow in series.
+
+The following table lists the units and the latency that each may use, as
+budgeted from the last sample beat to the first byte of the frame.
+
+=============  ==========================  ================
+Unit           Module                      Latency budget
+=============  ==========================  ================
+ingest         ``mbt_ing``                 8
+log            ``mbt_log``                 16
+reduce         ``mbt_red``                 16
+angle          ``mbt_ang``                 parallel to log and reduce
+z reference    ``mbt_zrf``                 parallel to log and reduce
+join           ``mbt_view_join``           1
+fit            ``mbt_fit``                 56
+modulation     ``mbt_mod``                 24
+limiter        ``mbt_lim``                 12
+checker        ``mbt_chk``                 12
+link           ``mbt_glk``                 8, plus 16 for a frame already on the link
+=============  ==========================  ================
+
+Angle runs on the record that ingest emits with the last beat, not on the
+header words as they arrive. The CRC verdict that decides whether the header
+can be trusted is known only then, and angle plus z reference still finish
+well within the 32 cycles that log and reduce take, so no latency is lost.
+
+2 Conventions
+=============
+
+Each module sits in its own file under ``rtl/<unit>/``. A module whose ports
+need the shared widths uses a non-ANSI header, with ``mbt_defs.vh`` included
+before the port declarations, because Verilog-2005 has no package scope. Port
+names match the nets of ``mbt_top`` so that every instance connects by name
+without renaming.
+
+Signals carry the unit prefix (``mbt_fit_``) and a stage suffix (``_s1``,
+``_s2``) where they belong to a pipeline stage. Every valid is a one-cycle
+pulse. No interface between units has backpressure, except the command link.
+
+3 View record
+=============
+
+The record is one bus of ``MBT_REC_W`` bits with a one-cycle valid. Field
+positions are the ``MBT_REC_*_LSB`` localparams. Each unit fills its own
+fields and passes the rest unchanged. A unit that needs more than one cycle
+holds the records in flight in a small FIFO, pushed at its input and popped at
+its output, and carries only the values it computes through its pipeline.
+
+The following table lists the fields and the unit that writes each.
+
+==========  =====  ==========  ================================================
+Field       Bits   Writer      Content
+==========  =====  ==========  ================================================
+SEQ         16     ing         sequence number of the accepted view
+VIEW        32     ing, ang    view number (ang replaces it for a bad view)
+TARGET      32     ang         target view number, VIEW + d
+ANGLE       20     ing, ang    angle of the view (ang replaces it for a bad view)
+PANGLE      20     ang         predicted angle of the target view
+PSIN        16     ang         sin 2 theta of PANGLE, Q1.14
+PCOS        16     ang         cos 2 theta of PANGLE, Q1.14
+COUCH       32     ing, zrf    couch position (zrf replaces it for a bad view)
+ZFAC        16     zrf         z reference factor, Q2.14, 1.0 when left out
+METRIC      16     join        metric from reduce, Q4.12
+PPRED       16     fit         predicted line integral of the target, Q4.12
+MAREQ       16     mod         requested setpoint, Q12.4
+MALIM       16     lim         limited setpoint, Q12.4
+MAFIN       16     chk         final setpoint, Q12.4
+FLAGS       16     all         frame flags, ``MBT_FLG_*``
+==========  =====  ==========  ================================================
+
+Records arrive at least 21 cycles apart, the shortest accepted packet. Every
+unit accepts a record at least every 16 cycles.
+
+4 Sample stream
+===============
+
+Ingest sends one beat per cycle at most on ``mbt_ing_smp_*``. The kind field
+says what the beat is:
+
+* ``MBT_KIND_I0`` starts a view and carries I0. It is sent for every packet
+  that starts while the block is enabled and reaches its fourth beat, before
+  its first sample. Whether the packet is a runt is known only at its end.
+* ``MBT_KIND_SAMPLE`` carries a corrected sample with its channel and row
+  group.
+* ``MBT_KIND_CLOSE`` ends an accepted view and carries no data. It is sent
+  exactly once per accepted view, in the cycle after the packet's last sample
+  has been sent, whatever the packet length was.
+
+A packet that turns out to be a runt sends no CLOSE, so reduce discards what it
+gathered at the next I0. Log keeps kind, channel and row group aligned with
+its result. Reduce emits one metric for every CLOSE.
+
+5 Configuration
+===============
+
+Static registers (``mbt_reg_cfg_*``) can change only while the block is
+disabled and no accepted view is in flight, so units read them directly.
+
+The shadow set (``mbt_reg_shd_*``) and the derived constants
+(``mbt_reg_drv_*``) hold the validated values while a commit is pending and
+are free to change otherwise. A unit that uses them keeps its own active copy,
+loaded on ``mbt_reg_cfg_load`` (the cycle an enable succeeds, with nothing in
+flight) and when a record with ``MBT_FLG_COMMIT`` set enters the unit. The
+record that carries the flag is processed with the new values.
+
+Angle sets the commit flag on the first view of a rotation while
+``mbt_reg_commit_armed`` is high and pulses ``mbt_ang_commit_attached``. The
+link pulses ``mbt_glk_commit_done`` when that record enters its queue.
+
+6 Tables
+========
+
+The gain table in ingest and the z reference table are reached from APB only
+while the block is disabled and no view is in flight. A request is a one-cycle
+pulse on ``*_req`` with ``*_we``, address and write data. Read data is valid
+``MBT_TAB_RD_LAT`` cycles after the request and holds until the next request.
+
+7 Events
+========
+
+Ingest, limiter, checker and link each have one event port: a one-cycle
+valid with a code, the sequence number concerned and 32 bits of data. A
+source raises at most one event per cycle and at most four per view. The
+register unit buffers every source, so no event is lost before the event
+FIFO.
+
+8 Safe state
+============
+
+The checker holds the safe state and drives ``mbt_chk_safe``, which is the
+``mbt_safe_state`` output. The link reports its causes as one-cycle pulses on
+``mbt_glk_cause`` with the ``MBT_CAUSE_*`` bit positions. The checker pulses
+``mbt_chk_view_timeout`` when the view watchdog expires, and ingest then ends
+an unfinished accepted packet as a framing error.
+
+9 Drain
+=======
+
+Ingest reports ``mbt_ing_busy`` while an accepted packet is in progress and
+the next sequence number it will assign. The link reports the sequence
+number of the next record it expects. The block has drained when ingest is not
+busy and the two numbers are equal. The register unit refuses static and
+table writes, history clear and enable until then.
