@@ -3,6 +3,7 @@ rtl/common/mbt_rst_sync.v
 rtl/common/mbt_ram_sp.v
 rtl/common/mbt_fifo.v
 rtl/common/mbt_view_join.v
+rtl/common/mbt_crc32_step.v
 -f rtl/reg/files.f
 -f rtl/ing/files.f
 -f rtl/log/files.f

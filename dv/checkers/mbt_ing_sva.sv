@@ -1,0 +1,199 @@
+// ============================================================================
+// mbt_ing_sva.sv : ingest assertions
+// ============================================================================
+
+module mbt_ing_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        mbt_das_tready,
+    input wire        mbt_reg_enable,
+    input wire [10:0] mbt_reg_cfg_nch,
+    input wire [ 3:0] mbt_reg_cfg_nrg,
+    input wire        mbt_reg_gtab_req,
+    input wire        mbt_ing_tab_own,
+    input wire        mbt_ing_smp_valid,
+    input wire [ 1:0] mbt_ing_smp_kind,
+    input wire [23:0] mbt_ing_smp_data,
+    input wire [ 9:0] mbt_ing_smp_ch,
+    input wire [ 2:0] mbt_ing_smp_rg,
+    input wire        mbt_ing_rec_valid,
+    input wire [15:0] mbt_ing_rec_seq,
+    input wire [15:0] mbt_ing_rec_flags,
+    input wire        mbt_ing_busy,
+    input wire [15:0] mbt_ing_seq_next,
+    input wire        mbt_ing_evt_valid,
+    input wire [ 7:0] mbt_ing_evt_code,
+    input wire        mbt_ing_hold_valid_s5,
+    input wire        mbt_ing_hold_smp,
+    input wire        mbt_ing_cor_valid_s4
+);
+
+  localparam [1:0] KIND_I0 = 2'd0;
+  localparam [1:0] KIND_SAMPLE = 2'd1;
+  localparam [1:0] KIND_CLOSE = 2'd2;
+  localparam [7:0] EVT_CRC_FAIL = 8'h01;
+  localparam [7:0] EVT_FRAME_ERR = 8'h02;
+  localparam [7:0] EVT_RUNT = 8'h03;
+  localparam FLG_PRED_ONLY = 0;
+  localparam FLG_CRC_BAD = 6;
+  localparam FLG_FRAME_ERR = 7;
+
+  // --------------------------------------------------------------------------
+  // Stream ready
+  // --------------------------------------------------------------------------
+  always @(*) begin
+    if (!rst_n) begin
+      a_tready_low_in_reset : assert (!mbt_das_tready);
+    end
+  end
+
+  a_tready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_das_tready);
+
+  // --------------------------------------------------------------------------
+  // Table port
+  // --------------------------------------------------------------------------
+  // The register unit issues requests only while disabled and drained, and
+  // ingest owns the table only inside a candidate, so the two never meet.
+  a_gtab_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mbt_reg_gtab_req && mbt_ing_tab_own));
+
+  a_gtab_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_gtab_req |-> !mbt_ing_busy);
+
+  // --------------------------------------------------------------------------
+  // Sample stream
+  // --------------------------------------------------------------------------
+  a_smp_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_smp_valid |-> (mbt_ing_smp_kind == KIND_I0 || mbt_ing_smp_kind == KIND_SAMPLE ||
+                           mbt_ing_smp_kind == KIND_CLOSE));
+
+  a_smp_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mbt_ing_smp_valid && mbt_ing_smp_kind == KIND_SAMPLE) |->
+      ({1'b0, mbt_ing_smp_ch} < mbt_reg_cfg_nch && {1'b0, mbt_ing_smp_rg} < mbt_reg_cfg_nrg &&
+       mbt_ing_smp_data != 24'd0));
+
+  a_smp_no_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mbt_ing_smp_valid && mbt_ing_smp_kind != KIND_SAMPLE) |->
+      (mbt_ing_smp_ch == 10'd0 && mbt_ing_smp_rg == 3'd0));
+
+  a_close_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mbt_ing_smp_valid && mbt_ing_smp_kind == KIND_CLOSE) |-> mbt_ing_smp_data == 24'd0);
+
+  // Held I0, CLOSE and runt ends leave after one cycle
+  a_hold_nonsample_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mbt_ing_hold_valid_s5 && !mbt_ing_hold_smp && !mbt_ing_cor_valid_s4) |=>
+      !mbt_ing_hold_valid_s5);
+
+  // --------------------------------------------------------------------------
+  // Record, sequence number and events
+  // --------------------------------------------------------------------------
+  a_rec_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_ing_rec_valid |=> !mbt_ing_rec_valid);
+
+  a_rec_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_rec_valid |-> mbt_ing_seq_next == mbt_ing_rec_seq + 16'd1);
+
+  a_seq_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !mbt_ing_rec_valid |=> (mbt_ing_rec_valid || $stable(
+      mbt_ing_seq_next
+  )));
+
+  a_rec_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_rec_valid |->
+      (!(mbt_ing_rec_flags[FLG_CRC_BAD] && mbt_ing_rec_flags[FLG_FRAME_ERR]) &&
+       (mbt_ing_rec_flags[FLG_PRED_ONLY] ==
+        (mbt_ing_rec_flags[FLG_CRC_BAD] || mbt_ing_rec_flags[FLG_FRAME_ERR]))));
+
+  a_evt_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_evt_valid |->
+      (mbt_ing_evt_code == EVT_RUNT || mbt_ing_evt_code == EVT_FRAME_ERR ||
+       mbt_ing_evt_code == EVT_CRC_FAIL));
+
+  a_evt_with_rec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mbt_ing_evt_valid && mbt_ing_evt_code != EVT_RUNT) |-> mbt_ing_rec_valid);
+
+  a_rec_flag_evt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_rec_valid |-> (mbt_ing_evt_valid == mbt_ing_rec_flags[FLG_PRED_ONLY]));
+
+  a_runt_no_rec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mbt_ing_evt_valid && mbt_ing_evt_code == EVT_RUNT) |-> !mbt_ing_rec_valid);
+
+  // --------------------------------------------------------------------------
+  // One CLOSE per record
+  // --------------------------------------------------------------------------
+  // Records lead or trail their CLOSE by a few cycles, and views are at least
+  // 21 cycles apart, so the two counts never differ by more than one.
+  reg  [15:0] close_count;
+  reg  [15:0] rec_count;
+  wire [15:0] count_diff = close_count - rec_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_count <= 16'd0;
+      rec_count   <= 16'd0;
+    end else begin
+      if (mbt_ing_smp_valid && mbt_ing_smp_kind == KIND_CLOSE) begin
+        close_count <= close_count + 16'd1;
+      end
+      if (mbt_ing_rec_valid) begin
+        rec_count <= rec_count + 16'd1;
+      end
+    end
+  end
+
+  a_close_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (count_diff == 16'd0 || count_diff == 16'd1 || count_diff == 16'hFFFF));
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_crc_fail :
+  cover property (@(posedge clk) mbt_ing_evt_valid && mbt_ing_evt_code == EVT_CRC_FAIL);
+  c_frame_err :
+  cover property (@(posedge clk) mbt_ing_evt_valid && mbt_ing_evt_code == EVT_FRAME_ERR);
+  c_runt :
+  cover property (@(posedge clk) mbt_ing_evt_valid && mbt_ing_evt_code == EVT_RUNT);
+  c_disabled_view :
+  cover property (@(posedge clk) mbt_ing_busy && !mbt_reg_enable);
+
+endmodule
+
+bind mbt_ing mbt_ing_sva u_ing_sva (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mbt_das_tready       (mbt_das_tready),
+    .mbt_reg_enable       (mbt_reg_enable),
+    .mbt_reg_cfg_nch      (mbt_reg_cfg_nch),
+    .mbt_reg_cfg_nrg      (mbt_reg_cfg_nrg),
+    .mbt_reg_gtab_req     (mbt_reg_gtab_req),
+    .mbt_ing_tab_own      (mbt_ing_tab_own),
+    .mbt_ing_smp_valid    (mbt_ing_smp_valid),
+    .mbt_ing_smp_kind     (mbt_ing_smp_kind),
+    .mbt_ing_smp_data     (mbt_ing_smp_data),
+    .mbt_ing_smp_ch       (mbt_ing_smp_ch),
+    .mbt_ing_smp_rg       (mbt_ing_smp_rg),
+    .mbt_ing_rec_valid    (mbt_ing_rec_valid),
+    .mbt_ing_rec_seq      (mbt_ing_rec[15:0]),
+    .mbt_ing_rec_flags    (mbt_ing_rec[295:280]),
+    .mbt_ing_busy         (mbt_ing_busy),
+    .mbt_ing_seq_next     (mbt_ing_seq_next),
+    .mbt_ing_evt_valid    (mbt_ing_evt_valid),
+    .mbt_ing_evt_code     (mbt_ing_evt_code),
+    .mbt_ing_hold_valid_s5(u_repl.mbt_ing_hold_valid_s5),
+    .mbt_ing_hold_smp     (u_repl.mbt_ing_hold_smp),
+    .mbt_ing_cor_valid_s4 (mbt_ing_cor_valid_s4)
+);
