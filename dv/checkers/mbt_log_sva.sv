@@ -1,0 +1,115 @@
+// ============================================================================
+// mbt_log_sva.sv : log unit assertions
+// ============================================================================
+
+module mbt_log_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        mbt_ing_smp_valid,
+    input wire [ 1:0] mbt_ing_smp_kind,
+    input wire [ 9:0] mbt_ing_smp_ch,
+    input wire [ 2:0] mbt_ing_smp_rg,
+    input wire        mbt_log_smp_valid,
+    input wire [ 1:0] mbt_log_smp_kind,
+    input wire [15:0] mbt_log_smp_p,
+    input wire [ 9:0] mbt_log_smp_ch,
+    input wire [ 2:0] mbt_log_smp_rg,
+    input wire        mbt_log_valid_s5,
+    input wire [ 1:0] mbt_log_kind_s5,
+    input wire [24:0] mbt_log_ln_s5,
+    input wire [24:0] mbt_log_ln0
+);
+
+  localparam LAT = 12;
+  localparam [1:0] KIND_I0 = 2'd0;
+  localparam [1:0] KIND_SAMPLE = 2'd1;
+  localparam [1:0] KIND_UNUSED = 2'd3;
+  localparam [24:0] LN_MAX = 25'd17443608;  // L(2^24 - 1), the largest logarithm
+
+  // --------------------------------------------------------------------------
+  // Input contract
+  // --------------------------------------------------------------------------
+  a_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_smp_valid |-> mbt_ing_smp_kind != KIND_UNUSED);
+
+  // --------------------------------------------------------------------------
+  // Fixed latency and beat alignment
+  // --------------------------------------------------------------------------
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(mbt_log_smp_valid));
+
+  a_every_beat_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_smp_valid |-> ##LAT mbt_log_smp_valid);
+
+  a_no_beat_from_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_log_smp_valid |-> $past(
+      mbt_ing_smp_valid, LAT
+  ));
+
+  a_tag_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_log_smp_valid |-> mbt_log_smp_kind == $past(
+      mbt_ing_smp_kind, LAT
+  ) && mbt_log_smp_ch == $past(
+      mbt_ing_smp_ch, LAT
+  ) && mbt_log_smp_rg == $past(
+      mbt_ing_smp_rg, LAT
+  ));
+
+  a_p_zero_off_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_log_smp_valid && mbt_log_smp_kind != KIND_SAMPLE |-> mbt_log_smp_p == 16'd0);
+
+  // --------------------------------------------------------------------------
+  // ln(I0) of the view
+  // --------------------------------------------------------------------------
+  a_ln0_loaded_by_i0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      mbt_log_ln0
+  ) |-> $past(
+      mbt_log_valid_s5 && mbt_log_kind_s5 == KIND_I0
+  ));
+
+  a_ln0_follows_i0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_log_valid_s5 && mbt_log_kind_s5 == KIND_I0 |=> mbt_log_ln0 == $past(
+      mbt_log_ln_s5
+  ));
+
+  a_ln_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_log_valid_s5 |-> mbt_log_ln_s5 <= LN_MAX);
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_i0_then_sample :
+  cover property (@(posedge clk) mbt_log_valid_s5 && mbt_log_kind_s5 == KIND_I0 ##1
+    mbt_log_valid_s5 && mbt_log_kind_s5 == KIND_SAMPLE);
+  c_saturated :
+  cover property (@(posedge clk) mbt_log_smp_valid && mbt_log_smp_p == 16'hFFFF);
+  c_clamped :
+  cover property (@(posedge clk)
+    mbt_log_smp_valid && mbt_log_smp_kind == KIND_SAMPLE && mbt_log_smp_p == 16'd0);
+
+endmodule
+
+bind mbt_log mbt_log_sva u_log_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .mbt_ing_smp_valid(mbt_ing_smp_valid),
+    .mbt_ing_smp_kind (mbt_ing_smp_kind),
+    .mbt_ing_smp_ch   (mbt_ing_smp_ch),
+    .mbt_ing_smp_rg   (mbt_ing_smp_rg),
+    .mbt_log_smp_valid(mbt_log_smp_valid),
+    .mbt_log_smp_kind (mbt_log_smp_kind),
+    .mbt_log_smp_p    (mbt_log_smp_p),
+    .mbt_log_smp_ch   (mbt_log_smp_ch),
+    .mbt_log_smp_rg   (mbt_log_smp_rg),
+    .mbt_log_valid_s5 (mbt_log_valid_s5),
+    .mbt_log_kind_s5  (mbt_log_kind_s5),
+    .mbt_log_ln_s5    (mbt_log_ln_s5),
+    .mbt_log_ln0      (mbt_log_ln0)
+);

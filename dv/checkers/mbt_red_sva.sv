@@ -1,0 +1,109 @@
+// ============================================================================
+// mbt_red_sva.sv : reduce unit assertions
+// ============================================================================
+
+module mbt_red_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [10:0] mbt_reg_cfg_nch,
+    input wire [ 3:0] mbt_reg_cfg_nrg,
+    input wire        mbt_log_smp_valid,
+    input wire [ 1:0] mbt_log_smp_kind,
+    input wire [ 9:0] mbt_log_smp_ch,
+    input wire [ 2:0] mbt_log_smp_rg,
+    input wire        mbt_red_valid,
+    input wire [15:0] mbt_red_metric,
+    input wire [ 3:0] mbt_red_run,
+    input wire [19:0] mbt_red_sum9,
+    input wire [15:0] mbt_red_window   [0:8],
+    input wire [19:0] mbt_red_maxsum   [0:7]
+);
+
+  localparam LAT = 6;
+  localparam [1:0] KIND_SAMPLE = 2'd1;
+  localparam [1:0] KIND_CLOSE = 2'd2;
+  localparam [1:0] KIND_UNUSED = 2'd3;
+  localparam [3:0] RUN_FULL = 4'd9;
+  localparam [19:0] SUM9_MAX = 20'd589815;  // 9 x 0xFFFF
+
+  wire close_in = mbt_log_smp_valid && (mbt_log_smp_kind == KIND_CLOSE);
+  wire sample_in = mbt_log_smp_valid && (mbt_log_smp_kind == KIND_SAMPLE);
+
+  function automatic [19:0] window_sum(input [3:0] count);
+    window_sum = 20'd0;
+    for (int k = 0; k < 9; k++) begin
+      if (k < count) window_sum = window_sum + {4'd0, mbt_red_window[k]};
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Input contract
+  // --------------------------------------------------------------------------
+  a_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_log_smp_valid |-> mbt_log_smp_kind != KIND_UNUSED);
+
+  a_sample_in_geometry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sample_in |-> {1'b0, mbt_log_smp_ch} < mbt_reg_cfg_nch
+      && {1'b0, mbt_log_smp_rg} < mbt_reg_cfg_nrg);
+
+  // --------------------------------------------------------------------------
+  // One metric per CLOSE, at the fixed latency
+  // --------------------------------------------------------------------------
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(mbt_red_valid));
+
+  a_metric_per_close :
+  assert property (@(posedge clk) disable iff (!rst_n) close_in |-> ##LAT mbt_red_valid);
+
+  a_metric_from_close :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_red_valid |-> $past(close_in, LAT));
+
+  a_metric_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(mbt_red_metric) |-> mbt_red_valid);
+
+  // --------------------------------------------------------------------------
+  // Boxcar state
+  // --------------------------------------------------------------------------
+  a_run_range :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_red_run <= RUN_FULL);
+
+  a_sum_is_window :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_red_sum9 == window_sum(mbt_red_run));
+
+  a_maxsum_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_red_maxsum[0] <= SUM9_MAX && mbt_red_maxsum[1] <= SUM9_MAX
+      && mbt_red_maxsum[2] <= SUM9_MAX && mbt_red_maxsum[3] <= SUM9_MAX
+      && mbt_red_maxsum[4] <= SUM9_MAX && mbt_red_maxsum[5] <= SUM9_MAX
+      && mbt_red_maxsum[6] <= SUM9_MAX && mbt_red_maxsum[7] <= SUM9_MAX);
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_window_full :
+  cover property (@(posedge clk) mbt_red_run == RUN_FULL);
+  c_close_then_i0 :
+  cover property (@(posedge clk) close_in ##1 (mbt_log_smp_valid && mbt_log_smp_kind == 2'd0));
+  c_metric_max :
+  cover property (@(posedge clk) mbt_red_valid && mbt_red_metric == 16'hFFFF);
+
+endmodule
+
+bind mbt_red mbt_red_sva u_red_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .mbt_reg_cfg_nch  (mbt_reg_cfg_nch),
+    .mbt_reg_cfg_nrg  (mbt_reg_cfg_nrg),
+    .mbt_log_smp_valid(mbt_log_smp_valid),
+    .mbt_log_smp_kind (mbt_log_smp_kind),
+    .mbt_log_smp_ch   (mbt_log_smp_ch),
+    .mbt_log_smp_rg   (mbt_log_smp_rg),
+    .mbt_red_valid    (mbt_red_valid),
+    .mbt_red_metric   (mbt_red_metric),
+    .mbt_red_run      (mbt_red_run),
+    .mbt_red_sum9     (mbt_red_sum9),
+    .mbt_red_window   (mbt_red_window),
+    .mbt_red_maxsum   (mbt_red_maxsum)
+);

@@ -1,0 +1,3 @@
+rtl/log/mbt_log_lntab.v
+rtl/log/mbt_log_bhc.v
+rtl/log/mbt_log.v

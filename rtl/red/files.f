@@ -1,0 +1,1 @@
+rtl/red/mbt_red.v
