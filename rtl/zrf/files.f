@@ -1,0 +1,2 @@
+rtl/zrf/mbt_zrf_core.v
+rtl/zrf/mbt_zrf.v
