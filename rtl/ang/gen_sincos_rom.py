@@ -17,6 +17,8 @@ ONE = 1 << 14
 BASE_W = 15
 SLOPE_W = 7
 INDEX_W = 9
+BANK_WORDS = 128
+BANK_BITS = 7
 
 
 def table():
@@ -41,12 +43,34 @@ def main():
     lines.append(f"    output reg  [{SLOPE_W - 1:2d}:0] slope")
     lines.append(");")
     lines.append("")
+    # One case per bank of 128 words, because synthesis turns a case table
+    # into a ROM and refuses a single ROM above 4,096 bits.
+    banks = (SEGMENTS + BANK_WORDS) // BANK_WORDS
+    for bank in range(banks):
+        lines.append(f"  reg [{BASE_W - 1}:0] bank{bank}_base;")
+        lines.append(f"  reg [{SLOPE_W - 1:2d}:0] bank{bank}_slope;")
+    lines.append("")
+    for bank in range(banks):
+        lines.append("  always @(*) begin")
+        lines.append(f"    case (index[{BANK_BITS - 1}:0])")
+        for i in range(bank * BANK_WORDS, min((bank + 1) * BANK_WORDS, SEGMENTS + 1)):
+            lines.append(f"      {BANK_BITS}'d{i - bank * BANK_WORDS}: begin")
+            lines.append(f"        bank{bank}_base  = {BASE_W}'d{base[i]};")
+            lines.append(f"        bank{bank}_slope = {SLOPE_W}'d{slope[i]};")
+            lines.append("      end")
+        lines.append("      default: begin")
+        lines.append(f"        bank{bank}_base  = {BASE_W}'d0;")
+        lines.append(f"        bank{bank}_slope = {SLOPE_W}'d0;")
+        lines.append("      end")
+        lines.append("    endcase")
+        lines.append("  end")
+        lines.append("")
     lines.append("  always @(*) begin")
-    lines.append("    case (index)")
-    for i in range(SEGMENTS + 1):
-        lines.append(f"      {INDEX_W}'d{i}: begin")
-        lines.append(f"        base  = {BASE_W}'d{base[i]};")
-        lines.append(f"        slope = {SLOPE_W}'d{slope[i]};")
+    lines.append(f"    case (index[{INDEX_W - 1}:{BANK_BITS}])")
+    for bank in range(banks):
+        lines.append(f"      {INDEX_W - BANK_BITS}'d{bank}: begin")
+        lines.append(f"        base  = bank{bank}_base;")
+        lines.append(f"        slope = bank{bank}_slope;")
         lines.append("      end")
     lines.append("      default: begin")
     lines.append(f"        base  = {BASE_W}'d0;")

@@ -8,1035 +8,1081 @@ module mbt_sincos_rom (
     output reg  [ 6:0] slope
 );
 
+  reg [14:0] bank0_base;
+  reg [ 6:0] bank0_slope;
+  reg [14:0] bank1_base;
+  reg [ 6:0] bank1_slope;
+  reg [14:0] bank2_base;
+  reg [ 6:0] bank2_slope;
+
   always @(*) begin
-    case (index)
-      9'd0: begin
-        base  = 15'd0;
-        slope = 7'd101;
-      end
-      9'd1: begin
-        base  = 15'd101;
-        slope = 7'd100;
-      end
-      9'd2: begin
-        base  = 15'd201;
-        slope = 7'd101;
-      end
-      9'd3: begin
-        base  = 15'd302;
-        slope = 7'd100;
-      end
-      9'd4: begin
-        base  = 15'd402;
-        slope = 7'd101;
-      end
-      9'd5: begin
-        base  = 15'd503;
-        slope = 7'd100;
-      end
-      9'd6: begin
-        base  = 15'd603;
-        slope = 7'd101;
-      end
-      9'd7: begin
-        base  = 15'd704;
-        slope = 7'd100;
-      end
-      9'd8: begin
-        base  = 15'd804;
-        slope = 7'd100;
-      end
-      9'd9: begin
-        base  = 15'd904;
-        slope = 7'd101;
-      end
-      9'd10: begin
-        base  = 15'd1005;
-        slope = 7'd100;
-      end
-      9'd11: begin
-        base  = 15'd1105;
-        slope = 7'd100;
-      end
-      9'd12: begin
-        base  = 15'd1205;
-        slope = 7'd101;
-      end
-      9'd13: begin
-        base  = 15'd1306;
-        slope = 7'd100;
-      end
-      9'd14: begin
-        base  = 15'd1406;
-        slope = 7'd100;
-      end
-      9'd15: begin
-        base  = 15'd1506;
-        slope = 7'd100;
-      end
-      9'd16: begin
-        base  = 15'd1606;
-        slope = 7'd100;
-      end
-      9'd17: begin
-        base  = 15'd1706;
-        slope = 7'd100;
-      end
-      9'd18: begin
-        base  = 15'd1806;
-        slope = 7'd100;
-      end
-      9'd19: begin
-        base  = 15'd1906;
-        slope = 7'd100;
-      end
-      9'd20: begin
-        base  = 15'd2006;
-        slope = 7'd99;
-      end
-      9'd21: begin
-        base  = 15'd2105;
-        slope = 7'd100;
-      end
-      9'd22: begin
-        base  = 15'd2205;
-        slope = 7'd100;
-      end
-      9'd23: begin
-        base  = 15'd2305;
-        slope = 7'd99;
-      end
-      9'd24: begin
-        base  = 15'd2404;
-        slope = 7'd99;
-      end
-      9'd25: begin
-        base  = 15'd2503;
-        slope = 7'd100;
+    case (index[6:0])
+      7'd0: begin
+        bank0_base  = 15'd0;
+        bank0_slope = 7'd101;
+      end
+      7'd1: begin
+        bank0_base  = 15'd101;
+        bank0_slope = 7'd100;
+      end
+      7'd2: begin
+        bank0_base  = 15'd201;
+        bank0_slope = 7'd101;
+      end
+      7'd3: begin
+        bank0_base  = 15'd302;
+        bank0_slope = 7'd100;
+      end
+      7'd4: begin
+        bank0_base  = 15'd402;
+        bank0_slope = 7'd101;
+      end
+      7'd5: begin
+        bank0_base  = 15'd503;
+        bank0_slope = 7'd100;
+      end
+      7'd6: begin
+        bank0_base  = 15'd603;
+        bank0_slope = 7'd101;
+      end
+      7'd7: begin
+        bank0_base  = 15'd704;
+        bank0_slope = 7'd100;
+      end
+      7'd8: begin
+        bank0_base  = 15'd804;
+        bank0_slope = 7'd100;
+      end
+      7'd9: begin
+        bank0_base  = 15'd904;
+        bank0_slope = 7'd101;
+      end
+      7'd10: begin
+        bank0_base  = 15'd1005;
+        bank0_slope = 7'd100;
+      end
+      7'd11: begin
+        bank0_base  = 15'd1105;
+        bank0_slope = 7'd100;
+      end
+      7'd12: begin
+        bank0_base  = 15'd1205;
+        bank0_slope = 7'd101;
+      end
+      7'd13: begin
+        bank0_base  = 15'd1306;
+        bank0_slope = 7'd100;
+      end
+      7'd14: begin
+        bank0_base  = 15'd1406;
+        bank0_slope = 7'd100;
+      end
+      7'd15: begin
+        bank0_base  = 15'd1506;
+        bank0_slope = 7'd100;
+      end
+      7'd16: begin
+        bank0_base  = 15'd1606;
+        bank0_slope = 7'd100;
+      end
+      7'd17: begin
+        bank0_base  = 15'd1706;
+        bank0_slope = 7'd100;
+      end
+      7'd18: begin
+        bank0_base  = 15'd1806;
+        bank0_slope = 7'd100;
+      end
+      7'd19: begin
+        bank0_base  = 15'd1906;
+        bank0_slope = 7'd100;
+      end
+      7'd20: begin
+        bank0_base  = 15'd2006;
+        bank0_slope = 7'd99;
+      end
+      7'd21: begin
+        bank0_base  = 15'd2105;
+        bank0_slope = 7'd100;
+      end
+      7'd22: begin
+        bank0_base  = 15'd2205;
+        bank0_slope = 7'd100;
+      end
+      7'd23: begin
+        bank0_base  = 15'd2305;
+        bank0_slope = 7'd99;
+      end
+      7'd24: begin
+        bank0_base  = 15'd2404;
+        bank0_slope = 7'd99;
+      end
+      7'd25: begin
+        bank0_base  = 15'd2503;
+        bank0_slope = 7'd100;
       end
-      9'd26: begin
-        base  = 15'd2603;
-        slope = 7'd99;
+      7'd26: begin
+        bank0_base  = 15'd2603;
+        bank0_slope = 7'd99;
       end
-      9'd27: begin
-        base  = 15'd2702;
-        slope = 7'd99;
+      7'd27: begin
+        bank0_base  = 15'd2702;
+        bank0_slope = 7'd99;
       end
-      9'd28: begin
-        base  = 15'd2801;
-        slope = 7'd99;
+      7'd28: begin
+        bank0_base  = 15'd2801;
+        bank0_slope = 7'd99;
       end
-      9'd29: begin
-        base  = 15'd2900;
-        slope = 7'd99;
+      7'd29: begin
+        bank0_base  = 15'd2900;
+        bank0_slope = 7'd99;
       end
-      9'd30: begin
-        base  = 15'd2999;
-        slope = 7'd99;
+      7'd30: begin
+        bank0_base  = 15'd2999;
+        bank0_slope = 7'd99;
       end
-      9'd31: begin
-        base  = 15'd3098;
-        slope = 7'd98;
+      7'd31: begin
+        bank0_base  = 15'd3098;
+        bank0_slope = 7'd98;
       end
-      9'd32: begin
-        base  = 15'd3196;
-        slope = 7'd99;
+      7'd32: begin
+        bank0_base  = 15'd3196;
+        bank0_slope = 7'd99;
       end
-      9'd33: begin
-        base  = 15'd3295;
-        slope = 7'd98;
+      7'd33: begin
+        bank0_base  = 15'd3295;
+        bank0_slope = 7'd98;
       end
-      9'd34: begin
-        base  = 15'd3393;
-        slope = 7'd99;
+      7'd34: begin
+        bank0_base  = 15'd3393;
+        bank0_slope = 7'd99;
       end
-      9'd35: begin
-        base  = 15'd3492;
-        slope = 7'd98;
+      7'd35: begin
+        bank0_base  = 15'd3492;
+        bank0_slope = 7'd98;
       end
-      9'd36: begin
-        base  = 15'd3590;
-        slope = 7'd98;
+      7'd36: begin
+        bank0_base  = 15'd3590;
+        bank0_slope = 7'd98;
       end
-      9'd37: begin
-        base  = 15'd3688;
-        slope = 7'd98;
+      7'd37: begin
+        bank0_base  = 15'd3688;
+        bank0_slope = 7'd98;
       end
-      9'd38: begin
-        base  = 15'd3786;
-        slope = 7'd97;
+      7'd38: begin
+        bank0_base  = 15'd3786;
+        bank0_slope = 7'd97;
       end
-      9'd39: begin
-        base  = 15'd3883;
-        slope = 7'd98;
+      7'd39: begin
+        bank0_base  = 15'd3883;
+        bank0_slope = 7'd98;
       end
-      9'd40: begin
-        base  = 15'd3981;
-        slope = 7'd97;
+      7'd40: begin
+        bank0_base  = 15'd3981;
+        bank0_slope = 7'd97;
       end
-      9'd41: begin
-        base  = 15'd4078;
-        slope = 7'd98;
+      7'd41: begin
+        bank0_base  = 15'd4078;
+        bank0_slope = 7'd98;
       end
-      9'd42: begin
-        base  = 15'd4176;
-        slope = 7'd97;
+      7'd42: begin
+        bank0_base  = 15'd4176;
+        bank0_slope = 7'd97;
       end
-      9'd43: begin
-        base  = 15'd4273;
-        slope = 7'd97;
+      7'd43: begin
+        bank0_base  = 15'd4273;
+        bank0_slope = 7'd97;
       end
-      9'd44: begin
-        base  = 15'd4370;
-        slope = 7'd97;
+      7'd44: begin
+        bank0_base  = 15'd4370;
+        bank0_slope = 7'd97;
       end
-      9'd45: begin
-        base  = 15'd4467;
-        slope = 7'd96;
+      7'd45: begin
+        bank0_base  = 15'd4467;
+        bank0_slope = 7'd96;
       end
-      9'd46: begin
-        base  = 15'd4563;
-        slope = 7'd97;
+      7'd46: begin
+        bank0_base  = 15'd4563;
+        bank0_slope = 7'd97;
       end
-      9'd47: begin
-        base  = 15'd4660;
-        slope = 7'd96;
+      7'd47: begin
+        bank0_base  = 15'd4660;
+        bank0_slope = 7'd96;
       end
-      9'd48: begin
-        base  = 15'd4756;
-        slope = 7'd96;
+      7'd48: begin
+        bank0_base  = 15'd4756;
+        bank0_slope = 7'd96;
       end
-      9'd49: begin
-        base  = 15'd4852;
-        slope = 7'd96;
+      7'd49: begin
+        bank0_base  = 15'd4852;
+        bank0_slope = 7'd96;
       end
-      9'd50: begin
-        base  = 15'd4948;
-        slope = 7'd96;
+      7'd50: begin
+        bank0_base  = 15'd4948;
+        bank0_slope = 7'd96;
       end
-      9'd51: begin
-        base  = 15'd5044;
-        slope = 7'd95;
+      7'd51: begin
+        bank0_base  = 15'd5044;
+        bank0_slope = 7'd95;
       end
-      9'd52: begin
-        base  = 15'd5139;
-        slope = 7'd96;
+      7'd52: begin
+        bank0_base  = 15'd5139;
+        bank0_slope = 7'd96;
       end
-      9'd53: begin
-        base  = 15'd5235;
-        slope = 7'd95;
+      7'd53: begin
+        bank0_base  = 15'd5235;
+        bank0_slope = 7'd95;
       end
-      9'd54: begin
-        base  = 15'd5330;
-        slope = 7'd95;
+      7'd54: begin
+        bank0_base  = 15'd5330;
+        bank0_slope = 7'd95;
       end
-      9'd55: begin
-        base  = 15'd5425;
-        slope = 7'd95;
+      7'd55: begin
+        bank0_base  = 15'd5425;
+        bank0_slope = 7'd95;
       end
-      9'd56: begin
-        base  = 15'd5520;
-        slope = 7'd94;
+      7'd56: begin
+        bank0_base  = 15'd5520;
+        bank0_slope = 7'd94;
       end
-      9'd57: begin
-        base  = 15'd5614;
-        slope = 7'd94;
+      7'd57: begin
+        bank0_base  = 15'd5614;
+        bank0_slope = 7'd94;
       end
-      9'd58: begin
-        base  = 15'd5708;
-        slope = 7'd95;
+      7'd58: begin
+        bank0_base  = 15'd5708;
+        bank0_slope = 7'd95;
       end
-      9'd59: begin
-        base  = 15'd5803;
-        slope = 7'd94;
+      7'd59: begin
+        bank0_base  = 15'd5803;
+        bank0_slope = 7'd94;
       end
-      9'd60: begin
-        base  = 15'd5897;
-        slope = 7'd93;
+      7'd60: begin
+        bank0_base  = 15'd5897;
+        bank0_slope = 7'd93;
       end
-      9'd61: begin
-        base  = 15'd5990;
-        slope = 7'd94;
+      7'd61: begin
+        bank0_base  = 15'd5990;
+        bank0_slope = 7'd94;
       end
-      9'd62: begin
-        base  = 15'd6084;
-        slope = 7'd93;
+      7'd62: begin
+        bank0_base  = 15'd6084;
+        bank0_slope = 7'd93;
       end
-      9'd63: begin
-        base  = 15'd6177;
-        slope = 7'd93;
+      7'd63: begin
+        bank0_base  = 15'd6177;
+        bank0_slope = 7'd93;
       end
-      9'd64: begin
-        base  = 15'd6270;
-        slope = 7'd93;
+      7'd64: begin
+        bank0_base  = 15'd6270;
+        bank0_slope = 7'd93;
       end
-      9'd65: begin
-        base  = 15'd6363;
-        slope = 7'd92;
+      7'd65: begin
+        bank0_base  = 15'd6363;
+        bank0_slope = 7'd92;
       end
-      9'd66: begin
-        base  = 15'd6455;
-        slope = 7'd92;
+      7'd66: begin
+        bank0_base  = 15'd6455;
+        bank0_slope = 7'd92;
       end
-      9'd67: begin
-        base  = 15'd6547;
-        slope = 7'd92;
+      7'd67: begin
+        bank0_base  = 15'd6547;
+        bank0_slope = 7'd92;
       end
-      9'd68: begin
-        base  = 15'd6639;
-        slope = 7'd92;
+      7'd68: begin
+        bank0_base  = 15'd6639;
+        bank0_slope = 7'd92;
       end
-      9'd69: begin
-        base  = 15'd6731;
-        slope = 7'd92;
+      7'd69: begin
+        bank0_base  = 15'd6731;
+        bank0_slope = 7'd92;
       end
-      9'd70: begin
-        base  = 15'd6823;
-        slope = 7'd91;
+      7'd70: begin
+        bank0_base  = 15'd6823;
+        bank0_slope = 7'd91;
       end
-      9'd71: begin
-        base  = 15'd6914;
-        slope = 7'd91;
+      7'd71: begin
+        bank0_base  = 15'd6914;
+        bank0_slope = 7'd91;
       end
-      9'd72: begin
-        base  = 15'd7005;
-        slope = 7'd91;
+      7'd72: begin
+        bank0_base  = 15'd7005;
+        bank0_slope = 7'd91;
       end
-      9'd73: begin
-        base  = 15'd7096;
-        slope = 7'd90;
+      7'd73: begin
+        bank0_base  = 15'd7096;
+        bank0_slope = 7'd90;
       end
-      9'd74: begin
-        base  = 15'd7186;
-        slope = 7'd90;
+      7'd74: begin
+        bank0_base  = 15'd7186;
+        bank0_slope = 7'd90;
       end
-      9'd75: begin
-        base  = 15'd7276;
-        slope = 7'd90;
+      7'd75: begin
+        bank0_base  = 15'd7276;
+        bank0_slope = 7'd90;
       end
-      9'd76: begin
-        base  = 15'd7366;
-        slope = 7'd90;
+      7'd76: begin
+        bank0_base  = 15'd7366;
+        bank0_slope = 7'd90;
       end
-      9'd77: begin
-        base  = 15'd7456;
-        slope = 7'd89;
+      7'd77: begin
+        bank0_base  = 15'd7456;
+        bank0_slope = 7'd89;
       end
-      9'd78: begin
-        base  = 15'd7545;
-        slope = 7'd90;
+      7'd78: begin
+        bank0_base  = 15'd7545;
+        bank0_slope = 7'd90;
       end
-      9'd79: begin
-        base  = 15'd7635;
-        slope = 7'd88;
+      7'd79: begin
+        bank0_base  = 15'd7635;
+        bank0_slope = 7'd88;
       end
-      9'd80: begin
-        base  = 15'd7723;
-        slope = 7'd89;
+      7'd80: begin
+        bank0_base  = 15'd7723;
+        bank0_slope = 7'd89;
       end
-      9'd81: begin
-        base  = 15'd7812;
-        slope = 7'd88;
+      7'd81: begin
+        bank0_base  = 15'd7812;
+        bank0_slope = 7'd88;
       end
-      9'd82: begin
-        base  = 15'd7900;
-        slope = 7'd88;
+      7'd82: begin
+        bank0_base  = 15'd7900;
+        bank0_slope = 7'd88;
       end
-      9'd83: begin
-        base  = 15'd7988;
-        slope = 7'd88;
+      7'd83: begin
+        bank0_base  = 15'd7988;
+        bank0_slope = 7'd88;
       end
-      9'd84: begin
-        base  = 15'd8076;
-        slope = 7'd87;
+      7'd84: begin
+        bank0_base  = 15'd8076;
+        bank0_slope = 7'd87;
       end
-      9'd85: begin
-        base  = 15'd8163;
-        slope = 7'd87;
+      7'd85: begin
+        bank0_base  = 15'd8163;
+        bank0_slope = 7'd87;
       end
-      9'd86: begin
-        base  = 15'd8250;
-        slope = 7'd87;
+      7'd86: begin
+        bank0_base  = 15'd8250;
+        bank0_slope = 7'd87;
       end
-      9'd87: begin
-        base  = 15'd8337;
-        slope = 7'd86;
+      7'd87: begin
+        bank0_base  = 15'd8337;
+        bank0_slope = 7'd86;
       end
-      9'd88: begin
-        base  = 15'd8423;
-        slope = 7'd86;
+      7'd88: begin
+        bank0_base  = 15'd8423;
+        bank0_slope = 7'd86;
       end
-      9'd89: begin
-        base  = 15'd8509;
-        slope = 7'd86;
+      7'd89: begin
+        bank0_base  = 15'd8509;
+        bank0_slope = 7'd86;
       end
-      9'd90: begin
-        base  = 15'd8595;
-        slope = 7'd85;
+      7'd90: begin
+        bank0_base  = 15'd8595;
+        bank0_slope = 7'd85;
       end
-      9'd91: begin
-        base  = 15'd8680;
-        slope = 7'd85;
+      7'd91: begin
+        bank0_base  = 15'd8680;
+        bank0_slope = 7'd85;
       end
-      9'd92: begin
-        base  = 15'd8765;
-        slope = 7'd85;
+      7'd92: begin
+        bank0_base  = 15'd8765;
+        bank0_slope = 7'd85;
       end
-      9'd93: begin
-        base  = 15'd8850;
-        slope = 7'd85;
+      7'd93: begin
+        bank0_base  = 15'd8850;
+        bank0_slope = 7'd85;
       end
-      9'd94: begin
-        base  = 15'd8935;
-        slope = 7'd84;
+      7'd94: begin
+        bank0_base  = 15'd8935;
+        bank0_slope = 7'd84;
       end
-      9'd95: begin
-        base  = 15'd9019;
-        slope = 7'd83;
+      7'd95: begin
+        bank0_base  = 15'd9019;
+        bank0_slope = 7'd83;
       end
-      9'd96: begin
-        base  = 15'd9102;
-        slope = 7'd84;
+      7'd96: begin
+        bank0_base  = 15'd9102;
+        bank0_slope = 7'd84;
       end
-      9'd97: begin
-        base  = 15'd9186;
-        slope = 7'd83;
+      7'd97: begin
+        bank0_base  = 15'd9186;
+        bank0_slope = 7'd83;
       end
-      9'd98: begin
-        base  = 15'd9269;
-        slope = 7'd83;
+      7'd98: begin
+        bank0_base  = 15'd9269;
+        bank0_slope = 7'd83;
       end
-      9'd99: begin
-        base  = 15'd9352;
-        slope = 7'd82;
+      7'd99: begin
+        bank0_base  = 15'd9352;
+        bank0_slope = 7'd82;
       end
-      9'd100: begin
-        base  = 15'd9434;
-        slope = 7'd82;
+      7'd100: begin
+        bank0_base  = 15'd9434;
+        bank0_slope = 7'd82;
       end
-      9'd101: begin
-        base  = 15'd9516;
-        slope = 7'd82;
+      7'd101: begin
+        bank0_base  = 15'd9516;
+        bank0_slope = 7'd82;
       end
-      9'd102: begin
-        base  = 15'd9598;
-        slope = 7'd81;
+      7'd102: begin
+        bank0_base  = 15'd9598;
+        bank0_slope = 7'd81;
       end
-      9'd103: begin
-        base  = 15'd9679;
-        slope = 7'd81;
+      7'd103: begin
+        bank0_base  = 15'd9679;
+        bank0_slope = 7'd81;
       end
-      9'd104: begin
-        base  = 15'd9760;
-        slope = 7'd81;
+      7'd104: begin
+        bank0_base  = 15'd9760;
+        bank0_slope = 7'd81;
       end
-      9'd105: begin
-        base  = 15'd9841;
-        slope = 7'd80;
-      end
-      9'd106: begin
-        base  = 15'd9921;
-        slope = 7'd80;
-      end
-      9'd107: begin
-        base  = 15'd10001;
-        slope = 7'd79;
-      end
-      9'd108: begin
-        base  = 15'd10080;
-        slope = 7'd79;
-      end
-      9'd109: begin
-        base  = 15'd10159;
-        slope = 7'd79;
-      end
-      9'd110: begin
-        base  = 15'd10238;
-        slope = 7'd78;
-      end
-      9'd111: begin
-        base  = 15'd10316;
-        slope = 7'd78;
-      end
-      9'd112: begin
-        base  = 15'd10394;
-        slope = 7'd77;
-      end
-      9'd113: begin
-        base  = 15'd10471;
-        slope = 7'd78;
-      end
-      9'd114: begin
-        base  = 15'd10549;
-        slope = 7'd76;
-      end
-      9'd115: begin
-        base  = 15'd10625;
-        slope = 7'd77;
-      end
-      9'd116: begin
-        base  = 15'd10702;
-        slope = 7'd76;
-      end
-      9'd117: begin
-        base  = 15'd10778;
-        slope = 7'd75;
-      end
-      9'd118: begin
-        base  = 15'd10853;
-        slope = 7'd75;
-      end
-      9'd119: begin
-        base  = 15'd10928;
-        slope = 7'd75;
-      end
-      9'd120: begin
-        base  = 15'd11003;
-        slope = 7'd74;
-      end
-      9'd121: begin
-        base  = 15'd11077;
-        slope = 7'd74;
-      end
-      9'd122: begin
-        base  = 15'd11151;
-        slope = 7'd73;
-      end
-      9'd123: begin
-        base  = 15'd11224;
-        slope = 7'd73;
-      end
-      9'd124: begin
-        base  = 15'd11297;
-        slope = 7'd73;
-      end
-      9'd125: begin
-        base  = 15'd11370;
-        slope = 7'd72;
-      end
-      9'd126: begin
-        base  = 15'd11442;
-        slope = 7'd72;
-      end
-      9'd127: begin
-        base  = 15'd11514;
-        slope = 7'd71;
-      end
-      9'd128: begin
-        base  = 15'd11585;
-        slope = 7'd71;
-      end
-      9'd129: begin
-        base  = 15'd11656;
-        slope = 7'd71;
-      end
-      9'd130: begin
-        base  = 15'd11727;
-        slope = 7'd70;
-      end
-      9'd131: begin
-        base  = 15'd11797;
-        slope = 7'd69;
-      end
-      9'd132: begin
-        base  = 15'd11866;
-        slope = 7'd69;
-      end
-      9'd133: begin
-        base  = 15'd11935;
-        slope = 7'd69;
-      end
-      9'd134: begin
-        base  = 15'd12004;
-        slope = 7'd68;
-      end
-      9'd135: begin
-        base  = 15'd12072;
-        slope = 7'd68;
-      end
-      9'd136: begin
-        base  = 15'd12140;
-        slope = 7'd67;
-      end
-      9'd137: begin
-        base  = 15'd12207;
-        slope = 7'd67;
-      end
-      9'd138: begin
-        base  = 15'd12274;
-        slope = 7'd66;
-      end
-      9'd139: begin
-        base  = 15'd12340;
-        slope = 7'd66;
-      end
-      9'd140: begin
-        base  = 15'd12406;
-        slope = 7'd66;
-      end
-      9'd141: begin
-        base  = 15'd12472;
-        slope = 7'd65;
-      end
-      9'd142: begin
-        base  = 15'd12537;
-        slope = 7'd64;
-      end
-      9'd143: begin
-        base  = 15'd12601;
-        slope = 7'd64;
-      end
-      9'd144: begin
-        base  = 15'd12665;
-        slope = 7'd64;
-      end
-      9'd145: begin
-        base  = 15'd12729;
-        slope = 7'd63;
-      end
-      9'd146: begin
-        base  = 15'd12792;
-        slope = 7'd62;
-      end
-      9'd147: begin
-        base  = 15'd12854;
-        slope = 7'd62;
-      end
-      9'd148: begin
-        base  = 15'd12916;
-        slope = 7'd62;
-      end
-      9'd149: begin
-        base  = 15'd12978;
-        slope = 7'd61;
-      end
-      9'd150: begin
-        base  = 15'd13039;
-        slope = 7'd61;
-      end
-      9'd151: begin
-        base  = 15'd13100;
-        slope = 7'd60;
-      end
-      9'd152: begin
-        base  = 15'd13160;
-        slope = 7'd59;
-      end
-      9'd153: begin
-        base  = 15'd13219;
-        slope = 7'd60;
-      end
-      9'd154: begin
-        base  = 15'd13279;
-        slope = 7'd58;
-      end
-      9'd155: begin
-        base  = 15'd13337;
-        slope = 7'd58;
-      end
-      9'd156: begin
-        base  = 15'd13395;
-        slope = 7'd58;
-      end
-      9'd157: begin
-        base  = 15'd13453;
-        slope = 7'd57;
-      end
-      9'd158: begin
-        base  = 15'd13510;
-        slope = 7'd57;
-      end
-      9'd159: begin
-        base  = 15'd13567;
-        slope = 7'd56;
-      end
-      9'd160: begin
-        base  = 15'd13623;
-        slope = 7'd55;
-      end
-      9'd161: begin
-        base  = 15'd13678;
-        slope = 7'd55;
-      end
-      9'd162: begin
-        base  = 15'd13733;
-        slope = 7'd55;
-      end
-      9'd163: begin
-        base  = 15'd13788;
-        slope = 7'd54;
-      end
-      9'd164: begin
-        base  = 15'd13842;
-        slope = 7'd54;
-      end
-      9'd165: begin
-        base  = 15'd13896;
-        slope = 7'd53;
-      end
-      9'd166: begin
-        base  = 15'd13949;
-        slope = 7'd52;
-      end
-      9'd167: begin
-        base  = 15'd14001;
-        slope = 7'd52;
-      end
-      9'd168: begin
-        base  = 15'd14053;
-        slope = 7'd51;
-      end
-      9'd169: begin
-        base  = 15'd14104;
-        slope = 7'd51;
-      end
-      9'd170: begin
-        base  = 15'd14155;
-        slope = 7'd51;
-      end
-      9'd171: begin
-        base  = 15'd14206;
-        slope = 7'd50;
-      end
-      9'd172: begin
-        base  = 15'd14256;
-        slope = 7'd49;
-      end
-      9'd173: begin
-        base  = 15'd14305;
-        slope = 7'd49;
-      end
-      9'd174: begin
-        base  = 15'd14354;
-        slope = 7'd48;
-      end
-      9'd175: begin
-        base  = 15'd14402;
-        slope = 7'd47;
-      end
-      9'd176: begin
-        base  = 15'd14449;
-        slope = 7'd48;
-      end
-      9'd177: begin
-        base  = 15'd14497;
-        slope = 7'd46;
-      end
-      9'd178: begin
-        base  = 15'd14543;
-        slope = 7'd46;
-      end
-      9'd179: begin
-        base  = 15'd14589;
-        slope = 7'd46;
-      end
-      9'd180: begin
-        base  = 15'd14635;
-        slope = 7'd45;
-      end
-      9'd181: begin
-        base  = 15'd14680;
-        slope = 7'd44;
-      end
-      9'd182: begin
-        base  = 15'd14724;
-        slope = 7'd44;
-      end
-      9'd183: begin
-        base  = 15'd14768;
-        slope = 7'd43;
-      end
-      9'd184: begin
-        base  = 15'd14811;
-        slope = 7'd43;
-      end
-      9'd185: begin
-        base  = 15'd14854;
-        slope = 7'd42;
-      end
-      9'd186: begin
-        base  = 15'd14896;
-        slope = 7'd41;
-      end
-      9'd187: begin
-        base  = 15'd14937;
-        slope = 7'd41;
-      end
-      9'd188: begin
-        base  = 15'd14978;
-        slope = 7'd41;
-      end
-      9'd189: begin
-        base  = 15'd15019;
-        slope = 7'd40;
-      end
-      9'd190: begin
-        base  = 15'd15059;
-        slope = 7'd39;
-      end
-      9'd191: begin
-        base  = 15'd15098;
-        slope = 7'd39;
-      end
-      9'd192: begin
-        base  = 15'd15137;
-        slope = 7'd38;
-      end
-      9'd193: begin
-        base  = 15'd15175;
-        slope = 7'd38;
-      end
-      9'd194: begin
-        base  = 15'd15213;
-        slope = 7'd37;
-      end
-      9'd195: begin
-        base  = 15'd15250;
-        slope = 7'd36;
-      end
-      9'd196: begin
-        base  = 15'd15286;
-        slope = 7'd36;
-      end
-      9'd197: begin
-        base  = 15'd15322;
-        slope = 7'd35;
-      end
-      9'd198: begin
-        base  = 15'd15357;
-        slope = 7'd35;
-      end
-      9'd199: begin
-        base  = 15'd15392;
-        slope = 7'd34;
-      end
-      9'd200: begin
-        base  = 15'd15426;
-        slope = 7'd34;
-      end
-      9'd201: begin
-        base  = 15'd15460;
-        slope = 7'd33;
-      end
-      9'd202: begin
-        base  = 15'd15493;
-        slope = 7'd32;
-      end
-      9'd203: begin
-        base  = 15'd15525;
-        slope = 7'd32;
-      end
-      9'd204: begin
-        base  = 15'd15557;
-        slope = 7'd31;
-      end
-      9'd205: begin
-        base  = 15'd15588;
-        slope = 7'd31;
-      end
-      9'd206: begin
-        base  = 15'd15619;
-        slope = 7'd30;
-      end
-      9'd207: begin
-        base  = 15'd15649;
-        slope = 7'd30;
-      end
-      9'd208: begin
-        base  = 15'd15679;
-        slope = 7'd28;
-      end
-      9'd209: begin
-        base  = 15'd15707;
-        slope = 7'd29;
-      end
-      9'd210: begin
-        base  = 15'd15736;
-        slope = 7'd27;
-      end
-      9'd211: begin
-        base  = 15'd15763;
-        slope = 7'd28;
-      end
-      9'd212: begin
-        base  = 15'd15791;
-        slope = 7'd26;
-      end
-      9'd213: begin
-        base  = 15'd15817;
-        slope = 7'd26;
-      end
-      9'd214: begin
-        base  = 15'd15843;
-        slope = 7'd25;
-      end
-      9'd215: begin
-        base  = 15'd15868;
-        slope = 7'd25;
-      end
-      9'd216: begin
-        base  = 15'd15893;
-        slope = 7'd24;
-      end
-      9'd217: begin
-        base  = 15'd15917;
-        slope = 7'd24;
-      end
-      9'd218: begin
-        base  = 15'd15941;
-        slope = 7'd23;
-      end
-      9'd219: begin
-        base  = 15'd15964;
-        slope = 7'd22;
-      end
-      9'd220: begin
-        base  = 15'd15986;
-        slope = 7'd22;
-      end
-      9'd221: begin
-        base  = 15'd16008;
-        slope = 7'd21;
-      end
-      9'd222: begin
-        base  = 15'd16029;
-        slope = 7'd20;
-      end
-      9'd223: begin
-        base  = 15'd16049;
-        slope = 7'd20;
-      end
-      9'd224: begin
-        base  = 15'd16069;
-        slope = 7'd19;
-      end
-      9'd225: begin
-        base  = 15'd16088;
-        slope = 7'd19;
-      end
-      9'd226: begin
-        base  = 15'd16107;
-        slope = 7'd18;
-      end
-      9'd227: begin
-        base  = 15'd16125;
-        slope = 7'd18;
-      end
-      9'd228: begin
-        base  = 15'd16143;
-        slope = 7'd17;
-      end
-      9'd229: begin
-        base  = 15'd16160;
-        slope = 7'd16;
-      end
-      9'd230: begin
-        base  = 15'd16176;
-        slope = 7'd16;
-      end
-      9'd231: begin
-        base  = 15'd16192;
-        slope = 7'd15;
-      end
-      9'd232: begin
-        base  = 15'd16207;
-        slope = 7'd14;
-      end
-      9'd233: begin
-        base  = 15'd16221;
-        slope = 7'd14;
-      end
-      9'd234: begin
-        base  = 15'd16235;
-        slope = 7'd13;
-      end
-      9'd235: begin
-        base  = 15'd16248;
-        slope = 7'd13;
-      end
-      9'd236: begin
-        base  = 15'd16261;
-        slope = 7'd12;
-      end
-      9'd237: begin
-        base  = 15'd16273;
-        slope = 7'd11;
-      end
-      9'd238: begin
-        base  = 15'd16284;
-        slope = 7'd11;
-      end
-      9'd239: begin
-        base  = 15'd16295;
-        slope = 7'd10;
-      end
-      9'd240: begin
-        base  = 15'd16305;
-        slope = 7'd10;
-      end
-      9'd241: begin
-        base  = 15'd16315;
-        slope = 7'd9;
-      end
-      9'd242: begin
-        base  = 15'd16324;
-        slope = 7'd8;
-      end
-      9'd243: begin
-        base  = 15'd16332;
-        slope = 7'd8;
-      end
-      9'd244: begin
-        base  = 15'd16340;
-        slope = 7'd7;
-      end
-      9'd245: begin
-        base  = 15'd16347;
-        slope = 7'd6;
-      end
-      9'd246: begin
-        base  = 15'd16353;
-        slope = 7'd6;
-      end
-      9'd247: begin
-        base  = 15'd16359;
-        slope = 7'd5;
-      end
-      9'd248: begin
-        base  = 15'd16364;
-        slope = 7'd5;
-      end
-      9'd249: begin
-        base  = 15'd16369;
-        slope = 7'd4;
-      end
-      9'd250: begin
-        base  = 15'd16373;
-        slope = 7'd3;
-      end
-      9'd251: begin
-        base  = 15'd16376;
-        slope = 7'd3;
-      end
-      9'd252: begin
-        base  = 15'd16379;
-        slope = 7'd2;
-      end
-      9'd253: begin
-        base  = 15'd16381;
-        slope = 7'd2;
-      end
-      9'd254: begin
-        base  = 15'd16383;
-        slope = 7'd1;
-      end
-      9'd255: begin
-        base  = 15'd16384;
-        slope = 7'd0;
-      end
-      9'd256: begin
-        base  = 15'd16384;
-        slope = 7'd0;
+      7'd105: begin
+        bank0_base  = 15'd9841;
+        bank0_slope = 7'd80;
+      end
+      7'd106: begin
+        bank0_base  = 15'd9921;
+        bank0_slope = 7'd80;
+      end
+      7'd107: begin
+        bank0_base  = 15'd10001;
+        bank0_slope = 7'd79;
+      end
+      7'd108: begin
+        bank0_base  = 15'd10080;
+        bank0_slope = 7'd79;
+      end
+      7'd109: begin
+        bank0_base  = 15'd10159;
+        bank0_slope = 7'd79;
+      end
+      7'd110: begin
+        bank0_base  = 15'd10238;
+        bank0_slope = 7'd78;
+      end
+      7'd111: begin
+        bank0_base  = 15'd10316;
+        bank0_slope = 7'd78;
+      end
+      7'd112: begin
+        bank0_base  = 15'd10394;
+        bank0_slope = 7'd77;
+      end
+      7'd113: begin
+        bank0_base  = 15'd10471;
+        bank0_slope = 7'd78;
+      end
+      7'd114: begin
+        bank0_base  = 15'd10549;
+        bank0_slope = 7'd76;
+      end
+      7'd115: begin
+        bank0_base  = 15'd10625;
+        bank0_slope = 7'd77;
+      end
+      7'd116: begin
+        bank0_base  = 15'd10702;
+        bank0_slope = 7'd76;
+      end
+      7'd117: begin
+        bank0_base  = 15'd10778;
+        bank0_slope = 7'd75;
+      end
+      7'd118: begin
+        bank0_base  = 15'd10853;
+        bank0_slope = 7'd75;
+      end
+      7'd119: begin
+        bank0_base  = 15'd10928;
+        bank0_slope = 7'd75;
+      end
+      7'd120: begin
+        bank0_base  = 15'd11003;
+        bank0_slope = 7'd74;
+      end
+      7'd121: begin
+        bank0_base  = 15'd11077;
+        bank0_slope = 7'd74;
+      end
+      7'd122: begin
+        bank0_base  = 15'd11151;
+        bank0_slope = 7'd73;
+      end
+      7'd123: begin
+        bank0_base  = 15'd11224;
+        bank0_slope = 7'd73;
+      end
+      7'd124: begin
+        bank0_base  = 15'd11297;
+        bank0_slope = 7'd73;
+      end
+      7'd125: begin
+        bank0_base  = 15'd11370;
+        bank0_slope = 7'd72;
+      end
+      7'd126: begin
+        bank0_base  = 15'd11442;
+        bank0_slope = 7'd72;
+      end
+      7'd127: begin
+        bank0_base  = 15'd11514;
+        bank0_slope = 7'd71;
+      end
+      default: begin
+        bank0_base  = 15'd0;
+        bank0_slope = 7'd0;
+      end
+    endcase
+  end
+
+  always @(*) begin
+    case (index[6:0])
+      7'd0: begin
+        bank1_base  = 15'd11585;
+        bank1_slope = 7'd71;
+      end
+      7'd1: begin
+        bank1_base  = 15'd11656;
+        bank1_slope = 7'd71;
+      end
+      7'd2: begin
+        bank1_base  = 15'd11727;
+        bank1_slope = 7'd70;
+      end
+      7'd3: begin
+        bank1_base  = 15'd11797;
+        bank1_slope = 7'd69;
+      end
+      7'd4: begin
+        bank1_base  = 15'd11866;
+        bank1_slope = 7'd69;
+      end
+      7'd5: begin
+        bank1_base  = 15'd11935;
+        bank1_slope = 7'd69;
+      end
+      7'd6: begin
+        bank1_base  = 15'd12004;
+        bank1_slope = 7'd68;
+      end
+      7'd7: begin
+        bank1_base  = 15'd12072;
+        bank1_slope = 7'd68;
+      end
+      7'd8: begin
+        bank1_base  = 15'd12140;
+        bank1_slope = 7'd67;
+      end
+      7'd9: begin
+        bank1_base  = 15'd12207;
+        bank1_slope = 7'd67;
+      end
+      7'd10: begin
+        bank1_base  = 15'd12274;
+        bank1_slope = 7'd66;
+      end
+      7'd11: begin
+        bank1_base  = 15'd12340;
+        bank1_slope = 7'd66;
+      end
+      7'd12: begin
+        bank1_base  = 15'd12406;
+        bank1_slope = 7'd66;
+      end
+      7'd13: begin
+        bank1_base  = 15'd12472;
+        bank1_slope = 7'd65;
+      end
+      7'd14: begin
+        bank1_base  = 15'd12537;
+        bank1_slope = 7'd64;
+      end
+      7'd15: begin
+        bank1_base  = 15'd12601;
+        bank1_slope = 7'd64;
+      end
+      7'd16: begin
+        bank1_base  = 15'd12665;
+        bank1_slope = 7'd64;
+      end
+      7'd17: begin
+        bank1_base  = 15'd12729;
+        bank1_slope = 7'd63;
+      end
+      7'd18: begin
+        bank1_base  = 15'd12792;
+        bank1_slope = 7'd62;
+      end
+      7'd19: begin
+        bank1_base  = 15'd12854;
+        bank1_slope = 7'd62;
+      end
+      7'd20: begin
+        bank1_base  = 15'd12916;
+        bank1_slope = 7'd62;
+      end
+      7'd21: begin
+        bank1_base  = 15'd12978;
+        bank1_slope = 7'd61;
+      end
+      7'd22: begin
+        bank1_base  = 15'd13039;
+        bank1_slope = 7'd61;
+      end
+      7'd23: begin
+        bank1_base  = 15'd13100;
+        bank1_slope = 7'd60;
+      end
+      7'd24: begin
+        bank1_base  = 15'd13160;
+        bank1_slope = 7'd59;
+      end
+      7'd25: begin
+        bank1_base  = 15'd13219;
+        bank1_slope = 7'd60;
+      end
+      7'd26: begin
+        bank1_base  = 15'd13279;
+        bank1_slope = 7'd58;
+      end
+      7'd27: begin
+        bank1_base  = 15'd13337;
+        bank1_slope = 7'd58;
+      end
+      7'd28: begin
+        bank1_base  = 15'd13395;
+        bank1_slope = 7'd58;
+      end
+      7'd29: begin
+        bank1_base  = 15'd13453;
+        bank1_slope = 7'd57;
+      end
+      7'd30: begin
+        bank1_base  = 15'd13510;
+        bank1_slope = 7'd57;
+      end
+      7'd31: begin
+        bank1_base  = 15'd13567;
+        bank1_slope = 7'd56;
+      end
+      7'd32: begin
+        bank1_base  = 15'd13623;
+        bank1_slope = 7'd55;
+      end
+      7'd33: begin
+        bank1_base  = 15'd13678;
+        bank1_slope = 7'd55;
+      end
+      7'd34: begin
+        bank1_base  = 15'd13733;
+        bank1_slope = 7'd55;
+      end
+      7'd35: begin
+        bank1_base  = 15'd13788;
+        bank1_slope = 7'd54;
+      end
+      7'd36: begin
+        bank1_base  = 15'd13842;
+        bank1_slope = 7'd54;
+      end
+      7'd37: begin
+        bank1_base  = 15'd13896;
+        bank1_slope = 7'd53;
+      end
+      7'd38: begin
+        bank1_base  = 15'd13949;
+        bank1_slope = 7'd52;
+      end
+      7'd39: begin
+        bank1_base  = 15'd14001;
+        bank1_slope = 7'd52;
+      end
+      7'd40: begin
+        bank1_base  = 15'd14053;
+        bank1_slope = 7'd51;
+      end
+      7'd41: begin
+        bank1_base  = 15'd14104;
+        bank1_slope = 7'd51;
+      end
+      7'd42: begin
+        bank1_base  = 15'd14155;
+        bank1_slope = 7'd51;
+      end
+      7'd43: begin
+        bank1_base  = 15'd14206;
+        bank1_slope = 7'd50;
+      end
+      7'd44: begin
+        bank1_base  = 15'd14256;
+        bank1_slope = 7'd49;
+      end
+      7'd45: begin
+        bank1_base  = 15'd14305;
+        bank1_slope = 7'd49;
+      end
+      7'd46: begin
+        bank1_base  = 15'd14354;
+        bank1_slope = 7'd48;
+      end
+      7'd47: begin
+        bank1_base  = 15'd14402;
+        bank1_slope = 7'd47;
+      end
+      7'd48: begin
+        bank1_base  = 15'd14449;
+        bank1_slope = 7'd48;
+      end
+      7'd49: begin
+        bank1_base  = 15'd14497;
+        bank1_slope = 7'd46;
+      end
+      7'd50: begin
+        bank1_base  = 15'd14543;
+        bank1_slope = 7'd46;
+      end
+      7'd51: begin
+        bank1_base  = 15'd14589;
+        bank1_slope = 7'd46;
+      end
+      7'd52: begin
+        bank1_base  = 15'd14635;
+        bank1_slope = 7'd45;
+      end
+      7'd53: begin
+        bank1_base  = 15'd14680;
+        bank1_slope = 7'd44;
+      end
+      7'd54: begin
+        bank1_base  = 15'd14724;
+        bank1_slope = 7'd44;
+      end
+      7'd55: begin
+        bank1_base  = 15'd14768;
+        bank1_slope = 7'd43;
+      end
+      7'd56: begin
+        bank1_base  = 15'd14811;
+        bank1_slope = 7'd43;
+      end
+      7'd57: begin
+        bank1_base  = 15'd14854;
+        bank1_slope = 7'd42;
+      end
+      7'd58: begin
+        bank1_base  = 15'd14896;
+        bank1_slope = 7'd41;
+      end
+      7'd59: begin
+        bank1_base  = 15'd14937;
+        bank1_slope = 7'd41;
+      end
+      7'd60: begin
+        bank1_base  = 15'd14978;
+        bank1_slope = 7'd41;
+      end
+      7'd61: begin
+        bank1_base  = 15'd15019;
+        bank1_slope = 7'd40;
+      end
+      7'd62: begin
+        bank1_base  = 15'd15059;
+        bank1_slope = 7'd39;
+      end
+      7'd63: begin
+        bank1_base  = 15'd15098;
+        bank1_slope = 7'd39;
+      end
+      7'd64: begin
+        bank1_base  = 15'd15137;
+        bank1_slope = 7'd38;
+      end
+      7'd65: begin
+        bank1_base  = 15'd15175;
+        bank1_slope = 7'd38;
+      end
+      7'd66: begin
+        bank1_base  = 15'd15213;
+        bank1_slope = 7'd37;
+      end
+      7'd67: begin
+        bank1_base  = 15'd15250;
+        bank1_slope = 7'd36;
+      end
+      7'd68: begin
+        bank1_base  = 15'd15286;
+        bank1_slope = 7'd36;
+      end
+      7'd69: begin
+        bank1_base  = 15'd15322;
+        bank1_slope = 7'd35;
+      end
+      7'd70: begin
+        bank1_base  = 15'd15357;
+        bank1_slope = 7'd35;
+      end
+      7'd71: begin
+        bank1_base  = 15'd15392;
+        bank1_slope = 7'd34;
+      end
+      7'd72: begin
+        bank1_base  = 15'd15426;
+        bank1_slope = 7'd34;
+      end
+      7'd73: begin
+        bank1_base  = 15'd15460;
+        bank1_slope = 7'd33;
+      end
+      7'd74: begin
+        bank1_base  = 15'd15493;
+        bank1_slope = 7'd32;
+      end
+      7'd75: begin
+        bank1_base  = 15'd15525;
+        bank1_slope = 7'd32;
+      end
+      7'd76: begin
+        bank1_base  = 15'd15557;
+        bank1_slope = 7'd31;
+      end
+      7'd77: begin
+        bank1_base  = 15'd15588;
+        bank1_slope = 7'd31;
+      end
+      7'd78: begin
+        bank1_base  = 15'd15619;
+        bank1_slope = 7'd30;
+      end
+      7'd79: begin
+        bank1_base  = 15'd15649;
+        bank1_slope = 7'd30;
+      end
+      7'd80: begin
+        bank1_base  = 15'd15679;
+        bank1_slope = 7'd28;
+      end
+      7'd81: begin
+        bank1_base  = 15'd15707;
+        bank1_slope = 7'd29;
+      end
+      7'd82: begin
+        bank1_base  = 15'd15736;
+        bank1_slope = 7'd27;
+      end
+      7'd83: begin
+        bank1_base  = 15'd15763;
+        bank1_slope = 7'd28;
+      end
+      7'd84: begin
+        bank1_base  = 15'd15791;
+        bank1_slope = 7'd26;
+      end
+      7'd85: begin
+        bank1_base  = 15'd15817;
+        bank1_slope = 7'd26;
+      end
+      7'd86: begin
+        bank1_base  = 15'd15843;
+        bank1_slope = 7'd25;
+      end
+      7'd87: begin
+        bank1_base  = 15'd15868;
+        bank1_slope = 7'd25;
+      end
+      7'd88: begin
+        bank1_base  = 15'd15893;
+        bank1_slope = 7'd24;
+      end
+      7'd89: begin
+        bank1_base  = 15'd15917;
+        bank1_slope = 7'd24;
+      end
+      7'd90: begin
+        bank1_base  = 15'd15941;
+        bank1_slope = 7'd23;
+      end
+      7'd91: begin
+        bank1_base  = 15'd15964;
+        bank1_slope = 7'd22;
+      end
+      7'd92: begin
+        bank1_base  = 15'd15986;
+        bank1_slope = 7'd22;
+      end
+      7'd93: begin
+        bank1_base  = 15'd16008;
+        bank1_slope = 7'd21;
+      end
+      7'd94: begin
+        bank1_base  = 15'd16029;
+        bank1_slope = 7'd20;
+      end
+      7'd95: begin
+        bank1_base  = 15'd16049;
+        bank1_slope = 7'd20;
+      end
+      7'd96: begin
+        bank1_base  = 15'd16069;
+        bank1_slope = 7'd19;
+      end
+      7'd97: begin
+        bank1_base  = 15'd16088;
+        bank1_slope = 7'd19;
+      end
+      7'd98: begin
+        bank1_base  = 15'd16107;
+        bank1_slope = 7'd18;
+      end
+      7'd99: begin
+        bank1_base  = 15'd16125;
+        bank1_slope = 7'd18;
+      end
+      7'd100: begin
+        bank1_base  = 15'd16143;
+        bank1_slope = 7'd17;
+      end
+      7'd101: begin
+        bank1_base  = 15'd16160;
+        bank1_slope = 7'd16;
+      end
+      7'd102: begin
+        bank1_base  = 15'd16176;
+        bank1_slope = 7'd16;
+      end
+      7'd103: begin
+        bank1_base  = 15'd16192;
+        bank1_slope = 7'd15;
+      end
+      7'd104: begin
+        bank1_base  = 15'd16207;
+        bank1_slope = 7'd14;
+      end
+      7'd105: begin
+        bank1_base  = 15'd16221;
+        bank1_slope = 7'd14;
+      end
+      7'd106: begin
+        bank1_base  = 15'd16235;
+        bank1_slope = 7'd13;
+      end
+      7'd107: begin
+        bank1_base  = 15'd16248;
+        bank1_slope = 7'd13;
+      end
+      7'd108: begin
+        bank1_base  = 15'd16261;
+        bank1_slope = 7'd12;
+      end
+      7'd109: begin
+        bank1_base  = 15'd16273;
+        bank1_slope = 7'd11;
+      end
+      7'd110: begin
+        bank1_base  = 15'd16284;
+        bank1_slope = 7'd11;
+      end
+      7'd111: begin
+        bank1_base  = 15'd16295;
+        bank1_slope = 7'd10;
+      end
+      7'd112: begin
+        bank1_base  = 15'd16305;
+        bank1_slope = 7'd10;
+      end
+      7'd113: begin
+        bank1_base  = 15'd16315;
+        bank1_slope = 7'd9;
+      end
+      7'd114: begin
+        bank1_base  = 15'd16324;
+        bank1_slope = 7'd8;
+      end
+      7'd115: begin
+        bank1_base  = 15'd16332;
+        bank1_slope = 7'd8;
+      end
+      7'd116: begin
+        bank1_base  = 15'd16340;
+        bank1_slope = 7'd7;
+      end
+      7'd117: begin
+        bank1_base  = 15'd16347;
+        bank1_slope = 7'd6;
+      end
+      7'd118: begin
+        bank1_base  = 15'd16353;
+        bank1_slope = 7'd6;
+      end
+      7'd119: begin
+        bank1_base  = 15'd16359;
+        bank1_slope = 7'd5;
+      end
+      7'd120: begin
+        bank1_base  = 15'd16364;
+        bank1_slope = 7'd5;
+      end
+      7'd121: begin
+        bank1_base  = 15'd16369;
+        bank1_slope = 7'd4;
+      end
+      7'd122: begin
+        bank1_base  = 15'd16373;
+        bank1_slope = 7'd3;
+      end
+      7'd123: begin
+        bank1_base  = 15'd16376;
+        bank1_slope = 7'd3;
+      end
+      7'd124: begin
+        bank1_base  = 15'd16379;
+        bank1_slope = 7'd2;
+      end
+      7'd125: begin
+        bank1_base  = 15'd16381;
+        bank1_slope = 7'd2;
+      end
+      7'd126: begin
+        bank1_base  = 15'd16383;
+        bank1_slope = 7'd1;
+      end
+      7'd127: begin
+        bank1_base  = 15'd16384;
+        bank1_slope = 7'd0;
+      end
+      default: begin
+        bank1_base  = 15'd0;
+        bank1_slope = 7'd0;
+      end
+    endcase
+  end
+
+  always @(*) begin
+    case (index[6:0])
+      7'd0: begin
+        bank2_base  = 15'd16384;
+        bank2_slope = 7'd0;
+      end
+      default: begin
+        bank2_base  = 15'd0;
+        bank2_slope = 7'd0;
+      end
+    endcase
+  end
+
+  always @(*) begin
+    case (index[8:7])
+      2'd0: begin
+        base  = bank0_base;
+        slope = bank0_slope;
+      end
+      2'd1: begin
+        base  = bank1_base;
+        slope = bank1_slope;
+      end
+      2'd2: begin
+        base  = bank2_base;
+        slope = bank2_slope;
       end
       default: begin
         base  = 15'd0;
