@@ -1,0 +1,584 @@
+.. ===========================================================================
+.. registers.rst : register unit, APB map, validation, commit and events
+.. ===========================================================================
+
+11.1 Design
+-----------
+
+The register unit (``mbt_reg``) is the APB4 completer of the block. It holds
+the static and shadow register sets, validates them at enable and commit,
+prepares the derived constants, distributes a commit with the boundary view,
+gives APB access to the gain table and the z reference table, and collects
+the events of every unit in a 32-entry FIFO that drives the interrupt.
+
+The following table lists the modules of the unit.
+
+==================  ==========================================================
+Module              Function
+==================  ==========================================================
+``mbt_reg``         register file, read multiplexer, unit wiring
+``mbt_reg_apb``     APB4 completer, decode, refusal rules, table requests
+``mbt_reg_ctl``     enable, commit, history tracking, interrupt
+``mbt_reg_valid``   validation sequencer, checks, derived constants
+``mbt_reg_mul``     32-step shift-add multiplier
+``mbt_reg_div``     48-step shift-subtract divider
+``mbt_reg_evt``     source queues, arbiter, event FIFO, drop count
+==================  ==========================================================
+
+APB4 is 32 bits wide with a 16-bit byte address. The following table gives
+the address windows.
+
+=================  =========  ===================================================
+Window             Access     Content
+=================  =========  ===================================================
+0x0000 to 0x0FFF   registers  register map of section 11.3
+0x1000 to 0x3FFF   none       unmapped
+0x4000 to 0x7FFF   table      z reference, 4,096 entries, entry i at 0x4000 + 4i
+0x8000 to 0xFFFF   table      gain table, 8,192 entries, entry i at 0x8000 + 4i
+=================  =========  ===================================================
+
+11.2 APB transfers
+------------------
+
+11.2.1 Timing
+~~~~~~~~~~~~~
+
+``PPROT`` is ignored and ``PADDR[1:0]`` is ignored. An access is decided in
+its decision cycle, which is the first cycle of the access phase (``PSEL`` and
+``PENABLE`` high) unless a refusal event of an earlier access is still waiting
+to enter the event buffer (section 11.8), in which case the decision waits
+for it. Every state change caused by the access, and the capture of its read
+data, happens at the clock edge that ends the decision cycle. All decisions
+use the state as it was during the decision cycle.
+
+The following table gives the number of wait states (access cycles with
+``PREADY`` low) when the decision cycle is the first access cycle. The
+decision cycle itself is always a wait state.
+
+==================================  ===========  ===============================
+Access                              Wait states  Completion
+==================================  ===========  ===============================
+register read or write              1            ``PREADY`` in the next cycle
+refused access of any kind          1            ``PREADY`` and ``PSLVERR``
+table write                         1            request in the completing cycle
+table read                          4            ``MBT_TAB_RD_LAT`` + 2
+==================================  ===========  ===============================
+
+A table request is a one-cycle pulse on ``mbt_reg_gtab_req`` or
+``mbt_reg_ztab_req`` in the cycle after the decision cycle, with ``_we``,
+``_addr`` and ``_wdata``. For a read, the table's data is valid
+``MBT_TAB_RD_LAT`` (2) cycles after the request. The unit captures it at the
+end of that cycle and completes the transfer in the next one. A write to a
+table stores bits 31:0 in the gain table and bits 15:0 in the z reference
+table. A z reference read returns the entry in bits 15:0 and zero in bits
+31:16.
+
+``PRDATA`` is driven only in the completing cycle of a read and is zero
+otherwise. ``PSLVERR`` is high only in the completing cycle of a refused
+access. ``PREADY`` is low during reset and in every cycle that is not a
+completing cycle. Back-to-back transfers are served without extra cycles, so
+a register transfer occupies three cycles (setup, decision, completion).
+
+11.2.2 Refused accesses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A refused access completes with ``PSLVERR``, changes nothing (a refused read
+does not pop the event FIFO and a refused table access sends no request),
+returns zero read data, and logs ``MBT_EVT_APB_REF``. The following table
+lists every refusal in order of precedence. The first that applies is
+reported as the refusal code in the event data.
+
+====  ======================  ====================================================
+Code  Name                    Access refused
+====  ======================  ====================================================
+0     unmapped                an address outside the map of section 11.3, the
+                              reserved statistics range, 0x1000 to 0x3FFF, or the
+                              z reference window when ``ZREF_ON`` is 0
+1     read-only               a write to a read-only register
+2     strobe                  a write with ``PSTRB`` other than 4'b1111
+3     static locked           a static register write or a table read or write
+                              while enabled, while validation runs, while not
+                              drained, or while a commit is attached
+4     shadow locked           a shadow register write while a commit is armed or
+                              attached, or while validation runs
+5     command                 a ``CMD`` write that does not set exactly one bit,
+                              or a command not allowed in the present state
+====  ======================  ====================================================
+
+Registers of a feature that is left out (``*_ON`` = 0) read as zero and
+ignore every write, locked or not, without ``PSLVERR``. Reads are refused only
+for codes 0 and 3. ``PSTRB`` is not looked at on reads.
+
+11.2.3 Drain
+~~~~~~~~~~~~
+
+The block has drained when ``mbt_ing_busy`` is low and ``mbt_ing_seq_next``
+equals ``mbt_glk_seq_next``, so every accepted view has entered the link
+queue. ``STATUS.DRAINED`` shows this condition as sampled in the decision
+cycle of the read. The architecture allowed static and table writes as soon
+as the block was disabled. A view accepted before the disable would then
+finish under a new geometry, kV entry or gain table, and the table writes
+would collide with ingest's reads of the single-port RAM. Static and table
+writes, the history clear and the enable therefore wait for the drain.
+
+11.3 Register map
+-----------------
+
+Every register is 32 bits wide at a word address. Bits not listed read as
+zero and ignore writes. Every RW register resets to zero. The access types are
+RO (read only, writes refused), RW, W1C (write one to clear), WO (reads as
+zero) and RP (read pops the event FIFO). Class S marks static registers, D
+shadow registers. The feature column names the build parameter that removes
+the register.
+
+==========  ======================  ======  =====  ==================  ==================================
+Address     Name                    Access  Class  Feature             Fields
+==========  ======================  ======  =====  ==================  ==================================
+0x0000      ``FEATURE``             RO                                 4:0 build parameters
+0x0004      ``CMD``                 WO                                 5:0 commands
+0x0008      ``STATUS``              RO                                 state, section 11.3.2
+0x000C      ``VAL_RESULT``          RO                                 last validation result
+0x0010      ``INT_STATUS``          W1C                                interrupt causes
+0x0014      ``INT_ENABLE``          RW                                 interrupt enables
+0x0018      ``SEQ``                 RO                                 15:0 ingest, 31:16 link
+0x001C      ``HEAT_LIM``            RO                                 limiter heat
+0x0020      ``HEAT_CHK``            RO                                 checker heat
+0x0024      ``COMMIT_COUNT``        RO                                 completed commits
+0x0040      ``EVT_STATUS``          RO                                 5:0 count, 8 overflow
+0x0044      ``EVT_HEAD``            RO                                 head code and sequence
+0x0048      ``EVT_DATA``            RP                                 head data, pops
+0x004C      ``EVT_DROPS``           RO                                 dropped events
+0x0100      ``GEOMETRY``            RW      S                          10:0 NCH, 19:16 NRG
+0x0104      ``NVIEWS``              RW      S                          12:0 N
+0x0108      ``LOOKAHEAD``           RW      S                          8:0 d
+0x010C      ``SCAN_MODE``           RW      S                          0 helical, 1 lead_last
+0x0110      ``KV_SEL``              RW      S                          1:0 active kV entry
+0x0120      ``KV0``                 RW      S                          7:0 kV
+0x0124      ``KV0_LIMITS``          RW      S                          15:0 min, 31:16 max (Q12.4)
+0x0128      ``KV1``                 RW      S                          as ``KV0``
+0x012C      ``KV1_LIMITS``          RW      S                          as ``KV0_LIMITS``
+0x0130      ``KV2``                 RW      S                          as ``KV0``
+0x0134      ``KV2_LIMITS``          RW      S                          as ``KV0_LIMITS``
+0x0138      ``KV3``                 RW      S                          as ``KV0``
+0x013C      ``KV3_LIMITS``          RW      S                          as ``KV0_LIMITS``
+0x0140      ``BHC_C1``              RW      S      BEAM_HARDENING_ON   15:0 c1
+0x0144      ``BHC_C2``              RW      S      BEAM_HARDENING_ON   15:0 c2
+0x0148      ``BHC_C3``              RW      S      BEAM_HARDENING_ON   15:0 c3
+0x0150      ``HEAT_KCOOL``          RW      S                          31:0 k_cool, fraction of 2^32
+0x0154      ``HEAT_KHEAT``          RW      S                          15:0 k_heat
+0x0158      ``HEAT_SHIFT``          RW      S                          5:0 s
+0x015C      ``HEAT_INIT``           RW      S                          31:0 initial heat
+0x0160      ``ACK_DEADLINE``        RW      S                          15:0 cycles
+0x0164      ``LOOP_LATENCY``        RW      S      READBACK_ON         8:0 L, frames
+0x0168      ``VIEW_PERIOD``         RW      S                          23:0 cycles
+0x016C      ``FIT_DET_FLOOR``       RW      S                          31:0 determinant floor
+0x0200      ``MA_REF``              RW      D                          15:0 Q12.4
+0x0204      ``GAMMA``               RW      D                          15:0 Q1.15
+0x0208      ``P_REF``               RW      D                          15:0 Q4.12
+0x020C      ``BLEND``               RW      D      OPPOSITE_ON         15:0 Q1.15
+0x0210      ``ORGAN_START``         RW      D      ORGAN_WINDOW_ON     19:0 angle
+0x0214      ``ORGAN_WIDTH``         RW      D      ORGAN_WINDOW_ON     19:0 angle
+0x0218      ``ORGAN_RAMP``          RW      D      ORGAN_WINDOW_ON     19:0 angle
+0x021C      ``ORGAN_FLOOR``         RW      D      ORGAN_WINDOW_ON     15:0 Q1.15
+0x0220      ``Z_ORIGIN``            RW      D      ZREF_ON             31:0 signed micrometres
+0x0224      ``Z_SCALE``             RW      D      ZREF_ON             31:0 scale
+0x0228      ``SLEW_UP``             RW      D                          15:0 Q12.4 per view
+0x022C      ``SLEW_DOWN``           RW      D                          15:0 Q12.4 per view
+0x0230      ``POWER_CAP``           RW      D                          31:0 kV x setpoint
+0x0234      ``HEAT_LIMIT``          RW      D                          31:0 heat
+0x0238      ``BUDGET``              RW      D                          31:0 sum of setpoints
+0x023C      ``FALLBACK``            RW      D                          15:0 Q12.4
+0x0240      ``RB_TOL``              RW      D      READBACK_ON         15:0 Q12.4
+0x0244      ``RB_COUNT``            RW      D      READBACK_ON         7:0 views
+0x0300      ``DRV_PCAP_MA``         RO                                 15:0 power cap in setpoint units
+0x0304      ``DRV_HEAT_RECIP_LO``   RO                                 31:0 heat reciprocal, low
+0x0308      ``DRV_HEAT_RECIP_HI``   RO                                 15:0 heat reciprocal, bits 47:32
+0x030C      ``DRV_NOM_INCR``        RO                                 31:0 nominal increment
+0x0310      ``DRV_WINDOW``          RO                                 11:0 window length
+0x0400      statistics              none                               0x0400 to 0x04FF reserved, unmapped
+==========  ======================  ======  =====  ==================  ==================================
+
+The beam-hardening coefficient formats are those of the log section. The
+register unit only stores them. Each static field drives ``mbt_reg_cfg_*`` and
+each shadow field drives ``mbt_reg_shd_*`` directly from its register. The
+active kV entry, selected by ``KV_SEL``, drives ``mbt_reg_cfg_kv``,
+``mbt_reg_cfg_ma_min`` and ``mbt_reg_cfg_ma_max``. A field of a left-out
+feature drives zero.
+
+11.3.1 Feature and command registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FEATURE`` holds one bit per build parameter: bit 0 ``ORGAN_WINDOW_ON``, bit
+1 ``ZREF_ON``, bit 2 ``OPPOSITE_ON``, bit 3 ``BEAM_HARDENING_ON`` and bit 4
+``READBACK_ON``.
+
+A ``CMD`` write must set exactly one bit. The following table lists the
+commands and the state in which each is allowed. A command written in any
+other state is refused with code 5 and has no effect.
+
+===  ==============  ==================================  ===================================
+Bit  Command         Allowed when                        Effect
+===  ==============  ==================================  ===================================
+0    ``ENABLE``      disabled, validation idle           starts an enable validation
+1    ``DISABLE``     always                              disables, cancels an unattached
+                                                         commit, aborts a validation
+2    ``COMMIT``      enabled, validation idle, no        starts a commit validation
+                     commit armed or attached
+3    ``CANCEL``      commit armed, and no attach in      drops the armed commit
+                     the decision cycle
+4    ``HIST_CLEAR``  disabled, validation idle,          pulses ``mbt_reg_hist_clear``
+                     drained, no commit attached
+5    ``SAFE_CLEAR``  always                              pulses ``mbt_reg_safe_clear``
+===  ==============  ==================================  ===================================
+
+An enable that is not drained is not refused on APB. Its validation runs and
+reports ``MBT_REF_NOT_DRAINED``.
+
+11.3.2 Status registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives the fields of ``STATUS``.
+
+======  ============  ==========================================================
+Bits    Field         Meaning
+======  ============  ==========================================================
+0       ENABLED       ``mbt_reg_enable``
+1       ARMED         ``mbt_reg_commit_armed``
+2       ATTACHED      commit attached to a view, waiting for the link queue
+3       DRAINED       drain condition of section 11.2.3
+4       VBUSY         a validation runs
+5       SAFE          ``mbt_chk_safe``
+6       HIST_KEPT     the history is kept, a lower budget is refused
+7       FIRST         no enable has passed since reset
+15:8    CAUSE         ``mbt_chk_cause``
+======  ============  ==========================================================
+
+``VAL_RESULT`` is written at the end of every validation that is not aborted.
+Bits 15:0 hold the refusal reasons (``MBT_REF_*`` bit positions), zero when it
+passed. Bit 16 is 1 for a commit validation and 0 for an enable. Bit 17 is 1
+once any validation has ended since reset.
+
+``SEQ`` holds ``mbt_ing_seq_next`` in bits 15:0 and ``mbt_glk_seq_next`` in
+bits 31:16. ``HEAT_LIM`` and ``HEAT_CHK`` hold ``mbt_lim_heat`` and
+``mbt_chk_heat``. ``COMMIT_COUNT`` counts completed commits and wraps.
+
+11.4 Enable
+-----------
+
+An ``ENABLE`` command starts a validation of the static and shadow sets
+(section 11.6). When it passes, the unit does the following at one clock
+edge, so that in the next cycle:
+
+* ``mbt_reg_enable`` is high and ``mbt_reg_cfg_load`` is high for exactly
+  this cycle;
+* every ``mbt_reg_drv_*`` output holds the newly computed constants and every
+  ``mbt_reg_shd_*`` and ``mbt_reg_cfg_*`` output holds the validated value;
+* ``mbt_reg_hist_clear`` is high for this cycle when this is the first enable
+  since reset, or when N, the active kV, min or max differ from the values
+  loaded at the previous successful enable;
+* ``mbt_reg_heat_init`` is high for this cycle only at the first enable since
+  reset.
+
+The anode heat is never initialized again after the first enable, because
+the real anode keeps its heat across scans whatever kV or N is chosen. A
+history clear resets only the budget and slew history of limiter and
+checker.
+
+When the enable validation refuses, the block stays disabled, ``VAL_RESULT``
+holds the reasons, ``INT_STATUS.ENABLE_REF`` is set and ``MBT_EVT_ENABLE_REF``
+is logged with the reasons in its data.
+
+A ``DISABLE`` command clears ``mbt_reg_enable`` at the edge that ends its
+decision cycle. It also drops an armed commit that is not attached in that
+cycle, and aborts a running validation, which then ends without any result,
+event or change of ``VAL_RESULT``.
+
+11.5 Commit
+-----------
+
+A ``COMMIT`` command while enabled starts a validation of the shadow set
+against the active static set. When it passes, ``mbt_reg_drv_*`` take the new
+constants and ``mbt_reg_commit_armed`` rises at the same edge. When it
+refuses, nothing is armed, ``INT_STATUS.COMMIT_REF`` is set and
+``MBT_EVT_COMMIT_REF`` is logged with the reasons.
+
+Angle attaches the armed commit to the first view of the next rotation and
+pulses ``mbt_ang_commit_attached`` in a cycle in which
+``mbt_reg_commit_armed`` is high. Angle must decide to mark the record from
+``mbt_reg_commit_armed`` in that same cycle, not from an earlier one, so that
+no record is marked after a cancel or disable has dropped the commit. At the
+edge that ends that cycle ``mbt_reg_commit_armed`` falls and the commit
+becomes attached. The link
+pulses ``mbt_glk_commit_done`` when the marked record enters its queue. At the
+edge that ends that cycle the commit completes: ``STATUS.ATTACHED`` falls, the
+shadow set and the derived constants are unlocked, ``COMMIT_COUNT`` advances,
+``INT_STATUS.COMMIT_DONE`` is set and ``MBT_EVT_COMMIT_DONE`` is logged.
+
+From the passing validation until the commit completes or is cancelled,
+``mbt_reg_shd_*`` and ``mbt_reg_drv_*`` do not change, because shadow writes
+are refused and no other validation can start. An attached commit cannot be
+cancelled. It stays attached, and the shadow set stays locked, until
+``mbt_glk_commit_done``, also when the block is disabled in between, so every
+unit runs the same set from the marked view on. The architecture let a cancel
+or a disable drop the commit at any time before completion. Between the
+attach and the completion that left angle on the new set while limiter and
+checker could load an unvalidated one, because the shadow set was writable
+again.
+
+The following table gives the outcome when requests meet in one cycle. A
+request in the decision cycle of an access meets the other request when the
+other is present in that same cycle.
+
+===============================================  ===============================================
+Requests in one cycle                            Outcome
+===============================================  ===============================================
+``CANCEL`` and ``mbt_ang_commit_attached``       the attach wins, the cancel is refused (code 5)
+``DISABLE`` and ``mbt_ang_commit_attached``      the block is disabled and the commit stays
+                                                 attached
+``DISABLE`` and a commit validation passing      the disable wins, nothing is armed, no event
+``DISABLE`` and an enable validation passing     the disable wins, the block stays disabled
+shadow write or ``COMMIT`` and                   refused, the unlock takes effect in the next
+``mbt_glk_commit_done``                          cycle
+``HIST_CLEAR`` or static write and               decided on the state before the edge
+a drain condition change
+===============================================  ===============================================
+
+11.6 Validation
+---------------
+
+11.6.1 Checks
+~~~~~~~~~~~~~
+
+Validation checks a register set and computes the derived constants. An
+enable validation uses the static and shadow registers. A commit validation
+uses the shadow registers and the static set that is active. In the formulas
+below, kV, min and max are the active kV entry, N is ``NVIEWS``, fb is
+``FALLBACK`` and all arithmetic is exact on unsigned integers. The heat terms
+are:
+
+* heat(m) = (kV * m * k_heat) >> s, a 40-bit product shifted right by s;
+* cool = (heat_limit * k_cool) >> 32, a 64-bit product shifted right by 32.
+
+The following table gives every refusal reason. All checks are evaluated
+and every failing reason is reported. A set passes when no bit is set.
+
+===  ============================  =======  =====================================================
+Bit  Reason                        Applies  Refused when
+===  ============================  =======  =====================================================
+0    ``MBT_REF_MIN_MAX``           both     min > max
+1    ``MBT_REF_MIN_POWER``         both     kV * min > power_cap
+2    ``MBT_REF_MIN_HEAT``          both     heat(min) > cool
+3    ``MBT_REF_MIN_BUDGET``        both     N * min > budget
+4    ``MBT_REF_FB_RANGE``          both     fb < min or fb > max
+5    ``MBT_REF_FB_POWER``          both     kV * fb > power_cap
+6    ``MBT_REF_FB_HEAT``           both     heat(fb) > cool
+7    ``MBT_REF_FB_BUDGET``         both     N * fb > budget
+8    ``MBT_REF_HEAT_LOWERED``      none     never set, replaced by bit 11
+9    ``MBT_REF_BUDGET_LOWERED``    both     the history is kept and budget < history budget
+10   ``MBT_REF_STATIC_RANGE``      enable   a static field outside the range below
+11   ``MBT_REF_HEAT_BELOW``        both     heat_limit < present heat
+12   ``MBT_REF_NOT_DRAINED``       enable   not drained, or a commit attached
+===  ============================  =======  =====================================================
+
+The static ranges are: 16 <= NCH <= 1,024, 1 <= NRG <= 8, NCH * NRG <= 8,192,
+600 <= N <= 4,800 with N even, 1 <= d <= 256, kV >= 1, k_heat >= 1,
+ack deadline >= 1 and view period >= 21. kV = 0 and k_heat = 0 are refused
+because the derived constants divide by them.
+
+The present heat is the larger of ``mbt_lim_heat`` and ``mbt_chk_heat``,
+sampled at the edge that starts the validation, as is the drain condition for
+``MBT_REF_NOT_DRAINED``. At the first enable after reset it is ``HEAT_INIT``
+instead, because that is the heat the limiter and checker will load. The
+architecture refused a heat limit that was lowered over a kept history. That
+rule is replaced by the comparison with the present heat, because the heat now
+carries over every history clear and the present heat is what makes min
+infeasible.
+
+The history is kept (``STATUS.HIST_KEPT``) from a successful enable until a
+``HIST_CLEAR`` command or reset. The history budget is the budget loaded at
+the latest successful enable, raised to the budget of each commit when that
+commit attaches. ``MBT_REF_BUDGET_LOWERED`` is checked at enable only when the
+history is kept and this enable will not pulse ``mbt_reg_hist_clear``. At a
+commit the history is always kept, so a commit can never lower the budget.
+
+11.6.2 Derived constants
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives the derived constants. Division is by restoring
+shift-subtract, so every quotient is the floor.
+
+==========================  =====  ==========================================
+Output                      Width  Value
+==========================  =====  ==========================================
+``mbt_reg_drv_pcap_ma``     16     min(floor(power_cap / kV), 0xFFFF)
+``mbt_reg_drv_heat_recip``  48     floor(2^40 / (kV * k_heat))
+``mbt_reg_drv_nom_incr``    32     floor(2^32 / N), counts with 12 fraction bits
+``mbt_reg_drv_window``      12     N / 2
+==========================  =====  ==========================================
+
+The derived registers are written only by a passing validation, at the edge
+that raises ``mbt_reg_enable`` or ``mbt_reg_commit_armed``. They reset to zero.
+
+11.6.3 Sequencer
+~~~~~~~~~~~~~~~~
+
+The sequencer starts at the edge that ends the decision cycle of the command.
+It forms the small products (kV * min, kV * fb, N * min, N * fb, NCH * NRG, kV
+* k_heat) in one cycle, then runs three rounds. Each round loads the
+multiplier and the divider together, runs 48 steps, of which the first 32 also
+step the multiplier, and collects both results. The rounds compute kV * min *
+k_heat with power_cap / kV, kV * fb * k_heat with 2^40 / (kV * k_heat), and
+heat_limit * k_cool with 2^32 / N. Two more cycles collect the last results
+and evaluate the checks. The register set cannot change while the sequencer
+runs, because every write that it reads is refused. ``STATUS.VBUSY`` is high
+from the cycle after the decision cycle. The result takes effect at the edge
+that ends cycle ``MBT_REG_VAL_LAT`` (151) counted from the decision cycle as
+cycle 0, unless the event of a refusal has to wait for the event buffer
+(section 11.8), which delays only a refusal. ``STATUS.VBUSY`` is low from the
+next cycle.
+
+11.7 History clear and safe-state clear
+---------------------------------------
+
+``HIST_CLEAR`` pulses ``mbt_reg_hist_clear`` for one cycle in the cycle after
+its decision cycle. Limiter and checker clear their budget and slew history
+with the static set present then. The history is no longer kept, so the
+next enable may lower the budget.
+
+``SAFE_CLEAR`` pulses ``mbt_reg_safe_clear`` for one cycle in the cycle after
+its decision cycle. The checker owns the safe state and decides the outcome.
+
+11.8 Events
+-----------
+
+Each event has a code (8 bits), a sequence number (16 bits) and data (32
+bits). Ingest, limiter, checker and link each raise at most one event per
+cycle and at most four in any 21 consecutive cycles. The register unit raises
+its own events, listed below. Their sequence number is ``mbt_ing_seq_next``
+in the cycle the event is raised.
+
+==========================  ============================================================
+Own event                   Data
+==========================  ============================================================
+``MBT_EVT_APB_REF``         15:0 ``PADDR``, 16 ``PWRITE``, 19:17 refusal code
+``MBT_EVT_ENABLE_REF``      15:0 refusal reasons
+``MBT_EVT_COMMIT_REF``      15:0 refusal reasons
+``MBT_EVT_COMMIT_DONE``     ``COMMIT_COUNT`` after the increment
+==========================  ============================================================
+
+Each of the four unit sources has its own 4-entry queue. The own events wait
+in three one-entry slots (APB refusal, validation refusal, commit done). One
+event per cycle moves from a queue or slot into the 32-entry event FIFO. The
+four unit queues are served round robin and take precedence over the slots,
+which are served in the order commit done, validation refusal, APB refusal.
+With four events in 21 cycles per source, every unit queue is served at least
+every fourth cycle and never overflows. An APB access whose refusal slot is
+still occupied waits in its access phase, and a validation result that
+refuses waits while its slot is occupied, so no own event is lost either.
+Events of one source keep their order in the FIFO. Events of different
+sources can enter it in another order than they were raised. An event raised
+in cycle t is counted in ``EVT_STATUS`` from cycle t + 2 at the earliest.
+
+An event that moves while the FIFO is full is dropped, ``EVT_DROPS`` is
+incremented (saturating at 0xFFFFFFFF) and ``INT_STATUS.EVT_OVERFLOW`` is set.
+A source queue that is full when its source raises an event drops it the same
+way. ``EVT_STATUS`` holds the fill count in bits 5:0 and a copy of the
+overflow flag in bit 8.
+
+Software reads ``EVT_HEAD`` and then ``EVT_DATA``. ``EVT_HEAD`` holds the
+head's code in bits 7:0, its sequence number in bits 23:8 and in bit 31 a
+valid bit that is 1 when the FIFO is not empty. Reading ``EVT_DATA`` returns
+the head's data and pops the head at the edge that ends the decision cycle.
+Reading it while the FIFO is empty returns zero and pops nothing. Only
+``EVT_DATA`` reads pop. The following table gives the outcome of a push and a
+pop at the same edge.
+
+=================  ============================================================
+FIFO before        Push and pop at one edge
+=================  ============================================================
+empty              the read returns zero, the event is stored, count 1
+1 to 31 entries    the head is returned and removed, the event is stored
+full (32)          the head is returned and removed, the event is stored, no drop
+=================  ============================================================
+
+Writing 1 to ``INT_STATUS.EVT_OVERFLOW`` clears the flag and ``EVT_DROPS``.
+Reset empties the FIFO and every queue and slot.
+
+11.9 Interrupt
+--------------
+
+``mbt_irq`` is registered and is high in the cycle after any bit of
+``INT_STATUS`` is high together with its bit in ``INT_ENABLE``. The following
+table gives the causes. Sticky bits are set by their cause and cleared by
+writing 1. A cause and a clear of the same bit at one edge leave it set.
+
+===  =================  ======  =========================================================
+Bit  Cause              Kind    Set by
+===  =================  ======  =========================================================
+0    ``EVT_PENDING``    level   event FIFO not empty, writes ignored
+1    ``EVT_OVERFLOW``   sticky  an event dropped
+2    ``SAFE_ENTRY``     sticky  ``mbt_chk_safe`` rising (not the reset value)
+3    ``COMMIT_DONE``    sticky  a commit completed
+4    ``COMMIT_REF``     sticky  a commit validation refused
+5    ``ENABLE_REF``     sticky  an enable validation refused
+===  =================  ======  =========================================================
+
+11.10 Reset
+-----------
+
+During reset ``PREADY`` is low, the block is disabled, nothing is armed or
+attached, every register and counter of the unit is zero, ``STATUS.FIRST`` is
+1, and every pulse output is low. The safe-state edge detector starts as if
+``mbt_chk_safe`` were high, so the safe state of reset raises no
+``SAFE_ENTRY``. An APB transfer whose access phase is present in the first
+cycle after reset is decided in that cycle.
+
+11.11 Constants
+---------------
+
+The following table gives the timing constants of the unit. Cycle counts are
+taken from the decision cycle as cycle 0 unless stated.
+
+===========================  =====  ==============================================
+Constant                     Value  Meaning
+===========================  =====  ==============================================
+register access wait states  1      decision cycle only
+table read wait states       4      ``MBT_TAB_RD_LAT`` + 2
+``MBT_REG_VAL_LAT``          151    validation result at the end of this cycle
+``MBT_EVT_FIFO_DEPTH``       32     event FIFO entries
+``MBT_EVT_SRC_DEPTH``        4      queue entries per unit source
+event entry latency          2      raised in cycle t, counted from cycle t + 2
+interrupt latency            1      ``mbt_irq`` follows ``INT_STATUS`` one cycle later
+===========================  =====  ==============================================
+
+11.12 Example scan
+------------------
+
+The following sequence configures and runs a scan at 120 kV, NCH = 64,
+NRG = 4, N = 1,200 and d = 8. Every write must complete without
+``PSLVERR``.
+
+=====  ==============  ==============  ================================================
+Step   Register        Value           Note
+=====  ==============  ==============  ================================================
+1      ``STATUS``      read            wait for DRAINED = 1, ENABLED = 0
+2      0x8000 + 4i     table words     gain table, i = rg * 1024 + ch
+3      0x4000 + 4i     table words     z reference, when ``ZREF_ON``
+4      ``GEOMETRY``    0x0004_0040     NRG = 4, NCH = 64
+5      ``NVIEWS``      1200
+6      ``LOOKAHEAD``   8
+7      ``KV_SEL``      0
+8      ``KV0``         120
+9      ``KV0_LIMITS``  0x3200_0140     min 20 mA, max 800 mA
+10     heat, link      static values   ``HEAT_*``, ``ACK_DEADLINE``, ``VIEW_PERIOD``
+11     shadow set      dynamic values  ``MA_REF`` to ``RB_COUNT``
+12     ``INT_ENABLE``  0x3E            every sticky cause
+13     ``CMD``         0x01            ENABLE
+14     ``STATUS``      read            wait for VBUSY = 0, then ENABLED = 1
+15     shadow set      new values      while ARMED = 0 and ATTACHED = 0
+16     ``CMD``         0x04            COMMIT, then wait for COMMIT_DONE
+17     ``CMD``         0x02            DISABLE at the end of the scan
+=====  ==============  ==============  ================================================
+
+A refused enable or commit leaves ``VAL_RESULT`` with the reasons. Events are
+read by ``EVT_HEAD`` and ``EVT_DATA`` until the valid bit of ``EVT_HEAD`` is 0.

@@ -1,0 +1,240 @@
+// ============================================================================
+// mbt_reg_sva.sv : bound assertions for the register unit
+// ============================================================================
+
+module mbt_reg_sva #(
+    parameter VAL_LAT = 151
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         mbt_psel,
+    input logic         mbt_penable,
+    input logic         mbt_pwrite,
+    input logic [ 15:0] mbt_paddr,
+    input logic [ 31:0] mbt_pwdata,
+    input logic         mbt_pready,
+    input logic         mbt_pslverr,
+    input logic         mbt_irq,
+    input logic         mbt_reg_enable,
+    input logic         mbt_reg_cfg_load,
+    input logic         mbt_reg_commit_armed,
+    input logic         mbt_reg_hist_clear,
+    input logic         mbt_reg_heat_init,
+    input logic         mbt_reg_gtab_req,
+    input logic         mbt_reg_ztab_req,
+    input logic         mbt_ang_commit_attached,
+    input logic         mbt_glk_commit_done,
+    input logic         attached,
+    input logic         val_busy,
+    input logic         val_done,
+    input logic [  5:0] int_status,
+    input logic [  5:0] int_enable,
+    input logic [293:0] static_bus,
+    input logic [371:0] shadow_bus,
+    input logic [107:0] derived_bus,
+    input logic [  3:0] src_valid,
+    input logic [  3:0] src_full,
+    input logic [  3:0] src_pop,
+    input logic         evt_pop,
+    input logic         evt_empty
+);
+
+  // --------------------------------------------------------------------------
+  // APB completer
+  // --------------------------------------------------------------------------
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !mbt_pready);
+
+  a_pslverr_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_pslverr |-> mbt_pready);
+
+  a_pready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_pready |=> !mbt_pready);
+
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_pready |-> mbt_psel && mbt_penable);
+
+  a_master_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_psel && mbt_penable && !mbt_pready |=>
+      $stable(
+      mbt_paddr
+  ) && $stable(
+      mbt_pwrite
+  ) && $stable(
+      mbt_pwdata
+  ));
+
+  // --------------------------------------------------------------------------
+  // Enable and commit
+  // --------------------------------------------------------------------------
+  a_load_with_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_cfg_load |-> mbt_reg_enable);
+
+  a_load_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_cfg_load |=> !mbt_reg_cfg_load);
+
+  a_enable_rises_with_load :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(mbt_reg_enable) |-> mbt_reg_cfg_load);
+
+  a_heat_init_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_heat_init |-> mbt_reg_cfg_load);
+
+  a_hist_clear_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_hist_clear |-> mbt_reg_cfg_load || !mbt_reg_enable);
+
+  a_armed_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_commit_armed |-> mbt_reg_enable);
+
+  a_armed_or_attached :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mbt_reg_commit_armed && attached));
+
+  a_arm_after_validation :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      mbt_reg_commit_armed
+  ) |-> $past(
+      val_done
+  ));
+
+  a_attach_only_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_ang_commit_attached |-> mbt_reg_commit_armed);
+
+  a_done_only_attached :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_glk_commit_done |-> attached);
+
+  a_shadow_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_commit_armed || attached |=> $stable(
+      shadow_bus
+  ) && $stable(
+      derived_bus
+  ));
+
+  a_static_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_enable |=> $stable(static_bus));
+
+  a_table_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_gtab_req || mbt_reg_ztab_req |-> !mbt_reg_enable);
+
+  a_table_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_gtab_req || mbt_reg_ztab_req |=> !(mbt_reg_gtab_req || mbt_reg_ztab_req));
+
+  // validation ends within its latency plus a bounded wait for its event slot
+  int unsigned busy_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_cycles <= 0;
+    end else begin
+      busy_cycles <= val_busy ? busy_cycles + 1 : 0;
+    end
+  end
+
+  a_validation_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles <= VAL_LAT + 64);
+
+  // --------------------------------------------------------------------------
+  // Events and interrupt
+  // --------------------------------------------------------------------------
+  genvar g;
+  generate
+    for (g = 0; g < 4; g++) begin : g_src
+      a_source_rate :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(src_valid[g] && src_full[g] && !src_pop[g]));
+    end
+  endgenerate
+
+  a_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_pop |-> !evt_empty);
+
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> mbt_irq == $past(
+      (int_status & int_enable) != 6'd0
+  ));
+
+endmodule
+
+bind mbt_reg mbt_reg_sva #(
+    .VAL_LAT(MBT_REG_VAL_LAT)
+) u_mbt_reg_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mbt_psel(mbt_psel),
+    .mbt_penable(mbt_penable),
+    .mbt_pwrite(mbt_pwrite),
+    .mbt_paddr(mbt_paddr),
+    .mbt_pwdata(mbt_pwdata),
+    .mbt_pready(mbt_pready),
+    .mbt_pslverr(mbt_pslverr),
+    .mbt_irq(mbt_irq),
+    .mbt_reg_enable(mbt_reg_enable),
+    .mbt_reg_cfg_load(mbt_reg_cfg_load),
+    .mbt_reg_commit_armed(mbt_reg_commit_armed),
+    .mbt_reg_hist_clear(mbt_reg_hist_clear),
+    .mbt_reg_heat_init(mbt_reg_heat_init),
+    .mbt_reg_gtab_req(mbt_reg_gtab_req),
+    .mbt_reg_ztab_req(mbt_reg_ztab_req),
+    .mbt_ang_commit_attached(mbt_ang_commit_attached),
+    .mbt_glk_commit_done(mbt_glk_commit_done),
+    .attached(attached),
+    .val_busy(val_busy),
+    .val_done(val_done),
+    .int_status(int_status),
+    .int_enable(int_enable),
+    .static_bus({
+      mbt_reg_cfg_nch,
+      mbt_reg_cfg_nrg,
+      mbt_reg_cfg_nviews,
+      mbt_reg_cfg_lookahead,
+      mbt_reg_cfg_helical,
+      mbt_reg_cfg_lead_last,
+      mbt_reg_cfg_kv,
+      mbt_reg_cfg_ma_min,
+      mbt_reg_cfg_ma_max,
+      mbt_reg_cfg_bhc_c1,
+      mbt_reg_cfg_bhc_c2,
+      mbt_reg_cfg_bhc_c3,
+      mbt_reg_cfg_heat_kcool,
+      mbt_reg_cfg_heat_kheat,
+      mbt_reg_cfg_heat_shift,
+      mbt_reg_cfg_heat_init,
+      mbt_reg_cfg_ack_deadline,
+      mbt_reg_cfg_loop_latency,
+      mbt_reg_cfg_view_period,
+      mbt_reg_cfg_fit_det_floor
+    }),
+    .shadow_bus({
+      mbt_reg_shd_ma_ref,
+      mbt_reg_shd_gamma,
+      mbt_reg_shd_p_ref,
+      mbt_reg_shd_blend,
+      mbt_reg_shd_organ_start,
+      mbt_reg_shd_organ_width,
+      mbt_reg_shd_organ_ramp,
+      mbt_reg_shd_organ_floor,
+      mbt_reg_shd_z_origin,
+      mbt_reg_shd_z_scale,
+      mbt_reg_shd_slew_up,
+      mbt_reg_shd_slew_down,
+      mbt_reg_shd_power_cap,
+      mbt_reg_shd_heat_limit,
+      mbt_reg_shd_budget,
+      mbt_reg_shd_fallback,
+      mbt_reg_shd_rb_tol,
+      mbt_reg_shd_rb_count
+    }),
+    .derived_bus({
+      mbt_reg_drv_pcap_ma, mbt_reg_drv_heat_recip, mbt_reg_drv_nom_incr, mbt_reg_drv_window
+    }),
+    .src_valid(u_evt.src_valid),
+    .src_full(u_evt.src_full),
+    .src_pop(u_evt.src_pop),
+    .evt_pop(evt_pop),
+    .evt_empty(evt_empty)
+);

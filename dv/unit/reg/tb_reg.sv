@@ -1,0 +1,2024 @@
+// ============================================================================
+// tb_reg.sv : register unit testbench with its own reference model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_reg;
+
+  parameter FULL = 1;
+
+  localparam ORG = FULL;
+  localparam ZR = FULL;
+  localparam OPP = FULL;
+  localparam BHC = FULL;
+  localparam RB = FULL;
+
+  localparam int VAL_LAT = 151;
+  localparam int TAB_RD_LAT = 2;
+  localparam int MAX_CYCLES = 2000000;
+
+  // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  localparam logic [15:0] A_FEATURE = 16'h0000;
+  localparam logic [15:0] A_CMD = 16'h0004;
+  localparam logic [15:0] A_STATUS = 16'h0008;
+  localparam logic [15:0] A_VAL_RESULT = 16'h000C;
+  localparam logic [15:0] A_INT_STATUS = 16'h0010;
+  localparam logic [15:0] A_INT_ENABLE = 16'h0014;
+  localparam logic [15:0] A_SEQ = 16'h0018;
+  localparam logic [15:0] A_HEAT_LIM = 16'h001C;
+  localparam logic [15:0] A_HEAT_CHK = 16'h0020;
+  localparam logic [15:0] A_COMMIT_COUNT = 16'h0024;
+  localparam logic [15:0] A_EVT_STATUS = 16'h0040;
+  localparam logic [15:0] A_EVT_HEAD = 16'h0044;
+  localparam logic [15:0] A_EVT_DATA = 16'h0048;
+  localparam logic [15:0] A_EVT_DROPS = 16'h004C;
+  localparam logic [15:0] A_GEOMETRY = 16'h0100;
+  localparam logic [15:0] A_NVIEWS = 16'h0104;
+  localparam logic [15:0] A_LOOKAHEAD = 16'h0108;
+  localparam logic [15:0] A_SCAN_MODE = 16'h010C;
+  localparam logic [15:0] A_KV_SEL = 16'h0110;
+  localparam logic [15:0] A_KV0 = 16'h0120;
+  localparam logic [15:0] A_KV0_LIMITS = 16'h0124;
+  localparam logic [15:0] A_BHC_C1 = 16'h0140;
+  localparam logic [15:0] A_BHC_C2 = 16'h0144;
+  localparam logic [15:0] A_BHC_C3 = 16'h0148;
+  localparam logic [15:0] A_HEAT_KCOOL = 16'h0150;
+  localparam logic [15:0] A_HEAT_KHEAT = 16'h0154;
+  localparam logic [15:0] A_HEAT_SHIFT = 16'h0158;
+  localparam logic [15:0] A_HEAT_INIT = 16'h015C;
+  localparam logic [15:0] A_ACK_DEADLINE = 16'h0160;
+  localparam logic [15:0] A_LOOP_LATENCY = 16'h0164;
+  localparam logic [15:0] A_VIEW_PERIOD = 16'h0168;
+  localparam logic [15:0] A_FIT_DET_FLOOR = 16'h016C;
+  localparam logic [15:0] A_MA_REF = 16'h0200;
+  localparam logic [15:0] A_GAMMA = 16'h0204;
+  localparam logic [15:0] A_P_REF = 16'h0208;
+  localparam logic [15:0] A_BLEND = 16'h020C;
+  localparam logic [15:0] A_ORGAN_START = 16'h0210;
+  localparam logic [15:0] A_ORGAN_WIDTH = 16'h0214;
+  localparam logic [15:0] A_ORGAN_RAMP = 16'h0218;
+  localparam logic [15:0] A_ORGAN_FLOOR = 16'h021C;
+  localparam logic [15:0] A_Z_ORIGIN = 16'h0220;
+  localparam logic [15:0] A_Z_SCALE = 16'h0224;
+  localparam logic [15:0] A_SLEW_UP = 16'h0228;
+  localparam logic [15:0] A_SLEW_DOWN = 16'h022C;
+  localparam logic [15:0] A_POWER_CAP = 16'h0230;
+  localparam logic [15:0] A_HEAT_LIMIT = 16'h0234;
+  localparam logic [15:0] A_BUDGET = 16'h0238;
+  localparam logic [15:0] A_FALLBACK = 16'h023C;
+  localparam logic [15:0] A_RB_TOL = 16'h0240;
+  localparam logic [15:0] A_RB_COUNT = 16'h0244;
+  localparam logic [15:0] A_DRV_PCAP_MA = 16'h0300;
+  localparam logic [15:0] A_DRV_RECIP_LO = 16'h0304;
+  localparam logic [15:0] A_DRV_RECIP_HI = 16'h0308;
+  localparam logic [15:0] A_DRV_NOM_INCR = 16'h030C;
+  localparam logic [15:0] A_DRV_WINDOW = 16'h0310;
+
+  localparam logic [31:0] CMD_ENABLE = 32'h01;
+  localparam logic [31:0] CMD_DISABLE = 32'h02;
+  localparam logic [31:0] CMD_COMMIT = 32'h04;
+  localparam logic [31:0] CMD_CANCEL = 32'h08;
+  localparam logic [31:0] CMD_HIST_CLEAR = 32'h10;
+  localparam logic [31:0] CMD_SAFE_CLEAR = 32'h20;
+
+  localparam int ST_ENABLED = 0;
+  localparam int ST_ARMED = 1;
+  localparam int ST_ATTACHED = 2;
+  localparam int ST_DRAINED = 3;
+  localparam int ST_VBUSY = 4;
+  localparam int ST_HIST_KEPT = 6;
+  localparam int ST_FIRST = 7;
+
+  localparam int R_MIN_MAX = 0;
+  localparam int R_MIN_POWER = 1;
+  localparam int R_MIN_HEAT = 2;
+  localparam int R_MIN_BUDGET = 3;
+  localparam int R_FB_RANGE = 4;
+  localparam int R_FB_POWER = 5;
+  localparam int R_FB_HEAT = 6;
+  localparam int R_FB_BUDGET = 7;
+  localparam int R_BUDGET_LOWERED = 9;
+  localparam int R_STATIC_RANGE = 10;
+  localparam int R_HEAT_BELOW = 11;
+  localparam int R_NOT_DRAINED = 12;
+
+  localparam logic [7:0] EV_APB_REF = 8'h0A;
+  localparam logic [7:0] EV_COMMIT_REF = 8'h09;
+  localparam logic [7:0] EV_COMMIT_DONE = 8'h0B;
+  localparam logic [7:0] EV_ENABLE_REF = 8'h0C;
+
+  localparam int REF_UNMAPPED = 0;
+  localparam int REF_READ_ONLY = 1;
+  localparam int REF_STROBE = 2;
+  localparam int REF_STATIC = 3;
+  localparam int REF_SHADOW = 4;
+  localparam int REF_COMMAND = 5;
+
+  localparam int INT_EVT_PENDING = 0;
+  localparam int INT_EVT_OVERFLOW = 1;
+  localparam int INT_SAFE_ENTRY = 2;
+  localparam int INT_COMMIT_DONE = 3;
+  localparam int INT_COMMIT_REF = 4;
+  localparam int INT_ENABLE_REF = 5;
+
+  // --------------------------------------------------------------------------
+  // Design under test and its surroundings
+  // --------------------------------------------------------------------------
+  logic        clk;
+  logic        rst_n;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  wire  [31:0] prdata;
+  wire         pready;
+  wire         pslverr;
+  wire         irq;
+
+  wire  [10:0] cfg_nch;
+  wire  [ 3:0] cfg_nrg;
+  wire  [12:0] cfg_nviews;
+  wire  [ 8:0] cfg_lookahead;
+  wire         cfg_helical;
+  wire         cfg_lead_last;
+  wire  [ 7:0] cfg_kv;
+  wire  [15:0] cfg_ma_min;
+  wire  [15:0] cfg_ma_max;
+  wire  [15:0] cfg_bhc_c1;
+  wire  [15:0] cfg_bhc_c2;
+  wire  [15:0] cfg_bhc_c3;
+  wire  [31:0] cfg_heat_kcool;
+  wire  [15:0] cfg_heat_kheat;
+  wire  [ 5:0] cfg_heat_shift;
+  wire  [31:0] cfg_heat_init;
+  wire  [15:0] cfg_ack_deadline;
+  wire  [ 8:0] cfg_loop_latency;
+  wire  [23:0] cfg_view_period;
+  wire  [31:0] cfg_fit_det_floor;
+  wire  [15:0] shd_ma_ref;
+  wire  [15:0] shd_gamma;
+  wire  [15:0] shd_p_ref;
+  wire  [15:0] shd_blend;
+  wire  [19:0] shd_organ_start;
+  wire  [19:0] shd_organ_width;
+  wire  [19:0] shd_organ_ramp;
+  wire  [15:0] shd_organ_floor;
+  wire  [31:0] shd_z_origin;
+  wire  [31:0] shd_z_scale;
+  wire  [15:0] shd_slew_up;
+  wire  [15:0] shd_slew_down;
+  wire  [31:0] shd_power_cap;
+  wire  [31:0] shd_heat_limit;
+  wire  [31:0] shd_budget;
+  wire  [15:0] shd_fallback;
+  wire  [15:0] shd_rb_tol;
+  wire  [ 7:0] shd_rb_count;
+  wire  [15:0] drv_pcap_ma;
+  wire  [47:0] drv_heat_recip;
+  wire  [31:0] drv_nom_incr;
+  wire  [11:0] drv_window;
+  wire         reg_enable;
+  wire         cfg_load;
+  wire         commit_armed;
+  wire         hist_clear;
+  wire         heat_init;
+  wire         safe_clear;
+  wire         gtab_req;
+  wire         gtab_we;
+  wire  [12:0] gtab_addr;
+  wire  [31:0] gtab_wdata;
+  logic [31:0] gtab_rdata;
+  wire         ztab_req;
+  wire         ztab_we;
+  wire  [11:0] ztab_addr;
+  wire  [15:0] ztab_wdata;
+  logic [15:0] ztab_rdata;
+
+  logic        ing_busy;
+  logic [15:0] ing_seq_next;
+  logic [15:0] glk_seq_next;
+  logic        ang_attached;
+  logic        glk_done;
+  logic [31:0] lim_heat;
+  logic [31:0] chk_heat;
+  logic        chk_safe;
+  logic [ 7:0] chk_cause;
+  logic [ 3:0] src_valid;
+  logic [ 7:0] src_code          [4];
+  logic [15:0] src_seq           [4];
+  logic [31:0] src_data          [4];
+
+  mbt_reg #(
+      .ORGAN_WINDOW_ON  (ORG),
+      .ZREF_ON          (ZR),
+      .OPPOSITE_ON      (OPP),
+      .BEAM_HARDENING_ON(BHC),
+      .READBACK_ON      (RB)
+  ) dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .mbt_psel                 (psel),
+      .mbt_penable              (penable),
+      .mbt_pwrite               (pwrite),
+      .mbt_paddr                (paddr),
+      .mbt_pwdata               (pwdata),
+      .mbt_pstrb                (pstrb),
+      .mbt_pprot                (pprot),
+      .mbt_prdata               (prdata),
+      .mbt_pready               (pready),
+      .mbt_pslverr              (pslverr),
+      .mbt_irq                  (irq),
+      .mbt_reg_cfg_nch          (cfg_nch),
+      .mbt_reg_cfg_nrg          (cfg_nrg),
+      .mbt_reg_cfg_nviews       (cfg_nviews),
+      .mbt_reg_cfg_lookahead    (cfg_lookahead),
+      .mbt_reg_cfg_helical      (cfg_helical),
+      .mbt_reg_cfg_lead_last    (cfg_lead_last),
+      .mbt_reg_cfg_kv           (cfg_kv),
+      .mbt_reg_cfg_ma_min       (cfg_ma_min),
+      .mbt_reg_cfg_ma_max       (cfg_ma_max),
+      .mbt_reg_cfg_bhc_c1       (cfg_bhc_c1),
+      .mbt_reg_cfg_bhc_c2       (cfg_bhc_c2),
+      .mbt_reg_cfg_bhc_c3       (cfg_bhc_c3),
+      .mbt_reg_cfg_heat_kcool   (cfg_heat_kcool),
+      .mbt_reg_cfg_heat_kheat   (cfg_heat_kheat),
+      .mbt_reg_cfg_heat_shift   (cfg_heat_shift),
+      .mbt_reg_cfg_heat_init    (cfg_heat_init),
+      .mbt_reg_cfg_ack_deadline (cfg_ack_deadline),
+      .mbt_reg_cfg_loop_latency (cfg_loop_latency),
+      .mbt_reg_cfg_view_period  (cfg_view_period),
+      .mbt_reg_cfg_fit_det_floor(cfg_fit_det_floor),
+      .mbt_reg_shd_ma_ref       (shd_ma_ref),
+      .mbt_reg_shd_gamma        (shd_gamma),
+      .mbt_reg_shd_p_ref        (shd_p_ref),
+      .mbt_reg_shd_blend        (shd_blend),
+      .mbt_reg_shd_organ_start  (shd_organ_start),
+      .mbt_reg_shd_organ_width  (shd_organ_width),
+      .mbt_reg_shd_organ_ramp   (shd_organ_ramp),
+      .mbt_reg_shd_organ_floor  (shd_organ_floor),
+      .mbt_reg_shd_z_origin     (shd_z_origin),
+      .mbt_reg_shd_z_scale      (shd_z_scale),
+      .mbt_reg_shd_slew_up      (shd_slew_up),
+      .mbt_reg_shd_slew_down    (shd_slew_down),
+      .mbt_reg_shd_power_cap    (shd_power_cap),
+      .mbt_reg_shd_heat_limit   (shd_heat_limit),
+      .mbt_reg_shd_budget       (shd_budget),
+      .mbt_reg_shd_fallback     (shd_fallback),
+      .mbt_reg_shd_rb_tol       (shd_rb_tol),
+      .mbt_reg_shd_rb_count     (shd_rb_count),
+      .mbt_reg_drv_pcap_ma      (drv_pcap_ma),
+      .mbt_reg_drv_heat_recip   (drv_heat_recip),
+      .mbt_reg_drv_nom_incr     (drv_nom_incr),
+      .mbt_reg_drv_window       (drv_window),
+      .mbt_reg_enable           (reg_enable),
+      .mbt_reg_cfg_load         (cfg_load),
+      .mbt_reg_commit_armed     (commit_armed),
+      .mbt_reg_hist_clear       (hist_clear),
+      .mbt_reg_heat_init        (heat_init),
+      .mbt_reg_safe_clear       (safe_clear),
+      .mbt_reg_gtab_req         (gtab_req),
+      .mbt_reg_gtab_we          (gtab_we),
+      .mbt_reg_gtab_addr        (gtab_addr),
+      .mbt_reg_gtab_wdata       (gtab_wdata),
+      .mbt_ing_gtab_rdata       (gtab_rdata),
+      .mbt_reg_ztab_req         (ztab_req),
+      .mbt_reg_ztab_we          (ztab_we),
+      .mbt_reg_ztab_addr        (ztab_addr),
+      .mbt_reg_ztab_wdata       (ztab_wdata),
+      .mbt_zrf_ztab_rdata       (ztab_rdata),
+      .mbt_ing_busy             (ing_busy),
+      .mbt_ing_seq_next         (ing_seq_next),
+      .mbt_glk_seq_next         (glk_seq_next),
+      .mbt_ang_commit_attached  (ang_attached),
+      .mbt_glk_commit_done      (glk_done),
+      .mbt_lim_heat             (lim_heat),
+      .mbt_chk_heat             (chk_heat),
+      .mbt_chk_safe             (chk_safe),
+      .mbt_chk_cause            (chk_cause),
+      .mbt_ing_evt_valid        (src_valid[0]),
+      .mbt_ing_evt_code         (src_code[0]),
+      .mbt_ing_evt_seq          (src_seq[0]),
+      .mbt_ing_evt_data         (src_data[0]),
+      .mbt_lim_evt_valid        (src_valid[1]),
+      .mbt_lim_evt_code         (src_code[1]),
+      .mbt_lim_evt_seq          (src_seq[1]),
+      .mbt_lim_evt_data         (src_data[1]),
+      .mbt_chk_evt_valid        (src_valid[2]),
+      .mbt_chk_evt_code         (src_code[2]),
+      .mbt_chk_evt_seq          (src_seq[2]),
+      .mbt_chk_evt_data         (src_data[2]),
+      .mbt_glk_evt_valid        (src_valid[3]),
+      .mbt_glk_evt_code         (src_code[3]),
+      .mbt_glk_evt_seq          (src_seq[3]),
+      .mbt_glk_evt_data         (src_data[3])
+  );
+
+  // --------------------------------------------------------------------------
+  // Clock, cycle count, watchdog
+  // --------------------------------------------------------------------------
+  int unsigned cyc;
+  int          errors;
+  string       test_name;
+
+  initial clk = 1'b0;
+  always #1.5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > MAX_CYCLES) begin
+      $display("FAIL watchdog: %0d cycles", cyc);
+      $finish;
+    end
+  end
+
+  task automatic check(input bit cond, input string what);
+    if (!cond) begin
+      errors++;
+      $display("FAIL %s (cycle %0d)", what, cyc);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Table models, read data valid two cycles after the request
+  // --------------------------------------------------------------------------
+  logic [31:0] gmem      [8192];
+  logic [15:0] zmem      [4096];
+  logic [31:0] g_pipe;
+  logic [15:0] z_pipe;
+  logic        g_pend;
+  logic        z_pend;
+  int          gtab_reqs;
+  int          ztab_reqs;
+
+  always @(posedge clk) begin
+    g_pend <= 1'b0;
+    z_pend <= 1'b0;
+    if (gtab_req) begin
+      gtab_reqs <= gtab_reqs + 1;
+      if (gtab_we) gmem[gtab_addr] <= gtab_wdata;
+      else begin
+        g_pipe <= gmem[gtab_addr];
+        g_pend <= 1'b1;
+      end
+      gtab_rdata <= 32'hDEAD_BEEF;
+    end
+    if (g_pend) gtab_rdata <= g_pipe;
+    if (ztab_req) begin
+      ztab_reqs <= ztab_reqs + 1;
+      if (ztab_we) zmem[ztab_addr] <= ztab_wdata;
+      else begin
+        z_pipe <= zmem[ztab_addr];
+        z_pend <= 1'b1;
+      end
+      ztab_rdata <= 16'hBEEF;
+    end
+    if (z_pend) ztab_rdata <= z_pipe;
+  end
+
+  // --------------------------------------------------------------------------
+  // Pulse monitors
+  // --------------------------------------------------------------------------
+  int n_cfg_load;
+  int n_hist_clear;
+  int n_heat_init;
+  int n_safe_clear;
+  bit load_seen_ok;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cfg_load) n_cfg_load <= n_cfg_load + 1;
+      if (hist_clear) n_hist_clear <= n_hist_clear + 1;
+      if (heat_init) n_heat_init <= n_heat_init + 1;
+      if (safe_clear) n_safe_clear <= n_safe_clear + 1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // APB master
+  // --------------------------------------------------------------------------
+  // Signals are driven at the falling edge. Hooks pulse an input in the
+  // setup cycle or in the first access cycle of the next transfer.
+  bit                 hook_attach_access;
+  bit                 hook_done_access;
+  bit          [ 3:0] hook_src_setup;
+  int unsigned        last_decision;
+
+  // One driver process runs every transfer, so that the many call sites stay
+  // small after Verilator inlines the tasks.
+  bit                 xfer_go;
+  bit                 xfer_wr;
+  logic        [15:0] xfer_a;
+  logic        [31:0] xfer_d;
+  logic        [ 3:0] xfer_s;
+  logic        [31:0] xfer_rd;
+  bit                 xfer_err;
+  int                 xfer_ws;
+  event               xfer_done;
+
+  initial begin : apb_driver
+    xfer_go = 1'b0;
+    forever begin
+      wait (xfer_go);
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = xfer_wr;
+      paddr   = xfer_a;
+      pwdata  = xfer_d;
+      pstrb   = xfer_wr ? xfer_s : 4'h0;
+      pprot   = 3'b000;
+      for (int i = 0; i < 4; i++) begin
+        if (hook_src_setup[i]) begin
+          src_valid[i] = 1'b1;
+          src_code[i]  = 8'h10 * 8'(i + 1) + 8'h0F;
+          src_seq[i]   = 16'hA000;
+          src_data[i]  = 32'h5EED_0000 + i;
+        end
+      end
+      @(negedge clk);
+      if (hook_src_setup != 4'h0) src_valid = 4'h0;
+      penable = 1'b1;
+      xfer_ws = 0;
+      if (hook_attach_access) ang_attached = 1'b1;
+      if (hook_done_access) glk_done = 1'b1;
+      last_decision = cyc + 1;
+      while (!pready) begin
+        xfer_ws++;
+        @(negedge clk);
+        if (hook_attach_access) ang_attached = 1'b0;
+        if (hook_done_access) glk_done = 1'b0;
+        if (xfer_ws > 64) begin
+          $display("FAIL APB transfer never completed at 0x%04h", xfer_a);
+          $finish;
+        end
+      end
+      xfer_rd  = prdata;
+      xfer_err = pslverr;
+      @(posedge clk);
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      hook_attach_access = 1'b0;
+      hook_done_access   = 1'b0;
+      hook_src_setup     = 4'h0;
+      xfer_go            = 1'b0;
+      ->xfer_done;
+    end
+  end
+
+  task automatic apb(input bit wr, input logic [15:0] a, input logic [31:0] d, input logic [3:0] s,
+                     output logic [31:0] rd, output bit err, output int ws);
+    xfer_wr = wr;
+    xfer_a  = a;
+    xfer_d  = d;
+    xfer_s  = s;
+    xfer_go = 1'b1;
+    @(xfer_done);
+    rd  = xfer_rd;
+    err = xfer_err;
+    ws  = xfer_ws;
+  endtask
+
+  function automatic logic [31:0] own_apb_data(input int code, input bit w, input logic [15:0] a);
+    return (32'(code) << 17) | (32'(w) << 16) | 32'(a);
+  endfunction
+
+  // The composite operations run in one service process for the same reason
+  // as the driver above.
+  typedef enum int {
+    OP_WR,
+    OP_RD,
+    OP_POP,
+    OP_EXPECT_EVENT,
+    OP_EXPECT_REFUSED
+  } op_t;
+
+  bit           svc_go;
+  op_t          svc_op;
+  bit           svc_w;
+  logic  [15:0] svc_a;
+  logic  [31:0] svc_d;
+  logic  [ 3:0] svc_s;
+  int           svc_code;
+  logic  [ 7:0] svc_evt_code;
+  string        svc_what;
+  logic  [31:0] svc_rd;
+  bit           svc_valid;
+  logic  [ 7:0] svc_c;
+  logic  [15:0] svc_seq;
+  event         svc_done;
+
+  task automatic svc_pop();
+    logic [31:0] head;
+    bit err;
+    int ws;
+    apb(1'b0, A_EVT_HEAD, 32'h0, 4'h0, head, err, ws);
+    check(!err, "EVT_HEAD read refused");
+    svc_valid = head[31];
+    svc_c     = head[7:0];
+    svc_seq   = head[23:8];
+    svc_rd    = 32'h0;
+    if (svc_valid) begin
+      apb(1'b0, A_EVT_DATA, 32'h0, 4'h0, svc_rd, err, ws);
+      check(!err, "EVT_DATA read refused");
+    end
+  endtask
+
+  task automatic svc_expect_event(input logic [7:0] code, input logic [31:0] data);
+    svc_pop();
+    check(svc_valid, {svc_what, ": no event"});
+    if (svc_valid) begin
+      check(svc_c == code, $sformatf("%s: event code %02h, expected %02h", svc_what, svc_c, code));
+      check(svc_rd == data, $sformatf("%s: event data %08h, expected %08h", svc_what, svc_rd, data
+            ));
+      check(svc_seq == ing_seq_next, $sformatf("%s: event seq %04h", svc_what, svc_seq));
+    end
+  endtask
+
+  initial begin : service
+    logic [31:0] r;
+    bit err;
+    int ws;
+    svc_go = 1'b0;
+    forever begin
+      wait (svc_go);
+      case (svc_op)
+        OP_WR: begin
+          apb(1'b1, svc_a, svc_d, 4'hF, r, err, ws);
+          check(!err, $sformatf("write 0x%04h refused", svc_a));
+        end
+        OP_RD: begin
+          apb(1'b0, svc_a, 32'h0, 4'h0, svc_rd, err, ws);
+          check(!err, $sformatf("read 0x%04h refused", svc_a));
+        end
+        OP_POP: svc_pop();
+        OP_EXPECT_EVENT: svc_expect_event(svc_evt_code, svc_d);
+        default: begin
+          apb(svc_w, svc_a, svc_d, svc_s, r, err, ws);
+          check(err, {svc_what, ": not refused"});
+          check(r == 32'h0, {svc_what, ": read data not zero"});
+          check(ws == 1, $sformatf("%s: %0d wait states", svc_what, ws));
+          svc_expect_event(EV_APB_REF, own_apb_data(svc_code, svc_w, svc_a));
+        end
+      endcase
+      svc_go = 1'b0;
+      ->svc_done;
+    end
+  end
+
+  task automatic wr(input logic [15:0] a, input logic [31:0] d);
+    svc_op = OP_WR;
+    svc_a  = a;
+    svc_d  = d;
+    svc_go = 1'b1;
+    @(svc_done);
+  endtask
+
+  task automatic rd(input logic [15:0] a, output logic [31:0] d);
+    svc_op = OP_RD;
+    svc_a  = a;
+    svc_go = 1'b1;
+    @(svc_done);
+    d = svc_rd;
+  endtask
+
+  // pop one event, returns valid
+  task automatic pop(output bit valid, output logic [7:0] code, output logic [15:0] seq,
+                     output logic [31:0] data);
+    svc_op = OP_POP;
+    svc_go = 1'b1;
+    @(svc_done);
+    valid = svc_valid;
+    code  = svc_c;
+    seq   = svc_seq;
+    data  = svc_rd;
+  endtask
+
+  task automatic expect_event(input logic [7:0] code, input logic [31:0] data, input string what);
+    svc_op       = OP_EXPECT_EVENT;
+    svc_evt_code = code;
+    svc_d        = data;
+    svc_what     = what;
+    svc_go       = 1'b1;
+    @(svc_done);
+  endtask
+
+  task automatic drain_events();
+    bit v;
+    logic [7:0] c;
+    logic [15:0] sq;
+    logic [31:0] dd;
+    v = 1'b1;
+    while (v) pop(v, c, sq, dd);
+  endtask
+
+  // refused access: PSLVERR, zero read data, event with the refusal code
+  task automatic expect_refused(input bit w, input logic [15:0] a, input logic [31:0] d,
+                                input logic [3:0] s, input int code, input string what);
+    svc_op   = OP_EXPECT_REFUSED;
+    svc_w    = w;
+    svc_a    = a;
+    svc_d    = d;
+    svc_s    = s;
+    svc_code = code;
+    svc_what = what;
+    svc_go   = 1'b1;
+    @(svc_done);
+  endtask
+
+  task automatic idle(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reference model of the register set and the history
+  // --------------------------------------------------------------------------
+  typedef struct {
+    logic [10:0] nch;
+    logic [3:0]  nrg;
+    logic [12:0] nviews;
+    logic [8:0]  lookahead;
+    logic [1:0]  kv_sel;
+    logic [7:0]  kv[4];
+    logic [15:0] kmin[4];
+    logic [15:0] kmax[4];
+    logic [31:0] kcool;
+    logic [15:0] kheat;
+    logic [5:0]  shift;
+    logic [31:0] heat_init;
+    logic [15:0] ack;
+    logic [23:0] period;
+    logic [31:0] pcap;
+    logic [31:0] heat_limit;
+    logic [31:0] budget;
+    logic [15:0] fallback;
+  } set_t;
+
+  set_t m;
+  bit m_first;
+  bit m_kept;
+  logic [31:0] m_hist_budget;
+  logic [12:0] m_last_n;
+  logic [7:0] m_last_kv;
+  logic [15:0] m_last_min;
+  logic [15:0] m_last_max;
+  int m_commits;
+  bit m_attached;
+
+  function automatic void model_reset();
+    m_first = 1'b1;
+    m_kept = 1'b0;
+    m_hist_budget = 0;
+    m_last_n = 0;
+    m_last_kv = 0;
+    m_last_min = 0;
+    m_last_max = 0;
+    m_commits = 0;
+    m_attached = 1'b0;
+  endfunction
+
+  function automatic bit model_changed();
+    return m_first || (m.nviews != m_last_n) || (m.kv[m.kv_sel] != m_last_kv) ||
+        (m.kmin[m.kv_sel] != m_last_min) || (m.kmax[m.kv_sel] != m_last_max);
+  endfunction
+
+  function automatic logic [15:0] model_reasons(input bit commit, input bit not_drained);
+    logic [15:0] r;
+    longint unsigned kv, mn, mx, fb, n, heat_min, heat_fb, cool, present;
+    bit static_bad;
+    kv = m.kv[m.kv_sel];
+    mn = m.kmin[m.kv_sel];
+    mx = m.kmax[m.kv_sel];
+    fb = m.fallback;
+    n = m.nviews;
+    heat_min = (kv * mn * m.kheat) >> m.shift;
+    heat_fb = (kv * fb * m.kheat) >> m.shift;
+    cool = (longint'(m.heat_limit) * longint'(m.kcool)) >> 32;
+    present = m_first ? m.heat_init : ((lim_heat > chk_heat) ? lim_heat : chk_heat);
+    static_bad = (m.nch < 16) || (m.nch > 1024) || (m.nrg < 1) || (m.nrg > 8) ||
+        (m.nch * m.nrg > 8192) || (n < 600) || (n > 4800) || (n % 2 != 0) ||
+        (m.lookahead < 1) || (m.lookahead > 256) || (kv == 0) || (m.kheat == 0) ||
+        (m.ack == 0) || (m.period < 21);
+    r = 16'h0;
+    r[R_MIN_MAX] = mn > mx;
+    r[R_MIN_POWER] = kv * mn > m.pcap;
+    r[R_MIN_HEAT] = heat_min > cool;
+    r[R_MIN_BUDGET] = n * mn > m.budget;
+    r[R_FB_RANGE] = (fb < mn) || (fb > mx);
+    r[R_FB_POWER] = kv * fb > m.pcap;
+    r[R_FB_HEAT] = heat_fb > cool;
+    r[R_FB_BUDGET] = n * fb > m.budget;
+    if (commit) r[R_BUDGET_LOWERED] = m.budget < m_hist_budget;
+    else r[R_BUDGET_LOWERED] = m_kept && !model_changed() && (m.budget < m_hist_budget);
+    r[R_STATIC_RANGE] = !commit && static_bad;
+    r[R_HEAT_BELOW]   = m.heat_limit < present;
+    r[R_NOT_DRAINED]  = !commit && not_drained;
+    return r;
+  endfunction
+
+  function automatic logic [15:0] model_pcap_ma();
+    longint unsigned q;
+    q = longint'(m.pcap) / longint'(m.kv[m.kv_sel]);
+    return (q > 65535) ? 16'hFFFF : 16'(q);
+  endfunction
+
+  function automatic logic [47:0] model_recip();
+    return 48'((64'd1 << 40) / (longint'(m.kv[m.kv_sel]) * longint'(m.kheat)));
+  endfunction
+
+  function automatic logic [31:0] model_incr();
+    return 32'((64'd1 << 32) / longint'(m.nviews));
+  endfunction
+
+  function automatic logic [11:0] model_window();
+    return 12'(m.nviews / 2);
+  endfunction
+
+  // write the whole model set to the design
+  task automatic load_set();
+    wr(A_GEOMETRY, {12'd0, m.nrg, 5'd0, m.nch});
+    wr(A_NVIEWS, 32'(m.nviews));
+    wr(A_LOOKAHEAD, 32'(m.lookahead));
+    wr(A_KV_SEL, 32'(m.kv_sel));
+    for (int i = 0; i < 4; i++) begin
+      wr(A_KV0 + 16'(8 * i), 32'(m.kv[i]));
+      wr(A_KV0_LIMITS + 16'(8 * i), {m.kmax[i], m.kmin[i]});
+    end
+    wr(A_HEAT_KCOOL, m.kcool);
+    wr(A_HEAT_KHEAT, 32'(m.kheat));
+    wr(A_HEAT_SHIFT, 32'(m.shift));
+    wr(A_HEAT_INIT, m.heat_init);
+    wr(A_ACK_DEADLINE, 32'(m.ack));
+    wr(A_VIEW_PERIOD, 32'(m.period));
+    load_shadow();
+  endtask
+
+  task automatic load_shadow();
+    wr(A_POWER_CAP, m.pcap);
+    wr(A_HEAT_LIMIT, m.heat_limit);
+    wr(A_BUDGET, m.budget);
+    wr(A_FALLBACK, 32'(m.fallback));
+  endtask
+
+  function automatic void baseline();
+    m.nch = 64;
+    m.nrg = 4;
+    m.nviews = 1200;
+    m.lookahead = 8;
+    m.kv_sel = 0;
+    m.kv[0] = 120;
+    m.kmin[0] = 320;
+    m.kmax[0] = 12800;
+    m.kv[1] = 100;
+    m.kmin[1] = 320;
+    m.kmax[1] = 12800;
+    m.kv[2] = 80;
+    m.kmin[2] = 160;
+    m.kmax[2] = 8000;
+    m.kv[3] = 140;
+    m.kmin[3] = 400;
+    m.kmax[3] = 9600;
+    m.kcool = 32'd4294967;
+    m.kheat = 1000;
+    m.shift = 10;
+    m.heat_init = 1000;
+    m.ack = 100;
+    m.period = 1000;
+    m.pcap = 2000000;
+    m.heat_limit = 32'h4000_0000;
+    m.budget = 5000000;
+    m.fallback = 1600;
+  endfunction
+
+  // wait for the end of a validation
+  task automatic wait_valid();
+    logic [31:0] st;
+    st = 32'h10;
+    while (st[ST_VBUSY]) rd(A_STATUS, st);
+  endtask
+
+  function automatic bit env_not_drained();
+    return ing_busy || (ing_seq_next != glk_seq_next) || m_attached;
+  endfunction
+
+  // enable through the design and check the outcome against the model
+  task automatic run_enable(input string what, output bit passed);
+    logic [15:0] exp;
+    logic [31:0] vr, st;
+    bit changed, first;
+    int loads, clears, inits;
+    exp = model_reasons(1'b0, env_not_drained());
+    changed = model_changed();
+    first = m_first;
+    loads = n_cfg_load;
+    clears = n_hist_clear;
+    inits = n_heat_init;
+    wr(A_CMD, CMD_ENABLE);
+    wait_valid();
+    rd(A_VAL_RESULT, vr);
+    check(vr == {14'd0, 1'b1, 1'b0, exp}, $sformatf(
+          "%s: VAL_RESULT %08h, expected reasons %04h", what, vr, exp));
+    rd(A_STATUS, st);
+    passed = (exp == 16'h0);
+    check(st[ST_ENABLED] == passed, {what, ": enable state"});
+    check(n_cfg_load == loads + (passed ? 1 : 0), {what, ": cfg_load pulses"});
+    check(n_hist_clear == clears + ((passed && changed) ? 1 : 0), {what, ": hist_clear pulses"});
+    check(n_heat_init == inits + ((passed && first) ? 1 : 0), {what, ": heat_init pulses"});
+    if (passed) begin
+      check(drv_pcap_ma == model_pcap_ma(), {what, ": pcap_ma"});
+      check(drv_heat_recip == model_recip(), {what, ": heat recip"});
+      check(drv_nom_incr == model_incr(), {what, ": nominal increment"});
+      check(drv_window == model_window(), {what, ": window"});
+      m_first = 1'b0;
+      m_kept = 1'b1;
+      m_hist_budget = m.budget;
+      m_last_n = m.nviews;
+      m_last_kv = m.kv[m.kv_sel];
+      m_last_min = m.kmin[m.kv_sel];
+      m_last_max = m.kmax[m.kv_sel];
+    end else begin
+      expect_event(EV_ENABLE_REF, {16'h0, exp}, {what, ": refusal event"});
+    end
+  endtask
+
+  task automatic run_commit(input string what, output bit passed);
+    logic [15:0] exp;
+    logic [31:0] vr, st;
+    exp = model_reasons(1'b1, 1'b0);
+    wr(A_CMD, CMD_COMMIT);
+    wait_valid();
+    rd(A_VAL_RESULT, vr);
+    check(vr == {14'd0, 1'b1, 1'b1, exp}, $sformatf(
+          "%s: VAL_RESULT %08h, expected reasons %04h", what, vr, exp));
+    rd(A_STATUS, st);
+    passed = (exp == 16'h0);
+    check(st[ST_ARMED] == passed, {what, ": armed state"});
+    if (passed) begin
+      check(drv_pcap_ma == model_pcap_ma(), {what, ": pcap_ma"});
+      check(drv_heat_recip == model_recip(), {what, ": heat recip"});
+    end else begin
+      expect_event(EV_COMMIT_REF, {16'h0, exp}, {what, ": refusal event"});
+    end
+  endtask
+
+  // validations run in their own process to keep the call sites small
+  bit    val_go;
+  bit    val_is_commit;
+  string val_what;
+  bit    val_passed;
+  event  val_done_ev;
+
+  initial begin : validator
+    val_go = 1'b0;
+    forever begin
+      wait (val_go);
+      if (val_is_commit) run_commit(val_what, val_passed);
+      else run_enable(val_what, val_passed);
+      val_go = 1'b0;
+      ->val_done_ev;
+    end
+  end
+
+  task automatic do_enable(input string what, output bit passed);
+    val_is_commit = 1'b0;
+    val_what      = what;
+    val_go        = 1'b1;
+    @(val_done_ev);
+    passed = val_passed;
+  endtask
+
+  task automatic do_commit(input string what, output bit passed);
+    val_is_commit = 1'b1;
+    val_what      = what;
+    val_go        = 1'b1;
+    @(val_done_ev);
+    passed = val_passed;
+  endtask
+
+  task automatic disable_block();
+    wr(A_CMD, CMD_DISABLE);
+  endtask
+
+  // attach in the next cycle and complete later, as angle and link do
+  task automatic attach_now();
+    @(negedge clk);
+    check(commit_armed, "attach while not armed");
+    ang_attached = 1'b1;
+    @(negedge clk);
+    ang_attached = 1'b0;
+    m_hist_budget = m.budget;
+    m_attached = 1'b1;
+  endtask
+
+  task automatic complete_now();
+    @(negedge clk);
+    glk_done = 1'b1;
+    @(negedge clk);
+    glk_done = 1'b0;
+    m_commits++;
+    m_attached = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  task automatic env_reset();
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = 16'h0;
+    pwdata       = 32'h0;
+    pstrb        = 4'h0;
+    pprot        = 3'h0;
+    ing_busy     = 1'b0;
+    ing_seq_next = 16'h0123;
+    glk_seq_next = 16'h0123;
+    ang_attached = 1'b0;
+    glk_done     = 1'b0;
+    lim_heat     = 32'h0;
+    chk_heat     = 32'h0;
+    chk_safe     = 1'b1;
+    chk_cause    = 8'h40;
+    src_valid    = 4'h0;
+    for (int i = 0; i < 4; i++) begin
+      src_code[i] = 8'h0;
+      src_seq[i]  = 16'h0;
+      src_data[i] = 32'h0;
+    end
+    hook_attach_access = 1'b0;
+    hook_done_access   = 1'b0;
+    hook_src_setup     = 4'h0;
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!pready, "PREADY high during reset");
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  // ==========================================================================
+  // Test: APB protocol, map and refusals
+  // ==========================================================================
+  typedef struct {
+    logic [15:0] a;
+    logic [31:0] mask;
+    bit          on;
+    bit          is_static;
+  } rw_t;
+
+  rw_t rw_list[$];
+
+  function automatic void build_rw_list();
+    rw_list = {};
+    rw_list.push_back('{A_GEOMETRY, 32'h000F_07FF, 1, 1});
+    rw_list.push_back('{A_NVIEWS, 32'h1FFF, 1, 1});
+    rw_list.push_back('{A_LOOKAHEAD, 32'h1FF, 1, 1});
+    rw_list.push_back('{A_SCAN_MODE, 32'h3, 1, 1});
+    rw_list.push_back('{A_KV_SEL, 32'h3, 1, 1});
+    for (int i = 0; i < 4; i++) begin
+      rw_list.push_back('{A_KV0 + 16'(8 * i), 32'hFF, 1, 1});
+      rw_list.push_back('{A_KV0_LIMITS + 16'(8 * i), 32'hFFFF_FFFF, 1, 1});
+    end
+    rw_list.push_back('{A_BHC_C1, 32'hFFFF, BHC != 0, 1});
+    rw_list.push_back('{A_BHC_C2, 32'hFFFF, BHC != 0, 1});
+    rw_list.push_back('{A_BHC_C3, 32'hFFFF, BHC != 0, 1});
+    rw_list.push_back('{A_HEAT_KCOOL, 32'hFFFF_FFFF, 1, 1});
+    rw_list.push_back('{A_HEAT_KHEAT, 32'hFFFF, 1, 1});
+    rw_list.push_back('{A_HEAT_SHIFT, 32'h3F, 1, 1});
+    rw_list.push_back('{A_HEAT_INIT, 32'hFFFF_FFFF, 1, 1});
+    rw_list.push_back('{A_ACK_DEADLINE, 32'hFFFF, 1, 1});
+    rw_list.push_back('{A_LOOP_LATENCY, 32'h1FF, RB != 0, 1});
+    rw_list.push_back('{A_VIEW_PERIOD, 32'hFF_FFFF, 1, 1});
+    rw_list.push_back('{A_FIT_DET_FLOOR, 32'hFFFF_FFFF, 1, 1});
+    rw_list.push_back('{A_MA_REF, 32'hFFFF, 1, 0});
+    rw_list.push_back('{A_GAMMA, 32'hFFFF, 1, 0});
+    rw_list.push_back('{A_P_REF, 32'hFFFF, 1, 0});
+    rw_list.push_back('{A_BLEND, 32'hFFFF, OPP != 0, 0});
+    rw_list.push_back('{A_ORGAN_START, 32'hF_FFFF, ORG != 0, 0});
+    rw_list.push_back('{A_ORGAN_WIDTH, 32'hF_FFFF, ORG != 0, 0});
+    rw_list.push_back('{A_ORGAN_RAMP, 32'hF_FFFF, ORG != 0, 0});
+    rw_list.push_back('{A_ORGAN_FLOOR, 32'hFFFF, ORG != 0, 0});
+    rw_list.push_back('{A_Z_ORIGIN, 32'hFFFF_FFFF, ZR != 0, 0});
+    rw_list.push_back('{A_Z_SCALE, 32'hFFFF_FFFF, ZR != 0, 0});
+    rw_list.push_back('{A_SLEW_UP, 32'hFFFF, 1, 0});
+    rw_list.push_back('{A_SLEW_DOWN, 32'hFFFF, 1, 0});
+    rw_list.push_back('{A_POWER_CAP, 32'hFFFF_FFFF, 1, 0});
+    rw_list.push_back('{A_HEAT_LIMIT, 32'hFFFF_FFFF, 1, 0});
+    rw_list.push_back('{A_BUDGET, 32'hFFFF_FFFF, 1, 0});
+    rw_list.push_back('{A_FALLBACK, 32'hFFFF, 1, 0});
+    rw_list.push_back('{A_RB_TOL, 32'hFFFF, RB != 0, 0});
+    rw_list.push_back('{A_RB_COUNT, 32'hFF, RB != 0, 0});
+  endfunction
+
+  logic [15:0] ro_list[] = '{
+      A_FEATURE,
+      A_STATUS,
+      A_VAL_RESULT,
+      A_SEQ,
+      A_HEAT_LIM,
+      A_HEAT_CHK,
+      A_COMMIT_COUNT,
+      A_EVT_STATUS,
+      A_EVT_HEAD,
+      A_EVT_DATA,
+      A_EVT_DROPS,
+      A_DRV_PCAP_MA,
+      A_DRV_RECIP_LO,
+      A_DRV_RECIP_HI,
+      A_DRV_NOM_INCR,
+      A_DRV_WINDOW
+  };
+
+  task automatic test_apb();
+    logic [31:0] r, v, exp;
+    bit err;
+    int ws;
+    int unsigned t0;
+    bit passed;
+
+    build_rw_list();
+
+    // reset values and the feature register
+    rd(A_FEATURE, r);
+    exp = {27'd0, 1'(RB), 1'(BHC), 1'(OPP), 1'(ZR), 1'(ORG)};
+    check(r == exp, $sformatf("FEATURE %08h, expected %08h", r, exp));
+    foreach (rw_list[i]) begin
+      rd(rw_list[i].a, r);
+      check(r == 32'h0, $sformatf("reset value of 0x%04h is %08h", rw_list[i].a, r));
+    end
+    rd(A_STATUS, r);
+    check(r == {16'h0, chk_cause, 8'h80 | 8'h20 | 8'h08}, $sformatf("reset STATUS %08h", r));
+    rd(A_CMD, r);
+    check(r == 32'h0, "CMD reads zero");
+
+    // write and read back every RW register, feature registers stay zero
+    foreach (rw_list[i]) begin
+      v = $urandom();
+      wr(rw_list[i].a, v);
+      rd(rw_list[i].a, r);
+      exp = rw_list[i].on ? (v & rw_list[i].mask) : 32'h0;
+      check(r == exp, $sformatf("readback 0x%04h: %08h, expected %08h", rw_list[i].a, r, exp));
+    end
+    wr(A_KV_SEL, 2);
+    wr(A_KV0 + 16, 32'h77);
+    wr(A_KV0_LIMITS + 16, 32'h1234_0567);
+    check(cfg_kv == 8'h77 && cfg_ma_min == 16'h0567 && cfg_ma_max == 16'h1234, "active kV entry");
+    wr(A_KV_SEL, 0);
+    rd(A_KV0, r);
+    check(cfg_kv == r[7:0], "kV select back to entry 0");
+    if (BHC == 0) check(cfg_bhc_c1 == 0 && cfg_bhc_c2 == 0 && cfg_bhc_c3 == 0, "bhc outputs zero");
+    if (ZR == 0) check(shd_z_origin == 0 && shd_z_scale == 0, "z outputs zero");
+    if (RB == 0)
+      check(cfg_loop_latency == 0 && shd_rb_tol == 0 && shd_rb_count == 0, "readback outputs zero");
+    if (ORG == 0) check(shd_organ_start == 0 && shd_organ_floor == 0, "organ outputs zero");
+    if (OPP == 0) check(shd_blend == 0, "blend output zero");
+
+    // wait states of register accesses
+    apb(1'b0, A_NVIEWS, 0, 0, r, err, ws);
+    check(ws == 1 && !err, $sformatf("register read %0d wait states", ws));
+    apb(1'b1, A_NVIEWS, 1200, 4'hF, r, err, ws);
+    check(ws == 1 && !err, $sformatf("register write %0d wait states", ws));
+
+    // back-to-back transfers take three cycles each
+    t0 = cyc;
+    for (int i = 0; i < 8; i++) apb(1'b1, A_MA_REF, 32'(i), 4'hF, r, err, ws);
+    check(cyc - t0 == 24, $sformatf("8 back-to-back writes took %0d cycles", cyc - t0));
+    rd(A_MA_REF, r);
+    check(r == 7, "last back-to-back write");
+
+    // table windows
+    for (int i = 0; i < 16; i++) begin
+      apb(1'b1, 16'h8000 + 16'(4 * (i * 511 % 8192)), 32'hC000_0000 + 32'(i), 4'hF, r, err, ws);
+      check(!err && ws == 1, $sformatf("gain table write, %0d wait states", ws));
+    end
+    for (int i = 0; i < 16; i++) begin
+      apb(1'b0, 16'h8000 + 16'(4 * (i * 511 % 8192)), 0, 0, r, err, ws);
+      check(!err && ws == TAB_RD_LAT + 2, $sformatf("gain table read, %0d wait states", ws));
+      check(r == 32'hC000_0000 + 32'(i), $sformatf("gain table entry %0d: %08h", i, r));
+    end
+    apb(1'b1, 16'hFFFC, 32'hFFFF_FFFF, 4'hF, r, err, ws);
+    apb(1'b0, 16'hFFFC, 0, 0, r, err, ws);
+    check(r == 32'hFFFF_FFFF && gmem[8191] == 32'hFFFF_FFFF, "last gain entry");
+    if (ZR != 0) begin
+      for (int i = 0; i < 8; i++) begin
+        apb(1'b1, 16'h4000 + 16'(4 * (i * 585)), 32'hABCD_0000 + 32'(i * 3), 4'hF, r, err, ws);
+        check(!err && ws == 1, "z table write");
+      end
+      for (int i = 0; i < 8; i++) begin
+        apb(1'b0, 16'h4000 + 16'(4 * (i * 585)), 0, 0, r, err, ws);
+        check(!err && ws == TAB_RD_LAT + 2, "z table read wait states");
+        check(r == 32'(i * 3), $sformatf("z table entry %0d: %08h", i, r));
+      end
+    end else begin
+      expect_refused(1'b1, 16'h4000, 32'h1, 4'hF, REF_UNMAPPED, "z window left out, write");
+      expect_refused(1'b0, 16'h7FFC, 32'h0, 4'h0, REF_UNMAPPED, "z window left out, read");
+      check(ztab_reqs == 0, "no z request when left out");
+    end
+
+    // unmapped addresses
+    expect_refused(1'b0, 16'h0FFC, 0, 0, REF_UNMAPPED, "unmapped read 0x0FFC");
+    expect_refused(1'b1, 16'h0400, 1, 4'hF, REF_UNMAPPED, "statistics range write");
+    expect_refused(1'b0, 16'h04FC, 0, 0, REF_UNMAPPED, "statistics range read");
+    expect_refused(1'b1, 16'h1000, 1, 4'hF, REF_UNMAPPED, "gap write 0x1000");
+    expect_refused(1'b0, 16'h3FFC, 0, 0, REF_UNMAPPED, "gap read 0x3FFC");
+    expect_refused(1'b1, 16'h0028, 1, 4'hF, REF_UNMAPPED, "hole write 0x0028");
+
+    // read-only registers
+    foreach (ro_list[i]) begin
+      rd(ro_list[i], v);
+      expect_refused(1'b1, ro_list[i], 32'hFFFF_FFFF, 4'hF, REF_READ_ONLY, $sformatf(
+                     "read-only 0x%04h", ro_list[i]));
+      if (ro_list[i] != A_EVT_HEAD && ro_list[i] != A_EVT_STATUS && ro_list[i] != A_EVT_DATA) begin
+        rd(ro_list[i], r);
+        check(r == v, $sformatf("read-only 0x%04h changed", ro_list[i]));
+      end
+    end
+
+    // partial strobes
+    wr(A_BUDGET, 32'h1111_1111);
+    expect_refused(1'b1, A_BUDGET, 32'h2222_2222, 4'h7, REF_STROBE, "strobe 0111");
+    expect_refused(1'b1, A_BUDGET, 32'h2222_2222, 4'h0, REF_STROBE, "strobe 0000");
+    expect_refused(1'b1, A_NVIEWS, 32'h2222_2222, 4'h1, REF_STROBE, "strobe 0001 static");
+    expect_refused(1'b1, A_CMD, CMD_SAFE_CLEAR, 4'hE, REF_STROBE, "strobe command");
+    expect_refused(1'b1, 16'h8000, 32'h0, 4'h3, REF_STROBE, "strobe table");
+    rd(A_BUDGET, r);
+    check(r == 32'h1111_1111, "strobe-refused write changed the register");
+    rd(A_FEATURE, r);
+    apb(1'b0, A_FEATURE, 0, 4'h0, r, err, ws);
+    check(!err, "read with zero strobe");
+
+    // command format
+    expect_refused(1'b1, A_CMD, 32'h0, 4'hF, REF_COMMAND, "command without a bit");
+    expect_refused(1'b1, A_CMD, 32'h3, 4'hF, REF_COMMAND, "command with two bits");
+    expect_refused(1'b1, A_CMD, CMD_COMMIT, 4'hF, REF_COMMAND, "commit while disabled");
+    expect_refused(1'b1, A_CMD, CMD_CANCEL, 4'hF, REF_COMMAND, "cancel while not armed");
+
+    // static and table locks while not drained
+    ing_busy = 1'b1;
+    expect_refused(1'b1, A_NVIEWS, 1200, 4'hF, REF_STATIC, "static write, ingest busy");
+    expect_refused(1'b0, 16'h8000, 0, 0, REF_STATIC, "table read, ingest busy");
+    expect_refused(1'b1, A_CMD, CMD_HIST_CLEAR, 4'hF, REF_COMMAND, "history clear, ingest busy");
+    rd(A_NVIEWS, r);
+    check(r == 1200, "static register readable while locked");
+    ing_busy = 1'b0;
+    glk_seq_next = ing_seq_next - 1;
+    expect_refused(1'b1, A_HEAT_INIT, 5, 4'hF, REF_STATIC, "static write, record in flight");
+    if (ZR != 0) expect_refused(1'b1, 16'h4000, 0, 4'hF, REF_STATIC, "z write, record in flight");
+    rd(A_STATUS, r);
+    check(!r[ST_DRAINED], "DRAINED low with a record in flight");
+    glk_seq_next = ing_seq_next;
+    wr(A_CMD, CMD_HIST_CLEAR);
+    rd(A_STATUS, r);
+    check(r[ST_DRAINED], "DRAINED high");
+
+    // locks while enabled and during validation
+    baseline();
+    load_set();
+    wr(A_CMD, CMD_ENABLE);
+    expect_refused(1'b1, A_NVIEWS, 1200, 4'hF, REF_STATIC, "static write during validation");
+    expect_refused(1'b1, A_BUDGET, 1, 4'hF, REF_SHADOW, "shadow write during validation");
+    expect_refused(1'b0, 16'h8000, 0, 0, REF_STATIC, "table read during validation");
+    expect_refused(1'b1, A_CMD, CMD_ENABLE, 4'hF, REF_COMMAND, "enable during validation");
+    expect_refused(1'b1, A_CMD, CMD_HIST_CLEAR, 4'hF, REF_COMMAND,
+                   "history clear during validation");
+    wait_valid();
+    rd(A_STATUS, r);
+    check(r[ST_ENABLED], "baseline enable");
+    expect_refused(1'b1, A_LOOKAHEAD, 9, 4'hF, REF_STATIC, "static write while enabled");
+    expect_refused(1'b1, 16'h8004, 9, 4'hF, REF_STATIC, "table write while enabled");
+    expect_refused(1'b0, 16'hFFFC, 0, 0, REF_STATIC, "table read while enabled");
+    expect_refused(1'b1, A_CMD, CMD_ENABLE, 4'hF, REF_COMMAND, "enable while enabled");
+    expect_refused(1'b1, A_CMD, CMD_HIST_CLEAR, 4'hF, REF_COMMAND, "history clear while enabled");
+    wr(A_SLEW_UP, 32'h10);
+    wr(A_INT_ENABLE, 32'h0);
+    if (BHC == 0) begin
+      apb(1'b1, A_BHC_C1, 32'h1234, 4'hF, r, err, ws);
+      check(!err, "left-out static register write while enabled is not refused");
+      apb(1'b1, A_BHC_C2, 32'h1234, 4'h1, r, err, ws);
+      check(!err, "left-out register write with partial strobe is not refused");
+    end
+    if (RB == 0) begin
+      apb(1'b1, A_LOOP_LATENCY, 32'h1234, 4'hF, r, err, ws);
+      check(!err, "left-out loop latency write is not refused");
+    end
+    disable_block();
+    rd(A_STATUS, r);
+    check(!r[ST_ENABLED], "disabled");
+    check(gtab_reqs == 34, $sformatf("gain table requests %0d", gtab_reqs));
+    drain_events();
+
+    // reset in mid-transfer, then an access in the first cycle after reset
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 16'hFFFC;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(!pready, "PREADY low in reset");
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = A_FEATURE;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr, "access right after reset completes");
+    check(prdata == {27'd0, 1'(RB), 1'(BHC), 1'(OPP), 1'(ZR), 1'(ORG)}, "first read after reset");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd(A_BUDGET, r);
+    check(r == 0, "reset cleared the shadow set");
+    rd(A_STATUS, r);
+    check(r[ST_FIRST] && !r[ST_ENABLED], "reset state");
+
+    // access phase already present in the first cycle after reset
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b1;
+    pwrite  = 1'b1;
+    paddr   = A_MA_REF;
+    pwdata  = 32'h55;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    check(!pready, "PREADY low in reset with access");
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr, "completion after reset");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd(A_MA_REF, r);
+    check(r == 32'h55, "write decided in the first cycle after reset");
+  endtask
+
+  // ==========================================================================
+  // Test: validation refusals on enable and commit, derived constants
+  // ==========================================================================
+  task automatic enable_case(input int bit_index, input string what);
+    logic [15:0] exp;
+    bit passed;
+    exp = model_reasons(1'b0, env_not_drained());
+    check(exp[bit_index], {what, ": case does not hit its reason"});
+    do_enable(what, passed);
+    check(!passed, {what, ": enabled"});
+    if (passed) disable_block();
+  endtask
+
+  task automatic boundary_case(input bit expect_pass, input string what);
+    bit passed;
+    wr(A_CMD, CMD_HIST_CLEAR);
+    m_kept = 1'b0;
+    load_set();
+    do_enable(what, passed);
+    check(passed == expect_pass, {what, ": outcome"});
+    if (passed) disable_block();
+  endtask
+
+  task automatic commit_case(input int bit_index, input string what);
+    logic [15:0] exp;
+    bit passed;
+    load_shadow();
+    exp = model_reasons(1'b1, 1'b0);
+    check(exp[bit_index], {what, ": case does not hit its reason"});
+    do_commit(what, passed);
+    check(!passed, {what, ": armed"});
+    if (passed) wr(A_CMD, CMD_CANCEL);
+  endtask
+
+  task automatic test_valid();
+    set_t keep;
+    bit passed;
+    logic [31:0] r;
+
+    baseline();
+    wr(A_INT_ENABLE, 32'h3F);
+
+    // every enable refusal, each from the baseline
+    keep = m;
+    m.heat_init = m.heat_limit + 1;
+    load_set();
+    enable_case(R_HEAT_BELOW, "enable, heat limit below the initial heat");
+    rd(A_INT_STATUS, r);
+    check(r[INT_ENABLE_REF], "ENABLE_REF interrupt");
+    @(negedge clk);
+    check(irq, "irq for ENABLE_REF");
+    wr(A_INT_STATUS, 32'h20);
+    rd(A_INT_STATUS, r);
+    check(!r[INT_ENABLE_REF], "ENABLE_REF cleared");
+    m = keep;
+    m.kmax[0] = 300;
+    load_set();
+    enable_case(R_MIN_MAX, "enable, min above max");
+    m = keep;
+    m.pcap = 38399;
+    load_set();
+    enable_case(R_MIN_POWER, "enable, min above power cap");
+    m = keep;
+    m.heat_limit = 30000000;
+    load_set();
+    enable_case(R_MIN_HEAT, "enable, min above heat equilibrium");
+    m = keep;
+    m.budget = 383999;
+    load_set();
+    enable_case(R_MIN_BUDGET, "enable, N x min above budget");
+    m = keep;
+    m.fallback = 300;
+    load_set();
+    enable_case(R_FB_RANGE, "enable, fallback below min");
+    m = keep;
+    m.fallback = 12801;
+    load_set();
+    enable_case(R_FB_RANGE, "enable, fallback above max");
+    m = keep;
+    m.pcap = 100000;
+    load_set();
+    enable_case(R_FB_POWER, "enable, fallback above power cap");
+    m = keep;
+    m.heat_limit = 100000000;
+    load_set();
+    enable_case(R_FB_HEAT, "enable, fallback above heat equilibrium");
+    m = keep;
+    m.budget = 1000000;
+    load_set();
+    enable_case(R_FB_BUDGET, "enable, N x fallback above budget");
+
+    // static ranges
+    m = keep;
+    m.nch = 15;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, NCH 15");
+    m.nch = 1025;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, NCH 1025");
+    m = keep;
+    m.nrg = 0;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, NRG 0");
+    m.nrg = 9;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, NRG 9");
+    m = keep;
+    m.nviews = 599;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, N 599");
+    m.nviews = 4802;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, N 4802");
+    m.nviews = 1201;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, N odd");
+    m = keep;
+    m.lookahead = 0;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, d 0");
+    m.lookahead = 257;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, d 257");
+    m = keep;
+    m.kv[0] = 0;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, kV 0");
+    m = keep;
+    m.kheat = 0;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, k_heat 0");
+    m = keep;
+    m.ack = 0;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, ack deadline 0");
+    m = keep;
+    m.period = 20;
+    load_set();
+    enable_case(R_STATIC_RANGE, "enable, view period 20");
+
+    // not drained
+    m = keep;
+    load_set();
+    ing_busy = 1'b1;
+    enable_case(R_NOT_DRAINED, "enable, ingest busy");
+    ing_busy = 1'b0;
+    glk_seq_next = ing_seq_next + 2;
+    enable_case(R_NOT_DRAINED, "enable, records in flight");
+    glk_seq_next = ing_seq_next;
+
+    // largest legal geometry passes, then the first enable loads the heat
+    m = keep;
+    m.nch = 1024;
+    m.nrg = 8;
+    m.nviews = 4800;
+    m.lookahead = 256;
+    m.budget = 32'd200_000_000;
+    load_set();
+    do_enable("enable, largest geometry", passed);
+    check(passed, "largest geometry enabled");
+    disable_block();
+
+    // every cap met with equality passes, one unit beyond refuses
+    m = keep;
+    m.fallback = m.kmin[0];
+    m.kcool = 32'h8000_0000;
+    m.heat_limit = 75000;
+    m.pcap = 38400;
+    m.budget = 384000;
+    boundary_case(1'b1, "enable, every cap met with equality");
+    m.heat_limit = 74999;
+    boundary_case(1'b0, "enable, heat equilibrium one below");
+    m.heat_limit = 75000;
+    m.pcap = 38399;
+    boundary_case(1'b0, "enable, power cap one below");
+    m.pcap   = 38400;
+    m.budget = 383999;
+    boundary_case(1'b0, "enable, budget one below");
+
+    // commit refusals against the active set
+    m = keep;
+    load_set();
+    do_enable("enable, baseline", passed);
+    check(passed, "baseline enabled");
+    m.pcap = 38399;
+    commit_case(R_MIN_POWER, "commit, min above power cap");
+    rd(A_INT_STATUS, r);
+    check(r[INT_COMMIT_REF], "COMMIT_REF interrupt");
+    m = keep;
+    m.heat_limit = 30000000;
+    commit_case(R_MIN_HEAT, "commit, min above heat equilibrium");
+    m = keep;
+    m.budget = 383999;
+    commit_case(R_MIN_BUDGET, "commit, N x min above budget");
+    m = keep;
+    m.fallback = 100;
+    commit_case(R_FB_RANGE, "commit, fallback below min");
+    m = keep;
+    m.fallback = 13000;
+    commit_case(R_FB_RANGE, "commit, fallback above max");
+    m = keep;
+    m.pcap = 100000;
+    commit_case(R_FB_POWER, "commit, fallback above power cap");
+    m = keep;
+    m.heat_limit = 100000000;
+    commit_case(R_FB_HEAT, "commit, fallback above heat equilibrium");
+    m = keep;
+    m.budget = 1000000;
+    commit_case(R_FB_BUDGET, "commit, N x fallback above budget");
+    m = keep;
+    m.budget = keep.budget - 1;
+    commit_case(R_BUDGET_LOWERED, "commit, budget lowered over the history");
+    m = keep;
+    lim_heat = 32'h4000_0001;
+    commit_case(R_HEAT_BELOW, "commit, heat limit below limiter heat");
+    lim_heat = 0;
+    chk_heat = 32'h5000_0000;
+    commit_case(R_HEAT_BELOW, "commit, heat limit below checker heat");
+    chk_heat = 32'h4000_0000;
+    m = keep;
+    load_shadow();
+    do_commit("commit, heat limit equal to the present heat", passed);
+    check(passed, "commit at equal heat armed");
+    wr(A_CMD, CMD_CANCEL);
+    chk_heat = 0;
+    m.heat_limit = 32'h2000_0000;
+    load_shadow();
+    do_commit("commit, heat limit lowered above the present heat", passed);
+    check(passed, "lowered heat limit armed");
+    wr(A_CMD, CMD_CANCEL);
+
+    // budget lowered over a kept history at enable
+    disable_block();
+    m = keep;
+    m.budget = keep.budget - 10;
+    load_set();
+    enable_case(R_BUDGET_LOWERED, "enable, budget lowered over the kept history");
+    lim_heat = 32'h4000_0001;
+    enable_case(R_HEAT_BELOW, "enable, heat limit below the present heat");
+    lim_heat  = 0;
+    m.kmin[0] = keep.kmin[0] + 1;
+    load_set();
+    do_enable("enable, lower budget with a new kV entry", passed);
+    check(passed, "lower budget accepted with a clearing enable");
+    disable_block();
+    m.budget = m.budget - 10;
+    load_set();
+    enable_case(R_BUDGET_LOWERED, "enable, budget lowered again");
+    wr(A_CMD, CMD_HIST_CLEAR);
+    m_kept = 1'b0;
+    rd(A_STATUS, r);
+    check(!r[ST_HIST_KEPT], "history no longer kept");
+    do_enable("enable, lower budget after a history clear", passed);
+    check(passed, "lower budget accepted after a clear");
+    disable_block();
+
+    // random sets near every boundary
+    for (int i = 0; i < 150; i++) begin
+      m = keep;
+      m.kv_sel = 2'($urandom_range(0, 3));
+      m.kv[m.kv_sel] = 8'($urandom_range(1, 150));
+      m.kmin[m.kv_sel] = 16'($urandom_range(16, 800));
+      m.kmax[m.kv_sel] = 16'($urandom_range(400, 16000));
+      m.fallback = 16'($urandom_range(0, 2000));
+      m.nviews = 13'($urandom_range(598, 4802));
+      m.kheat = 16'($urandom_range(0, 65535));
+      m.shift = 6'($urandom_range(0, 40));
+      m.kcool = $urandom();
+      m.heat_limit = $urandom();
+      m.pcap = 32'($urandom_range(0, 3000000));
+      m.budget = 32'($urandom_range(100000, 8000000));
+      m.heat_init = $urandom_range(0, 1) ? 32'd0 : $urandom();
+      lim_heat = $urandom_range(0, 1) ? 32'd0 : $urandom();
+      chk_heat = $urandom_range(0, 1) ? 32'd0 : $urandom();
+      load_set();
+      do_enable($sformatf("random enable %0d", i), passed);
+      if (passed) begin
+        m.pcap = 32'($urandom_range(0, 3000000));
+        m.budget = m.budget + 32'($urandom_range(0, 10)) - 5;
+        m.fallback = 16'($urandom_range(0, 2000));
+        m.heat_limit = $urandom();
+        load_shadow();
+        do_commit($sformatf("random commit %0d", i), passed);
+        if (passed) wr(A_CMD, CMD_CANCEL);
+        disable_block();
+      end
+    end
+    lim_heat = 0;
+    chk_heat = 0;
+  endtask
+
+  // ==========================================================================
+  // Test: commit arm, attach, completion, cancel and races
+  // ==========================================================================
+  task automatic test_commit();
+    logic [31:0] r, vr_before;
+    bit passed, err;
+    int ws, loads, clears, inits, safes;
+    int unsigned t_dec;
+
+    baseline();
+    load_set();
+    wr(A_INT_ENABLE, 32'h3E);
+    do_enable("first enable", passed);
+    check(passed, "first enable passed");
+    check(n_heat_init == 1 && n_hist_clear == 1 && n_cfg_load == 1, "first enable pulses");
+
+    // arm, shadow locked, cancel
+    m.budget = m.budget + 1000;
+    load_shadow();
+    do_commit("commit 1", passed);
+    check(passed && commit_armed, "commit 1 armed");
+    expect_refused(1'b1, A_BUDGET, 1, 4'hF, REF_SHADOW, "shadow write while armed");
+    expect_refused(1'b1, A_CMD, CMD_COMMIT, 4'hF, REF_COMMAND, "commit while armed");
+    wr(A_CMD, CMD_CANCEL);
+    check(!commit_armed, "cancel drops the commit");
+    rd(A_BUDGET, r);
+    check(r == m.budget, "shadow kept after cancel");
+    wr(A_SLEW_UP, 32'h22);
+
+    // arm, attach, locked through disable, completion
+    do_commit("commit 2", passed);
+    check(passed, "commit 2 armed");
+    attach_now();
+    rd(A_STATUS, r);
+    check(r[ST_ATTACHED] && !r[ST_ARMED], "commit 2 attached");
+    expect_refused(1'b1, A_CMD, CMD_CANCEL, 4'hF, REF_COMMAND, "cancel after attach");
+    expect_refused(1'b1, A_FALLBACK, 1700, 4'hF, REF_SHADOW, "shadow write while attached");
+    disable_block();
+    rd(A_STATUS, r);
+    check(r[ST_ATTACHED] && !r[ST_ENABLED], "still attached after disable");
+    expect_refused(1'b1, A_FALLBACK, 1700, 4'hF, REF_SHADOW, "shadow write attached, disabled");
+    expect_refused(1'b1, A_NVIEWS, 1200, 4'hF, REF_STATIC, "static write attached, disabled");
+    expect_refused(1'b1, A_CMD, CMD_HIST_CLEAR, 4'hF, REF_COMMAND, "history clear while attached");
+    enable_case(R_NOT_DRAINED, "enable while attached");
+    complete_now();
+    rd(A_STATUS, r);
+    check(!r[ST_ATTACHED], "commit 2 complete");
+    rd(A_COMMIT_COUNT, r);
+    check(r == 1, "commit count 1");
+    rd(A_INT_STATUS, r);
+    check(r[INT_COMMIT_DONE], "COMMIT_DONE interrupt");
+    expect_event(EV_COMMIT_DONE, 32'd1, "commit done event");
+    wr(A_FALLBACK, 1700);
+    m.fallback = 1700;
+
+    // a second enable with the same kV entry and N keeps the history and heat
+    do_enable("second enable", passed);
+    check(passed, "second enable passed");
+    check(n_heat_init == 1 && n_hist_clear == 1 && n_cfg_load == 2, "second enable pulses");
+
+    // disable cancels an armed commit
+    do_commit("commit 3", passed);
+    check(passed, "commit 3 armed");
+    wr(A_CMD, CMD_CANCEL);
+    wr(A_CMD, CMD_COMMIT);
+    expect_refused(1'b1, A_CMD, CMD_COMMIT, 4'hF, REF_COMMAND, "commit during validation");
+    expect_refused(1'b1, A_CMD, CMD_CANCEL, 4'hF, REF_COMMAND, "cancel during validation");
+    wait_valid();
+    disable_block();
+    check(!commit_armed, "disable cancels the armed commit");
+    rd(A_STATUS, r);
+    check(!r[ST_ATTACHED] && !r[ST_ARMED], "nothing pending after disable");
+    wr(A_FALLBACK, 1600);
+    m.fallback = 1600;
+
+    // new N clears the history, not the heat
+    m.nviews   = 1000;
+    wr(A_NVIEWS, 1000);
+    do_enable("enable with new N", passed);
+    check(passed, "enable with new N passed");
+    check(n_heat_init == 1 && n_hist_clear == 2, "new N pulses hist_clear only");
+
+    // cancel and attach in one cycle: the attach wins
+    m.budget = m.budget + 500;
+    load_shadow();
+    do_commit("commit 4", passed);
+    hook_attach_access = 1'b1;
+    apb(1'b1, A_CMD, CMD_CANCEL, 4'hF, r, err, ws);
+    m_hist_budget = m.budget;
+    m_attached = 1'b1;
+    check(err, "cancel in the attach cycle refused");
+    expect_event(EV_APB_REF, own_apb_data(REF_COMMAND, 1, A_CMD), "cancel race event");
+    rd(A_STATUS, r);
+    check(r[ST_ATTACHED] && !r[ST_ARMED], "attached after the cancel race");
+    complete_now();
+    expect_event(EV_COMMIT_DONE, 32'd2, "commit 4 done");
+
+    // the attached budget is the new floor for later commits
+    m.budget = m.budget - 100;
+    load_shadow();
+    do_commit("commit below the attached budget", passed);
+    check(!passed, "budget below the attached commit refused");
+    m.budget = m.budget + 100;
+    load_shadow();
+
+    // disable and attach in one cycle: disabled and attached
+    do_commit("commit 5", passed);
+    hook_attach_access = 1'b1;
+    apb(1'b1, A_CMD, CMD_DISABLE, 4'hF, r, err, ws);
+    m_hist_budget = m.budget;
+    m_attached = 1'b1;
+    check(!err, "disable in the attach cycle accepted");
+    rd(A_STATUS, r);
+    check(r[ST_ATTACHED] && !r[ST_ENABLED] && !r[ST_ARMED], "disable race outcome");
+    complete_now();
+    expect_event(EV_COMMIT_DONE, 32'd3, "commit 5 done");
+    do_enable("enable after race", passed);
+    check(passed, "enable after race");
+
+    // shadow write in the completion cycle is refused
+    do_commit("commit 6", passed);
+    attach_now();
+    expect_refused(1'b1, A_CMD, CMD_COMMIT, 4'hF, REF_COMMAND, "commit while attached");
+    expect_refused(1'b1, A_CMD, CMD_ENABLE, 4'hF, REF_COMMAND, "enable while attached and enabled");
+    hook_done_access = 1'b1;
+    apb(1'b1, A_FALLBACK, 1650, 4'hF, r, err, ws);
+    m_commits++;
+    m_attached = 1'b0;
+    check(err, "shadow write in the completion cycle refused");
+    expect_event(EV_COMMIT_DONE, 32'd4, "commit 6 done ahead of the refusal");
+    expect_event(EV_APB_REF, own_apb_data(REF_SHADOW, 1, A_FALLBACK), "completion race");
+    wr(A_FALLBACK, 1650);
+    m.fallback = 1650;
+
+    // validation latency, and disable in the result cycle of a commit
+    wr(A_CMD, CMD_COMMIT);
+    t_dec = last_decision;
+    while (cyc < t_dec + VAL_LAT - 1) @(negedge clk);
+    check(!commit_armed, "armed before the validation latency");
+    @(negedge clk);
+    check(commit_armed, $sformatf("not armed %0d cycles after the decision", VAL_LAT));
+    wr(A_CMD, CMD_CANCEL);
+    rd(A_VAL_RESULT, vr_before);
+    wr(A_CMD, CMD_COMMIT);
+    t_dec = last_decision;
+    while (cyc < t_dec + VAL_LAT - 3) @(negedge clk);
+    apb(1'b1, A_CMD, CMD_DISABLE, 4'hF, r, err, ws);
+    check(last_decision == t_dec + VAL_LAT, $sformatf(
+          "disable decided at +%0d", last_decision - t_dec));
+    idle(4);
+    check(!commit_armed && !reg_enable, "disable wins over a passing commit");
+    rd(A_STATUS, r);
+    check(!r[ST_VBUSY], "validation aborted");
+    rd(A_VAL_RESULT, r);
+    check(r == vr_before, "aborted validation left VAL_RESULT");
+
+    // disable in the result cycle of an enable
+    loads = n_cfg_load;
+    wr(A_CMD, CMD_ENABLE);
+    t_dec = last_decision;
+    while (cyc < t_dec + VAL_LAT - 3) @(negedge clk);
+    apb(1'b1, A_CMD, CMD_DISABLE, 4'hF, r, err, ws);
+    check(last_decision == t_dec + VAL_LAT, "disable decided in the enable result cycle");
+    idle(4);
+    check(!reg_enable && n_cfg_load == loads, "disable wins over a passing enable");
+    do_enable("enable after aborted enable", passed);
+    check(passed, "enable after aborted enable");
+
+    // history clear command and safe clear
+    disable_block();
+    clears = n_hist_clear;
+    loads  = n_cfg_load;
+    wr(A_CMD, CMD_HIST_CLEAR);
+    m_kept = 1'b0;
+    idle(2);
+    check(n_hist_clear == clears + 1 && n_cfg_load == loads, "history clear pulse");
+    safes = n_safe_clear;
+    wr(A_CMD, CMD_SAFE_CLEAR);
+    idle(2);
+    check(n_safe_clear == safes + 1, "safe clear pulse");
+    inits = n_heat_init;
+    do_enable("enable after history clear", passed);
+    check(n_heat_init == inits, "heat never initialized again");
+
+    // reset with a commit attached, then the first enable initializes again
+    do_commit("commit before reset", passed);
+    attach_now();
+    reset_dut();
+    rd(A_STATUS, r);
+    check(r[ST_FIRST] && !r[ST_ATTACHED] && !r[ST_ARMED] && !r[ST_ENABLED], "reset state");
+    baseline();
+    load_set();
+    inits = n_heat_init;
+    do_enable("first enable after reset", passed);
+    check(n_heat_init == inits + 1, "heat initialized at the first enable after reset");
+  endtask
+
+  // ==========================================================================
+  // Test: events, FIFO and interrupt
+  // ==========================================================================
+  typedef struct {
+    logic [7:0]  code;
+    logic [15:0] seq;
+    logic [31:0] data;
+  } ev_t;
+
+  ev_t sent[4][$];
+  int pushed;
+
+  task automatic source_burst(input logic [3:0] which, input int n);
+    for (int k = 0; k < n; k++) begin
+      @(negedge clk);
+      for (int i = 0; i < 4; i++) begin
+        src_valid[i] = which[i];
+        if (which[i]) begin
+          src_code[i] = 8'h10 * 8'(i + 1) + 8'(k % 15);
+          src_seq[i]  = 16'(pushed);
+          src_data[i] = $urandom();
+          sent[i].push_back('{src_code[i], src_seq[i], src_data[i]});
+          pushed++;
+        end
+      end
+    end
+    @(negedge clk);
+    src_valid = 4'h0;
+  endtask
+
+  task automatic check_pop_source(input string what);
+    bit v;
+    logic [7:0] c;
+    logic [15:0] s;
+    logic [31:0] d;
+    int src;
+    pop(v, c, s, d);
+    check(v, {what, ": FIFO empty"});
+    if (!v) return;
+    src = int'(c[7:4]) - 1;
+    if (src < 0 || src > 3 || sent[src].size() == 0) begin
+      check(0, $sformatf("%s: unexpected code %02h", what, c));
+      return;
+    end
+    check(c == sent[src][0].code && s == sent[src][0].seq && d == sent[src][0].data, $sformatf(
+          "%s: source %0d order or content", what, src));
+    void'(sent[src].pop_front());
+  endtask
+
+  task automatic test_events();
+    logic [31:0] r, drops;
+    bit err, v;
+    int ws, n_pop, n_drop, n_own;
+    logic [ 7:0] c;
+    logic [15:0] s;
+    logic [31:0] d;
+
+    pushed = 0;
+    wr(A_INT_ENABLE, 32'h3F);
+    rd(A_INT_STATUS, r);
+    check(r == 32'h0, "no interrupt cause after reset");
+    check(!irq, "irq low");
+
+    // every source at the highest rate: four in four cycles, together
+    source_burst(4'hF, 4);
+    idle(20);
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] == 16, $sformatf("16 events queued, count %0d", r[5:0]));
+    rd(A_INT_STATUS, r);
+    check(r[INT_EVT_PENDING], "EVT_PENDING");
+    check(irq, "irq for pending events");
+    wr(A_INT_STATUS, 32'h1);
+    rd(A_INT_STATUS, r);
+    check(r[INT_EVT_PENDING], "EVT_PENDING is a level, not cleared by W1C");
+    // round robin: the first four come from four different sources
+    begin
+      bit [3:0] seen;
+      seen = 4'h0;
+      for (int i = 0; i < 4; i++) begin
+        rd(A_EVT_HEAD, r);
+        seen[int'(r[7:4])-1] = 1'b1;
+        check_pop_source("burst");
+      end
+      check(seen == 4'hF, $sformatf("round robin, sources seen %b", seen));
+    end
+    for (int i = 4; i < 16; i++) check_pop_source("burst");
+    rd(A_EVT_HEAD, r);
+    check(!r[31], "FIFO empty after the burst");
+    rd(A_EVT_DATA, r);
+    check(r == 0, "pop on empty returns zero");
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] == 0, "count zero");
+
+    // push and pop in one cycle on an empty FIFO
+    hook_src_setup = 4'b0001;
+    apb(1'b0, A_EVT_DATA, 0, 0, r, err, ws);
+    sent[0].push_back('{8'h1F, 16'hA000, 32'h5EED_0000});
+    check(!err && r == 0, "pop with push on empty returns zero");
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] == 1, $sformatf("push stored on empty, count %0d", r[5:0]));
+    check_pop_source("empty push and pop");
+
+    // fill to 32, then push and pop in one cycle on a full FIFO
+    for (int k = 0; k < 8; k++) begin
+      source_burst(4'hF, 1);
+      idle(8);
+    end
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] == 32 && !r[8], $sformatf("full, count %0d", r[5:0]));
+    rd(A_EVT_HEAD, r);
+    hook_src_setup = 4'b0100;
+    apb(1'b0, A_EVT_DATA, 0, 0, d, err, ws);
+    check(d == sent[int'(r[7:4])-1][0].data, "pop on full returns the head");
+    void'(sent[int'(r[7:4])-1].pop_front());
+    sent[2].push_back('{8'h3F, 16'hA000, 32'h5EED_0002});
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] == 32 && !r[8], "push and pop on full: still full, no overflow");
+    rd(A_EVT_DROPS, r);
+    check(r == 0, "no drop");
+
+    // push and pop in one cycle in the middle
+    check_pop_source("drain one");
+    hook_src_setup = 4'b1000;
+    rd(A_EVT_HEAD, r);
+    apb(1'b0, A_EVT_DATA, 0, 0, d, err, ws);
+    check(d == sent[int'(r[7:4])-1][0].data, "mid pop returns the head");
+    void'(sent[int'(r[7:4])-1].pop_front());
+    sent[3].push_back('{8'h4F, 16'hA000, 32'h5EED_0003});
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] == 31, $sformatf("mid push and pop keeps the count, %0d", r[5:0]));
+
+    // overflow
+    source_burst(4'hF, 1);
+    idle(10);
+    rd(A_EVT_DROPS, r);
+    check(r == 3, $sformatf("3 events dropped, counted %0d", r));
+    rd(A_INT_STATUS, r);
+    check(r[INT_EVT_OVERFLOW], "overflow flag");
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] == 32 && r[8], "EVT_STATUS overflow copy");
+    apb(1'b1, A_EVT_DROPS, 0, 4'hF, r, err, ws);
+    check(err, "EVT_DROPS write refused");
+    idle(4);
+    rd(A_EVT_DROPS, r);
+    check(r == 4, $sformatf("the refusal event dropped on a full FIFO, counted %0d", r));
+    wr(A_INT_STATUS, 32'h2);
+    rd(A_INT_STATUS, r);
+    check(!r[INT_EVT_OVERFLOW], "overflow flag cleared");
+    rd(A_EVT_DROPS, r);
+    check(r == 0, "drops cleared with the flag");
+
+    // empty the FIFO, checking the order of each source
+    v = 1'b1;
+    n_pop = 0;
+    while (v) begin
+      pop(v, c, s, d);
+      if (v) n_pop++;
+    end
+    check(n_pop == 32, $sformatf("popped %0d after overflow", n_pop));
+    for (int i = 0; i < 4; i++) sent[i].delete();
+
+    // safe-state entry cause, W1C and the registered irq
+    wr(A_INT_STATUS, 32'h3F);
+    @(negedge clk);
+    chk_safe = 1'b0;
+    idle(2);
+    chk_safe = 1'b1;
+    idle(1);
+    rd(A_INT_STATUS, r);
+    check(r[INT_SAFE_ENTRY], "SAFE_ENTRY");
+    wr(A_INT_ENABLE, 32'h0);
+    @(negedge clk);
+    check(!irq, "irq low when disabled");
+    wr(A_INT_ENABLE, 32'h4);
+    @(negedge clk);
+    check(irq, "irq for SAFE_ENTRY");
+    wr(A_INT_STATUS, 32'h4);
+    @(negedge clk);
+    @(negedge clk);
+    check(!irq, "irq low after W1C");
+
+    // sustained load: every source at four per 21 cycles, refused accesses
+    // and pops in between; nothing may be lost without being counted
+    pushed = 0;
+    n_pop  = 0;
+    n_own  = 0;
+    wr(A_INT_STATUS, 32'h2);
+    fork
+      begin
+        for (int k = 0; k < 40; k++) begin
+          source_burst(4'hF, 4);
+          idle(16);
+        end
+      end
+      begin
+        for (int k = 0; k < 60; k++) begin
+          apb(1'b1, A_FEATURE, 0, 4'hF, r, err, ws);
+          if (err) n_own++;
+          pop(v, c, s, d);
+          if (v) n_pop++;
+        end
+      end
+    join
+    idle(40);
+    v = 1'b1;
+    while (v) begin
+      pop(v, c, s, d);
+      if (v) n_pop++;
+    end
+    rd(A_EVT_DROPS, drops);
+    check(n_own == 60, "every refused access completed");
+    check(n_pop + int'(drops) == pushed + n_own, $sformatf(
+          "events: %0d pushed, %0d own, %0d popped, %0d dropped", pushed, n_own, n_pop, drops));
+    for (int i = 0; i < 4; i++) sent[i].delete();
+
+    // reset empties the FIFO
+    source_burst(4'hF, 2);
+    idle(10);
+    reset_dut();
+    rd(A_EVT_STATUS, r);
+    check(r == 0, "reset empties the FIFO");
+    rd(A_EVT_DROPS, r);
+    check(r == 0, "reset clears the drop count");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "apb";
+    errors = 0;
+    cyc = 0;
+    n_cfg_load = 0;
+    n_hist_clear = 0;
+    n_heat_init = 0;
+    n_safe_clear = 0;
+    gtab_reqs = 0;
+    ztab_reqs = 0;
+    void'($urandom(32'd20241));
+    env_reset();
+    rst_n = 1'b1;
+    #0.5;
+    rst_n = 1'b0;
+    model_reset();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "apb": test_apb();
+      "valid": test_valid();
+      "commit": test_commit();
+      "events": test_events();
+      default: begin
+        $display("FAIL unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+
+    idle(4);
+    if (errors == 0) $display("PASS reg_%s (%0d cycles)", test_name, cyc);
+    else $display("FAIL reg_%s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

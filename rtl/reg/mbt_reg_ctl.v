@@ -1,0 +1,286 @@
+// ============================================================================
+// mbt_reg_ctl.v : enable, commit, history and interrupt control
+// ============================================================================
+
+module mbt_reg_ctl (
+    clk,
+    rst_n,
+    mbt_reg_cmd,
+    mbt_reg_val_busy,
+    mbt_reg_val_done,
+    mbt_reg_val_pass,
+    mbt_reg_val_reasons,
+    mbt_reg_val_clear,
+    mbt_ang_commit_attached,
+    mbt_glk_commit_done,
+    mbt_chk_safe,
+    mbt_reg_evt_empty,
+    mbt_reg_evt_dropped,
+    mbt_reg_int_clear,
+    mbt_reg_int_enable_we,
+    mbt_reg_wdata,
+    mbt_reg_cfg_nviews,
+    mbt_reg_cfg_kv,
+    mbt_reg_cfg_ma_min,
+    mbt_reg_cfg_ma_max,
+    mbt_reg_shd_budget,
+    mbt_reg_enable,
+    mbt_reg_cfg_load,
+    mbt_reg_commit_armed,
+    mbt_reg_attached,
+    mbt_reg_hist_clear,
+    mbt_reg_heat_init,
+    mbt_reg_safe_clear,
+    mbt_reg_first,
+    mbt_reg_hist_kept,
+    mbt_reg_hist_budget,
+    mbt_reg_last_nviews,
+    mbt_reg_last_kv,
+    mbt_reg_last_min,
+    mbt_reg_last_max,
+    mbt_reg_val_start,
+    mbt_reg_val_commit,
+    mbt_reg_val_abort,
+    mbt_reg_val_result,
+    mbt_reg_int_status,
+    mbt_reg_int_enable,
+    mbt_irq,
+    mbt_reg_commit_count,
+    mbt_reg_val_evt_push,
+    mbt_reg_val_evt_code,
+    mbt_reg_val_evt_data,
+    mbt_reg_done_evt_push,
+    mbt_reg_done_evt_data,
+    mbt_reg_evt_drops_clear
+);
+
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mbt_defs.vh"
+  `include "mbt_reg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // requests
+  input wire [MBT_CMD_W-1:0] mbt_reg_cmd;
+  input wire mbt_reg_val_busy;
+  input wire mbt_reg_val_done;
+  input wire mbt_reg_val_pass;
+  input wire [MBT_REF_W-1:0] mbt_reg_val_reasons;
+  input wire mbt_reg_val_clear;
+  input wire mbt_ang_commit_attached;
+  input wire mbt_glk_commit_done;
+  input wire mbt_chk_safe;
+  input wire mbt_reg_evt_empty;
+  input wire mbt_reg_evt_dropped;
+  input wire mbt_reg_int_clear;
+  input wire mbt_reg_int_enable_we;
+  input wire [31:0] mbt_reg_wdata;
+
+  // active set
+  input wire [MBT_NVIEWS_W-1:0] mbt_reg_cfg_nviews;
+  input wire [MBT_KV_W-1:0] mbt_reg_cfg_kv;
+  input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
+  input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
+  input wire [MBT_BUDGET_W-1:0] mbt_reg_shd_budget;
+
+  // control outputs
+  output reg mbt_reg_enable;
+  output reg mbt_reg_cfg_load;
+  output reg mbt_reg_commit_armed;
+  output reg mbt_reg_attached;
+  output reg mbt_reg_hist_clear;
+  output reg mbt_reg_heat_init;
+  output reg mbt_reg_safe_clear;
+
+  // history
+  output reg mbt_reg_first;
+  output reg mbt_reg_hist_kept;
+  output reg [MBT_BUDGET_W-1:0] mbt_reg_hist_budget;
+  output reg [MBT_NVIEWS_W-1:0] mbt_reg_last_nviews;
+  output reg [MBT_KV_W-1:0] mbt_reg_last_kv;
+  output reg [MBT_MA_W-1:0] mbt_reg_last_min;
+  output reg [MBT_MA_W-1:0] mbt_reg_last_max;
+
+  // validation
+  output wire mbt_reg_val_start;
+  output wire mbt_reg_val_commit;
+  output wire mbt_reg_val_abort;
+  output reg [MBT_VR_DONE:0] mbt_reg_val_result;
+
+  // interrupt
+  output wire [MBT_INT_W-1:0] mbt_reg_int_status;
+  output reg [MBT_INT_W-1:0] mbt_reg_int_enable;
+  output reg mbt_irq;
+  output reg [31:0] mbt_reg_commit_count;
+
+  // own events
+  output wire mbt_reg_val_evt_push;
+  output wire [MBT_EVT_CODE_W-1:0] mbt_reg_val_evt_code;
+  output wire [MBT_EVT_DATA_W-1:0] mbt_reg_val_evt_data;
+  output wire mbt_reg_done_evt_push;
+  output wire [MBT_EVT_DATA_W-1:0] mbt_reg_done_evt_data;
+  output wire mbt_reg_evt_drops_clear;
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  wire cmd_enable = mbt_reg_cmd[MBT_CMD_ENABLE];
+  wire cmd_disable = mbt_reg_cmd[MBT_CMD_DISABLE];
+  wire cmd_commit = mbt_reg_cmd[MBT_CMD_COMMIT];
+  wire cmd_cancel = mbt_reg_cmd[MBT_CMD_CANCEL];
+  wire cmd_hist_clear = mbt_reg_cmd[MBT_CMD_HIST_CLEAR];
+  wire cmd_safe_clear = mbt_reg_cmd[MBT_CMD_SAFE_CLEAR];
+
+  // a disable wins over a result in the same cycle
+  wire result = mbt_reg_val_done && !cmd_disable;
+  reg  val_is_commit;
+  wire pass_enable = result && mbt_reg_val_pass && !val_is_commit;
+  wire pass_commit = result && mbt_reg_val_pass && val_is_commit;
+  wire refused = result && !mbt_reg_val_pass;
+  wire attach = mbt_ang_commit_attached && mbt_reg_commit_armed;
+  wire complete = mbt_glk_commit_done && mbt_reg_attached;
+
+  assign mbt_reg_val_start  = cmd_enable || cmd_commit;
+  assign mbt_reg_val_commit = cmd_commit;
+  assign mbt_reg_val_abort  = cmd_disable && mbt_reg_val_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      val_is_commit <= 1'b0;
+    end else if (mbt_reg_val_start) begin
+      val_is_commit <= cmd_commit;
+    end
+  end
+
+  // ==========================================================================
+  // Enable and commit state
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_reg_enable       <= 1'b0;
+      mbt_reg_cfg_load     <= 1'b0;
+      mbt_reg_commit_armed <= 1'b0;
+      mbt_reg_attached     <= 1'b0;
+      mbt_reg_hist_clear   <= 1'b0;
+      mbt_reg_heat_init    <= 1'b0;
+      mbt_reg_safe_clear   <= 1'b0;
+    end else begin
+      mbt_reg_cfg_load   <= pass_enable;
+      mbt_reg_hist_clear <= (pass_enable && mbt_reg_val_clear) || cmd_hist_clear;
+      mbt_reg_heat_init  <= pass_enable && mbt_reg_first;
+      mbt_reg_safe_clear <= cmd_safe_clear;
+
+      if (cmd_disable) begin
+        mbt_reg_enable <= 1'b0;
+      end else if (pass_enable) begin
+        mbt_reg_enable <= 1'b1;
+      end
+
+      if (attach) begin
+        mbt_reg_commit_armed <= 1'b0;
+      end else if (cmd_disable || cmd_cancel) begin
+        mbt_reg_commit_armed <= 1'b0;
+      end else if (pass_commit) begin
+        mbt_reg_commit_armed <= 1'b1;
+      end
+
+      if (attach) begin
+        mbt_reg_attached <= 1'b1;
+      end else if (complete) begin
+        mbt_reg_attached <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // History
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_reg_first       <= 1'b1;
+      mbt_reg_hist_kept   <= 1'b0;
+      mbt_reg_hist_budget <= {MBT_BUDGET_W{1'b0}};
+      mbt_reg_last_nviews <= {MBT_NVIEWS_W{1'b0}};
+      mbt_reg_last_kv     <= {MBT_KV_W{1'b0}};
+      mbt_reg_last_min    <= {MBT_MA_W{1'b0}};
+      mbt_reg_last_max    <= {MBT_MA_W{1'b0}};
+    end else begin
+      if (pass_enable) begin
+        mbt_reg_first       <= 1'b0;
+        mbt_reg_hist_kept   <= 1'b1;
+        mbt_reg_hist_budget <= mbt_reg_shd_budget;
+        mbt_reg_last_nviews <= mbt_reg_cfg_nviews;
+        mbt_reg_last_kv     <= mbt_reg_cfg_kv;
+        mbt_reg_last_min    <= mbt_reg_cfg_ma_min;
+        mbt_reg_last_max    <= mbt_reg_cfg_ma_max;
+      end else if (cmd_hist_clear) begin
+        mbt_reg_hist_kept <= 1'b0;
+      end else if (attach) begin
+        mbt_reg_hist_budget <= mbt_reg_shd_budget;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Validation result and commit count
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_reg_val_result   <= {(MBT_VR_DONE + 1) {1'b0}};
+      mbt_reg_commit_count <= 32'd0;
+    end else begin
+      if (result) begin
+        mbt_reg_val_result <= {1'b1, val_is_commit, mbt_reg_val_reasons};
+      end
+      if (complete) begin
+        mbt_reg_commit_count <= mbt_reg_commit_count + 32'd1;
+      end
+    end
+  end
+
+  assign mbt_reg_val_evt_push  = refused;
+  assign mbt_reg_val_evt_code  = val_is_commit ? MBT_EVT_COMMIT_REF : MBT_EVT_ENABLE_REF;
+  assign mbt_reg_val_evt_data  = {{(MBT_EVT_DATA_W - MBT_REF_W) {1'b0}}, mbt_reg_val_reasons};
+  assign mbt_reg_done_evt_push = complete;
+  assign mbt_reg_done_evt_data = mbt_reg_commit_count + 32'd1;
+
+  // ==========================================================================
+  // Interrupt
+  // ==========================================================================
+  reg  [MBT_INT_W-1:0] sticky;
+  reg                  safe_prev;
+  wire [MBT_INT_W-1:0] sticky_set;
+  wire [MBT_INT_W-1:0] sticky_clear;
+
+  assign sticky_set[MBT_INT_EVT_PENDING] = 1'b0;
+  assign sticky_set[MBT_INT_EVT_OVERFLOW] = mbt_reg_evt_dropped;
+  assign sticky_set[MBT_INT_SAFE_ENTRY] = mbt_chk_safe && !safe_prev;
+  assign sticky_set[MBT_INT_COMMIT_DONE] = complete;
+  assign sticky_set[MBT_INT_COMMIT_REF] = refused && val_is_commit;
+  assign sticky_set[MBT_INT_ENABLE_REF] = refused && !val_is_commit;
+
+  assign sticky_clear = mbt_reg_int_clear ? mbt_reg_wdata[MBT_INT_W-1:0] : {MBT_INT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sticky             <= {MBT_INT_W{1'b0}};
+      safe_prev          <= 1'b1;
+      mbt_reg_int_enable <= {MBT_INT_W{1'b0}};
+      mbt_irq            <= 1'b0;
+    end else begin
+      sticky    <= (sticky & ~sticky_clear) | sticky_set;
+      safe_prev <= mbt_chk_safe;
+      if (mbt_reg_int_enable_we) begin
+        mbt_reg_int_enable <= mbt_reg_wdata[MBT_INT_W-1:0];
+      end
+      mbt_irq <= ((mbt_reg_int_status & mbt_reg_int_enable) != {MBT_INT_W{1'b0}});
+    end
+  end
+
+  assign mbt_reg_int_status = {sticky[MBT_INT_W-1:MBT_INT_EVT_PENDING+1], !mbt_reg_evt_empty};
+  assign mbt_reg_evt_drops_clear = mbt_reg_int_clear && mbt_reg_wdata[MBT_INT_EVT_OVERFLOW];
+
+endmodule

@@ -1,0 +1,433 @@
+// ============================================================================
+// mbt_reg_valid.v : validation sequencer and derived constants
+// ============================================================================
+
+module mbt_reg_valid (
+    clk,
+    rst_n,
+    mbt_reg_val_start,
+    mbt_reg_val_commit,
+    mbt_reg_val_abort,
+    mbt_reg_cfg_nch,
+    mbt_reg_cfg_nrg,
+    mbt_reg_cfg_nviews,
+    mbt_reg_cfg_lookahead,
+    mbt_reg_cfg_kv,
+    mbt_reg_cfg_ma_min,
+    mbt_reg_cfg_ma_max,
+    mbt_reg_cfg_heat_kcool,
+    mbt_reg_cfg_heat_kheat,
+    mbt_reg_cfg_heat_shift,
+    mbt_reg_cfg_heat_init,
+    mbt_reg_cfg_ack_deadline,
+    mbt_reg_cfg_view_period,
+    mbt_reg_shd_power_cap,
+    mbt_reg_shd_heat_limit,
+    mbt_reg_shd_budget,
+    mbt_reg_shd_fallback,
+    mbt_lim_heat,
+    mbt_chk_heat,
+    mbt_reg_val_not_drained,
+    mbt_reg_first,
+    mbt_reg_hist_kept,
+    mbt_reg_hist_budget,
+    mbt_reg_last_nviews,
+    mbt_reg_last_kv,
+    mbt_reg_last_min,
+    mbt_reg_last_max,
+    mbt_reg_val_slot_free,
+    mbt_reg_val_busy,
+    mbt_reg_val_done,
+    mbt_reg_val_pass,
+    mbt_reg_val_reasons,
+    mbt_reg_val_clear,
+    mbt_reg_drv_pcap_ma,
+    mbt_reg_drv_heat_recip,
+    mbt_reg_drv_nom_incr,
+    mbt_reg_drv_window
+);
+
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mbt_defs.vh"
+  `include "mbt_reg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // command
+  input wire mbt_reg_val_start;
+  input wire mbt_reg_val_commit;
+  input wire mbt_reg_val_abort;
+
+  // register set
+  input wire [MBT_NCH_W-1:0] mbt_reg_cfg_nch;
+  input wire [MBT_NRG_W-1:0] mbt_reg_cfg_nrg;
+  input wire [MBT_NVIEWS_W-1:0] mbt_reg_cfg_nviews;
+  input wire [MBT_LOOKAHEAD_W-1:0] mbt_reg_cfg_lookahead;
+  input wire [MBT_KV_W-1:0] mbt_reg_cfg_kv;
+  input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
+  input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
+  input wire [31:0] mbt_reg_cfg_heat_kcool;
+  input wire [15:0] mbt_reg_cfg_heat_kheat;
+  input wire [5:0] mbt_reg_cfg_heat_shift;
+  input wire [MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
+  input wire [MBT_DEADLINE_W-1:0] mbt_reg_cfg_ack_deadline;
+  input wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
+  input wire [MBT_POWER_W-1:0] mbt_reg_shd_power_cap;
+  input wire [MBT_HEAT_W-1:0] mbt_reg_shd_heat_limit;
+  input wire [MBT_BUDGET_W-1:0] mbt_reg_shd_budget;
+  input wire [MBT_MA_W-1:0] mbt_reg_shd_fallback;
+
+  // present state and history
+  input wire [MBT_HEAT_W-1:0] mbt_lim_heat;
+  input wire [MBT_HEAT_W-1:0] mbt_chk_heat;
+  input wire mbt_reg_val_not_drained;
+  input wire mbt_reg_first;
+  input wire mbt_reg_hist_kept;
+  input wire [MBT_BUDGET_W-1:0] mbt_reg_hist_budget;
+  input wire [MBT_NVIEWS_W-1:0] mbt_reg_last_nviews;
+  input wire [MBT_KV_W-1:0] mbt_reg_last_kv;
+  input wire [MBT_MA_W-1:0] mbt_reg_last_min;
+  input wire [MBT_MA_W-1:0] mbt_reg_last_max;
+  input wire mbt_reg_val_slot_free;
+
+  // result
+  output wire mbt_reg_val_busy;
+  output wire mbt_reg_val_done;
+  output wire mbt_reg_val_pass;
+  output wire [MBT_REF_W-1:0] mbt_reg_val_reasons;
+  output wire mbt_reg_val_clear;
+  output reg [MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
+  output reg [MBT_HEAT_RECIP_W-1:0] mbt_reg_drv_heat_recip;
+  output reg [MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
+  output reg [MBT_WINDOW_W-1:0] mbt_reg_drv_window;
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  localparam STATE_W = 3;
+  localparam S_IDLE = 3'd0;
+  localparam S_PREP = 3'd1;
+  localparam S_LOAD = 3'd2;
+  localparam S_STEP = 3'd3;
+  localparam S_CAPTURE = 3'd4;
+  localparam S_EVAL = 3'd5;
+  localparam S_DONE = 3'd6;
+
+  localparam ROUND_W = 2;
+  localparam COUNT_W = 6;
+  localparam DIVIDEND_W = 48;
+  localparam DIVISOR_W = 32;
+  localparam OPERAND_W = 32;
+  localparam PROD_W = 2 * OPERAND_W;
+  localparam HEAT_PROD_W = 40;
+  localparam KVMA_W = MBT_KV_W + MBT_MA_W;
+  localparam NMA_W = MBT_NVIEWS_W + MBT_MA_W;
+  localparam CELLS_W = MBT_NCH_W + MBT_NRG_W;
+  localparam KVKH_W = MBT_KV_W + 16;
+
+  localparam [COUNT_W-1:0] LAST_STEP = MBT_REG_DIV_STEPS - 1;
+  localparam [COUNT_W-1:0] MUL_FROM = MBT_REG_DIV_STEPS - MBT_REG_MUL_STEPS;
+  localparam [DIVIDEND_W-1:0] TWO_POW_40 = 48'h0100_0000_0000;
+  localparam [DIVIDEND_W-1:0] TWO_POW_32 = 48'h0000_0001_0000_0000;
+
+  reg  [    STATE_W-1:0] state;
+  reg  [    ROUND_W-1:0] round;
+  reg  [    COUNT_W-1:0] count;
+  reg                    commit_mode;
+
+  // inputs sampled at start
+  reg  [ MBT_HEAT_W-1:0] heat_present;
+  reg                    not_drained;
+
+  // small products, single stage
+  reg  [     KVMA_W-1:0] kv_min;
+  reg  [     KVMA_W-1:0] kv_fb;
+  reg  [      NMA_W-1:0] n_min;
+  reg  [      NMA_W-1:0] n_fb;
+  reg  [    CELLS_W-1:0] cells;
+  reg  [     KVKH_W-1:0] kv_kheat;
+
+  // engine results
+  reg  [HEAT_PROD_W-1:0] heat_min_prod;
+  reg  [HEAT_PROD_W-1:0] heat_fb_prod;
+  reg  [ MBT_HEAT_W-1:0] cool;
+  reg  [ DIVIDEND_W-1:0] quo_pcap;
+  reg  [ DIVIDEND_W-1:0] quo_recip;
+  reg  [ MBT_INCR_W-1:0] quo_incr;
+
+  // evaluated result
+  reg  [  MBT_REF_W-1:0] reasons;
+  reg                    clear_now;
+
+  wire                   eng_load;
+  wire                   div_step;
+  wire                   mul_step;
+  reg  [  OPERAND_W-1:0] mul_a;
+  reg  [  OPERAND_W-1:0] mul_b;
+  reg  [ DIVIDEND_W-1:0] div_n;
+  reg  [  DIVISOR_W-1:0] div_d;
+  wire [     PROD_W-1:0] mul_p;
+  wire [ DIVIDEND_W-1:0] div_q;
+  wire                   done;
+
+  assign eng_load = (state == S_LOAD);
+  assign div_step = (state == S_STEP);
+  assign mul_step = (state == S_STEP) && (count >= MUL_FROM);
+
+  // a refusal waits for its event slot
+  assign done = (state == S_DONE) && ((reasons == {MBT_REF_W{1'b0}}) || mbt_reg_val_slot_free);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= S_IDLE;
+      round       <= {ROUND_W{1'b0}};
+      count       <= {COUNT_W{1'b0}};
+      commit_mode <= 1'b0;
+    end else if (mbt_reg_val_abort) begin
+      state <= S_IDLE;
+    end else begin
+      case (state)
+        S_IDLE: begin
+          if (mbt_reg_val_start) begin
+            state       <= S_PREP;
+            commit_mode <= mbt_reg_val_commit;
+          end
+        end
+        S_PREP: begin
+          state <= S_LOAD;
+          round <= {ROUND_W{1'b0}};
+        end
+        S_LOAD: begin
+          state <= S_STEP;
+          count <= LAST_STEP;
+        end
+        S_STEP: begin
+          if (count == {COUNT_W{1'b0}}) begin
+            if (round == 2'd2) begin
+              state <= S_CAPTURE;
+            end else begin
+              state <= S_LOAD;
+              round <= round + 1'b1;
+            end
+          end else begin
+            count <= count - 1'b1;
+          end
+        end
+        S_CAPTURE: state <= S_EVAL;
+        S_EVAL:    state <= S_DONE;
+        S_DONE: begin
+          if (done) begin
+            state <= S_IDLE;
+          end
+        end
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Sampled inputs and small products
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heat_present <= {MBT_HEAT_W{1'b0}};
+      not_drained  <= 1'b0;
+    end else if ((state == S_IDLE) && mbt_reg_val_start) begin
+      if (mbt_reg_first) begin
+        heat_present <= mbt_reg_cfg_heat_init;
+      end else if (mbt_lim_heat > mbt_chk_heat) begin
+        heat_present <= mbt_lim_heat;
+      end else begin
+        heat_present <= mbt_chk_heat;
+      end
+      not_drained <= mbt_reg_val_not_drained;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kv_min   <= {KVMA_W{1'b0}};
+      kv_fb    <= {KVMA_W{1'b0}};
+      n_min    <= {NMA_W{1'b0}};
+      n_fb     <= {NMA_W{1'b0}};
+      cells    <= {CELLS_W{1'b0}};
+      kv_kheat <= {KVKH_W{1'b0}};
+    end else if (state == S_PREP) begin
+      kv_min <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_cfg_ma_min};
+      kv_fb <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_shd_fallback};
+      n_min <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_nviews} * {{MBT_NVIEWS_W{1'b0}}, mbt_reg_cfg_ma_min};
+      n_fb <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_nviews} * {{MBT_NVIEWS_W{1'b0}}, mbt_reg_shd_fallback};
+      cells <= {{MBT_NRG_W{1'b0}}, mbt_reg_cfg_nch} * {{MBT_NCH_W{1'b0}}, mbt_reg_cfg_nrg};
+      kv_kheat <= {16'h0000, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_cfg_heat_kheat};
+    end
+  end
+
+  // ==========================================================================
+  // Multiplier and divider rounds
+  // ==========================================================================
+  always @(*) begin
+    case (round)
+      2'd0: begin
+        mul_a = {{(OPERAND_W - KVMA_W) {1'b0}}, kv_min};
+        mul_b = {16'h0000, mbt_reg_cfg_heat_kheat};
+        div_n = {{(DIVIDEND_W - MBT_POWER_W) {1'b0}}, mbt_reg_shd_power_cap};
+        div_d = {{(DIVISOR_W - MBT_KV_W) {1'b0}}, mbt_reg_cfg_kv};
+      end
+      2'd1: begin
+        mul_a = {{(OPERAND_W - KVMA_W) {1'b0}}, kv_fb};
+        mul_b = {16'h0000, mbt_reg_cfg_heat_kheat};
+        div_n = TWO_POW_40;
+        div_d = {{(DIVISOR_W - KVKH_W) {1'b0}}, kv_kheat};
+      end
+      default: begin
+        mul_a = mbt_reg_shd_heat_limit;
+        mul_b = mbt_reg_cfg_heat_kcool;
+        div_n = TWO_POW_32;
+        div_d = {{(DIVISOR_W - MBT_NVIEWS_W) {1'b0}}, mbt_reg_cfg_nviews};
+      end
+    endcase
+  end
+
+  mbt_reg_mul #(
+      .OPERAND_W(OPERAND_W)
+  ) u_mul (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (eng_load),
+      .step        (mul_step),
+      .multiplicand(mul_a),
+      .multiplier  (mul_b),
+      .product     (mul_p)
+  );
+
+  mbt_reg_div #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (DIVISOR_W)
+  ) u_div (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (eng_load),
+      .step    (div_step),
+      .dividend(div_n),
+      .divisor (div_d),
+      .quotient(div_q)
+  );
+
+  // results of a round are taken when the next round loads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heat_min_prod <= {HEAT_PROD_W{1'b0}};
+      heat_fb_prod  <= {HEAT_PROD_W{1'b0}};
+      cool          <= {MBT_HEAT_W{1'b0}};
+      quo_pcap      <= {DIVIDEND_W{1'b0}};
+      quo_recip     <= {DIVIDEND_W{1'b0}};
+      quo_incr      <= {MBT_INCR_W{1'b0}};
+    end else begin
+      if ((state == S_LOAD) && (round == 2'd1)) begin
+        heat_min_prod <= mul_p[HEAT_PROD_W-1:0];
+        quo_pcap      <= div_q;
+      end
+      if ((state == S_LOAD) && (round == 2'd2)) begin
+        heat_fb_prod <= mul_p[HEAT_PROD_W-1:0];
+        quo_recip    <= div_q;
+      end
+      if (state == S_CAPTURE) begin
+        cool     <= mul_p[PROD_W-1:OPERAND_W];
+        quo_incr <= div_q[MBT_INCR_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  wire [HEAT_PROD_W-1:0] heat_min = heat_min_prod >> mbt_reg_cfg_heat_shift;
+  wire [HEAT_PROD_W-1:0] heat_fb = heat_fb_prod >> mbt_reg_cfg_heat_shift;
+  wire [HEAT_PROD_W-1:0] cool_wide = {{(HEAT_PROD_W - MBT_HEAT_W) {1'b0}}, cool};
+
+  wire static_bad =
+      (mbt_reg_cfg_nch < MBT_NCH_MIN[MBT_NCH_W-1:0]) ||
+      (mbt_reg_cfg_nch > MBT_NCH_MAX[MBT_NCH_W-1:0]) ||
+      (mbt_reg_cfg_nrg < MBT_NRG_MIN[MBT_NRG_W-1:0]) ||
+      (mbt_reg_cfg_nrg > MBT_NRG_MAX[MBT_NRG_W-1:0]) ||
+      (cells > MBT_REG_CELLS_MAX[CELLS_W-1:0]) ||
+      (mbt_reg_cfg_nviews < MBT_NVIEWS_MIN[MBT_NVIEWS_W-1:0]) ||
+      (mbt_reg_cfg_nviews > MBT_NVIEWS_MAX[MBT_NVIEWS_W-1:0]) ||
+      mbt_reg_cfg_nviews[0] ||
+      (mbt_reg_cfg_lookahead < MBT_LOOKAHEAD_MIN[MBT_LOOKAHEAD_W-1:0]) ||
+      (mbt_reg_cfg_lookahead > MBT_LOOKAHEAD_MAX[MBT_LOOKAHEAD_W-1:0]) ||
+      (mbt_reg_cfg_kv == {MBT_KV_W{1'b0}}) ||
+      (mbt_reg_cfg_heat_kheat == 16'h0000) ||
+      (mbt_reg_cfg_ack_deadline == {MBT_DEADLINE_W{1'b0}}) ||
+      (mbt_reg_cfg_view_period < MBT_REG_PERIOD_MIN[MBT_PERIOD_W-1:0]);
+
+  wire changed =
+      mbt_reg_first ||
+      (mbt_reg_cfg_nviews != mbt_reg_last_nviews) ||
+      (mbt_reg_cfg_kv != mbt_reg_last_kv) ||
+      (mbt_reg_cfg_ma_min != mbt_reg_last_min) ||
+      (mbt_reg_cfg_ma_max != mbt_reg_last_max);
+
+  wire budget_low = mbt_reg_shd_budget < mbt_reg_hist_budget;
+
+  reg [MBT_REF_W-1:0] reasons_next;
+
+  always @(*) begin
+    reasons_next = {MBT_REF_W{1'b0}};
+    reasons_next[MBT_REF_MIN_MAX] = mbt_reg_cfg_ma_min > mbt_reg_cfg_ma_max;
+    reasons_next[MBT_REF_MIN_POWER] = {8'h00, kv_min} > mbt_reg_shd_power_cap;
+    reasons_next[MBT_REF_MIN_HEAT] = heat_min > cool_wide;
+    reasons_next[MBT_REF_MIN_BUDGET] = {3'b000, n_min} > mbt_reg_shd_budget;
+    reasons_next[MBT_REF_FB_RANGE] = (mbt_reg_shd_fallback < mbt_reg_cfg_ma_min) ||
+        (mbt_reg_shd_fallback > mbt_reg_cfg_ma_max);
+    reasons_next[MBT_REF_FB_POWER] = {8'h00, kv_fb} > mbt_reg_shd_power_cap;
+    reasons_next[MBT_REF_FB_HEAT] = heat_fb > cool_wide;
+    reasons_next[MBT_REF_FB_BUDGET] = {3'b000, n_fb} > mbt_reg_shd_budget;
+    if (commit_mode) begin
+      reasons_next[MBT_REF_BUDGET_LOWERED] = budget_low;
+    end else begin
+      reasons_next[MBT_REF_BUDGET_LOWERED] = mbt_reg_hist_kept && !changed && budget_low;
+      reasons_next[MBT_REF_STATIC_RANGE] = static_bad;
+      reasons_next[MBT_REF_NOT_DRAINED] = not_drained;
+    end
+    reasons_next[MBT_REF_HEAT_BELOW] = mbt_reg_shd_heat_limit < heat_present;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reasons   <= {MBT_REF_W{1'b0}};
+      clear_now <= 1'b0;
+    end else if (state == S_EVAL) begin
+      reasons   <= reasons_next;
+      clear_now <= changed;
+    end
+  end
+
+  // ==========================================================================
+  // Derived constants, written only by a passing validation
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_reg_drv_pcap_ma    <= {MBT_MA_W{1'b0}};
+      mbt_reg_drv_heat_recip <= {MBT_HEAT_RECIP_W{1'b0}};
+      mbt_reg_drv_nom_incr   <= {MBT_INCR_W{1'b0}};
+      mbt_reg_drv_window     <= {MBT_WINDOW_W{1'b0}};
+    end else if (done && !mbt_reg_val_abort && (reasons == {MBT_REF_W{1'b0}})) begin
+      mbt_reg_drv_pcap_ma <= (quo_pcap[DIVIDEND_W-1:MBT_MA_W] != {(DIVIDEND_W - MBT_MA_W) {1'b0}}) ?
+          {MBT_MA_W{1'b1}} : quo_pcap[MBT_MA_W-1:0];
+      mbt_reg_drv_heat_recip <= quo_recip;
+      mbt_reg_drv_nom_incr <= quo_incr;
+      mbt_reg_drv_window <= mbt_reg_cfg_nviews[MBT_NVIEWS_W-1:1];
+    end
+  end
+
+  assign mbt_reg_val_busy    = (state != S_IDLE);
+  assign mbt_reg_val_done    = done;
+  assign mbt_reg_val_pass    = (reasons == {MBT_REF_W{1'b0}});
+  assign mbt_reg_val_reasons = reasons;
+  assign mbt_reg_val_clear   = clear_now;
+
+endmodule

@@ -1,0 +1,268 @@
+/* ============================================================================
+ * mbt_regs.h : Maybole-ATCM register map for software
+ * ============================================================================ */
+
+#ifndef MBT_REGS_H
+#define MBT_REGS_H
+
+/* ----------------------------------------------------------------------------
+ * Address windows
+ * ---------------------------------------------------------------------------- */
+#define MBT_REG_WINDOW_BASE        0x0000u
+#define MBT_REG_WINDOW_END         0x0FFFu
+#define MBT_ZTAB_BASE              0x4000u
+#define MBT_ZTAB_ENTRIES           4096u
+#define MBT_GTAB_BASE              0x8000u
+#define MBT_GTAB_ENTRIES           8192u
+#define MBT_ZTAB_ADDR(i)           (MBT_ZTAB_BASE + 4u * (unsigned)(i))
+#define MBT_GTAB_ADDR(i)           (MBT_GTAB_BASE + 4u * (unsigned)(i))
+#define MBT_STATS_BASE             0x0400u
+#define MBT_STATS_END              0x04FFu
+
+/* ----------------------------------------------------------------------------
+ * Register addresses
+ * ---------------------------------------------------------------------------- */
+#define MBT_FEATURE                0x0000u
+#define MBT_CMD                    0x0004u
+#define MBT_STATUS                 0x0008u
+#define MBT_VAL_RESULT             0x000Cu
+#define MBT_INT_STATUS             0x0010u
+#define MBT_INT_ENABLE             0x0014u
+#define MBT_SEQ                    0x0018u
+#define MBT_HEAT_LIM               0x001Cu
+#define MBT_HEAT_CHK               0x0020u
+#define MBT_COMMIT_COUNT           0x0024u
+#define MBT_EVT_STATUS             0x0040u
+#define MBT_EVT_HEAD               0x0044u
+#define MBT_EVT_DATA               0x0048u
+#define MBT_EVT_DROPS              0x004Cu
+
+#define MBT_GEOMETRY               0x0100u
+#define MBT_NVIEWS                 0x0104u
+#define MBT_LOOKAHEAD              0x0108u
+#define MBT_SCAN_MODE              0x010Cu
+#define MBT_KV_SEL                 0x0110u
+#define MBT_KV0                    0x0120u
+#define MBT_KV0_LIMITS             0x0124u
+#define MBT_KV1                    0x0128u
+#define MBT_KV1_LIMITS             0x012Cu
+#define MBT_KV2                    0x0130u
+#define MBT_KV2_LIMITS             0x0134u
+#define MBT_KV3                    0x0138u
+#define MBT_KV3_LIMITS             0x013Cu
+#define MBT_KV(n)                  (MBT_KV0 + 8u * (unsigned)(n))
+#define MBT_KV_LIMITS(n)           (MBT_KV0_LIMITS + 8u * (unsigned)(n))
+#define MBT_BHC_C1                 0x0140u
+#define MBT_BHC_C2                 0x0144u
+#define MBT_BHC_C3                 0x0148u
+#define MBT_HEAT_KCOOL             0x0150u
+#define MBT_HEAT_KHEAT             0x0154u
+#define MBT_HEAT_SHIFT             0x0158u
+#define MBT_HEAT_INIT              0x015Cu
+#define MBT_ACK_DEADLINE           0x0160u
+#define MBT_LOOP_LATENCY           0x0164u
+#define MBT_VIEW_PERIOD            0x0168u
+#define MBT_FIT_DET_FLOOR          0x016Cu
+
+#define MBT_MA_REF                 0x0200u
+#define MBT_GAMMA                  0x0204u
+#define MBT_P_REF                  0x0208u
+#define MBT_BLEND                  0x020Cu
+#define MBT_ORGAN_START            0x0210u
+#define MBT_ORGAN_WIDTH            0x0214u
+#define MBT_ORGAN_RAMP             0x0218u
+#define MBT_ORGAN_FLOOR            0x021Cu
+#define MBT_Z_ORIGIN               0x0220u
+#define MBT_Z_SCALE                0x0224u
+#define MBT_SLEW_UP                0x0228u
+#define MBT_SLEW_DOWN              0x022Cu
+#define MBT_POWER_CAP              0x0230u
+#define MBT_HEAT_LIMIT             0x0234u
+#define MBT_BUDGET                 0x0238u
+#define MBT_FALLBACK               0x023Cu
+#define MBT_RB_TOL                 0x0240u
+#define MBT_RB_COUNT               0x0244u
+
+#define MBT_DRV_PCAP_MA            0x0300u
+#define MBT_DRV_HEAT_RECIP_LO      0x0304u
+#define MBT_DRV_HEAT_RECIP_HI      0x0308u
+#define MBT_DRV_NOM_INCR           0x030Cu
+#define MBT_DRV_WINDOW             0x0310u
+
+/* ----------------------------------------------------------------------------
+ * FEATURE
+ * ---------------------------------------------------------------------------- */
+#define MBT_FEATURE_ORGAN_WINDOW   (1u << 0)
+#define MBT_FEATURE_ZREF           (1u << 1)
+#define MBT_FEATURE_OPPOSITE       (1u << 2)
+#define MBT_FEATURE_BEAM_HARDENING (1u << 3)
+#define MBT_FEATURE_READBACK       (1u << 4)
+
+/* ----------------------------------------------------------------------------
+ * CMD, exactly one bit per write
+ * ---------------------------------------------------------------------------- */
+#define MBT_CMD_ENABLE             (1u << 0)
+#define MBT_CMD_DISABLE            (1u << 1)
+#define MBT_CMD_COMMIT             (1u << 2)
+#define MBT_CMD_CANCEL             (1u << 3)
+#define MBT_CMD_HIST_CLEAR         (1u << 4)
+#define MBT_CMD_SAFE_CLEAR         (1u << 5)
+
+/* ----------------------------------------------------------------------------
+ * STATUS
+ * ---------------------------------------------------------------------------- */
+#define MBT_STATUS_ENABLED         (1u << 0)
+#define MBT_STATUS_ARMED           (1u << 1)
+#define MBT_STATUS_ATTACHED        (1u << 2)
+#define MBT_STATUS_DRAINED         (1u << 3)
+#define MBT_STATUS_VBUSY           (1u << 4)
+#define MBT_STATUS_SAFE            (1u << 5)
+#define MBT_STATUS_HIST_KEPT       (1u << 6)
+#define MBT_STATUS_FIRST           (1u << 7)
+#define MBT_STATUS_CAUSE_SHIFT     8u
+#define MBT_STATUS_CAUSE_MASK      (0xFFu << MBT_STATUS_CAUSE_SHIFT)
+
+/* safe-state cause bits within STATUS.CAUSE */
+#define MBT_CAUSE_CAP              (1u << 0)
+#define MBT_CAUSE_WATCHDOG         (1u << 1)
+#define MBT_CAUSE_BACKWARD         (1u << 2)
+#define MBT_CAUSE_READBACK         (1u << 3)
+#define MBT_CAUSE_ACK              (1u << 4)
+#define MBT_CAUSE_OVERFLOW         (1u << 5)
+#define MBT_CAUSE_RESET            (1u << 6)
+
+/* ----------------------------------------------------------------------------
+ * VAL_RESULT and refusal reasons
+ * ---------------------------------------------------------------------------- */
+#define MBT_VAL_REASONS_MASK       0xFFFFu
+#define MBT_VAL_COMMIT             (1u << 16)
+#define MBT_VAL_DONE               (1u << 17)
+
+#define MBT_REF_MIN_MAX            (1u << 0)
+#define MBT_REF_MIN_POWER          (1u << 1)
+#define MBT_REF_MIN_HEAT           (1u << 2)
+#define MBT_REF_MIN_BUDGET         (1u << 3)
+#define MBT_REF_FB_RANGE           (1u << 4)
+#define MBT_REF_FB_POWER           (1u << 5)
+#define MBT_REF_FB_HEAT            (1u << 6)
+#define MBT_REF_FB_BUDGET          (1u << 7)
+#define MBT_REF_HEAT_LOWERED       (1u << 8)
+#define MBT_REF_BUDGET_LOWERED     (1u << 9)
+#define MBT_REF_STATIC_RANGE       (1u << 10)
+#define MBT_REF_HEAT_BELOW         (1u << 11)
+#define MBT_REF_NOT_DRAINED        (1u << 12)
+
+/* ----------------------------------------------------------------------------
+ * INT_STATUS and INT_ENABLE
+ * ---------------------------------------------------------------------------- */
+#define MBT_INT_EVT_PENDING        (1u << 0)
+#define MBT_INT_EVT_OVERFLOW       (1u << 1)
+#define MBT_INT_SAFE_ENTRY         (1u << 2)
+#define MBT_INT_COMMIT_DONE        (1u << 3)
+#define MBT_INT_COMMIT_REF         (1u << 4)
+#define MBT_INT_ENABLE_REF         (1u << 5)
+#define MBT_INT_ALL                0x3Fu
+
+/* ----------------------------------------------------------------------------
+ * SEQ
+ * ---------------------------------------------------------------------------- */
+#define MBT_SEQ_ING_SHIFT          0u
+#define MBT_SEQ_ING_MASK           0x0000FFFFu
+#define MBT_SEQ_GLK_SHIFT          16u
+#define MBT_SEQ_GLK_MASK           0xFFFF0000u
+
+/* ----------------------------------------------------------------------------
+ * Events
+ * ---------------------------------------------------------------------------- */
+#define MBT_EVT_STATUS_COUNT_MASK  0x3Fu
+#define MBT_EVT_STATUS_OVERFLOW    (1u << 8)
+#define MBT_EVT_HEAD_CODE_SHIFT    0u
+#define MBT_EVT_HEAD_CODE_MASK     0x000000FFu
+#define MBT_EVT_HEAD_SEQ_SHIFT     8u
+#define MBT_EVT_HEAD_SEQ_MASK      0x00FFFF00u
+#define MBT_EVT_HEAD_VALID         (1u << 31)
+#define MBT_EVT_FIFO_DEPTH         32u
+
+#define MBT_EVT_CRC_FAIL           0x01u
+#define MBT_EVT_FRAME_ERR          0x02u
+#define MBT_EVT_RUNT               0x03u
+#define MBT_EVT_CAP_CUT            0x04u
+#define MBT_EVT_SAFE_ENTRY         0x05u
+#define MBT_EVT_ACK_UNKNOWN        0x06u
+#define MBT_EVT_ACK_LATE           0x07u
+#define MBT_EVT_RESEND             0x08u
+#define MBT_EVT_COMMIT_REF         0x09u
+#define MBT_EVT_APB_REF            0x0Au
+#define MBT_EVT_COMMIT_DONE        0x0Bu
+#define MBT_EVT_ENABLE_REF         0x0Cu
+#define MBT_EVT_SAFE_CLEAR         0x0Du
+#define MBT_EVT_SAFE_REDUCED       0x0Eu
+#define MBT_EVT_CHK_FAIL           0x0Fu
+
+/* MBT_EVT_APB_REF data */
+#define MBT_APBREF_ADDR_MASK       0x0000FFFFu
+#define MBT_APBREF_WRITE           (1u << 16)
+#define MBT_APBREF_CODE_SHIFT      17u
+#define MBT_APBREF_CODE_MASK       (0x7u << MBT_APBREF_CODE_SHIFT)
+#define MBT_APBREF_UNMAPPED        0u
+#define MBT_APBREF_READ_ONLY       1u
+#define MBT_APBREF_STROBE          2u
+#define MBT_APBREF_STATIC          3u
+#define MBT_APBREF_SHADOW          4u
+#define MBT_APBREF_COMMAND         5u
+
+/* ----------------------------------------------------------------------------
+ * Static register fields
+ * ---------------------------------------------------------------------------- */
+#define MBT_GEOMETRY_NCH_SHIFT     0u
+#define MBT_GEOMETRY_NCH_MASK      0x000007FFu
+#define MBT_GEOMETRY_NRG_SHIFT     16u
+#define MBT_GEOMETRY_NRG_MASK      0x000F0000u
+#define MBT_NVIEWS_MASK            0x00001FFFu
+#define MBT_LOOKAHEAD_MASK         0x000001FFu
+#define MBT_SCAN_MODE_HELICAL      (1u << 0)
+#define MBT_SCAN_MODE_LEAD_LAST    (1u << 1)
+#define MBT_KV_SEL_MASK            0x00000003u
+#define MBT_KV_MASK                0x000000FFu
+#define MBT_KV_LIMITS_MIN_SHIFT    0u
+#define MBT_KV_LIMITS_MIN_MASK     0x0000FFFFu
+#define MBT_KV_LIMITS_MAX_SHIFT    16u
+#define MBT_KV_LIMITS_MAX_MASK     0xFFFF0000u
+#define MBT_BHC_MASK               0x0000FFFFu
+#define MBT_HEAT_KHEAT_MASK        0x0000FFFFu
+#define MBT_HEAT_SHIFT_MASK        0x0000003Fu
+#define MBT_ACK_DEADLINE_MASK      0x0000FFFFu
+#define MBT_LOOP_LATENCY_MASK      0x000001FFu
+#define MBT_VIEW_PERIOD_MASK       0x00FFFFFFu
+
+/* ----------------------------------------------------------------------------
+ * Shadow register fields
+ * ---------------------------------------------------------------------------- */
+#define MBT_MA_MASK                0x0000FFFFu  /* Q12.4 setpoints */
+#define MBT_Q15_MASK               0x0000FFFFu  /* gamma, blend, floor */
+#define MBT_P_REF_MASK             0x0000FFFFu  /* Q4.12 */
+#define MBT_ANGLE_MASK             0x000FFFFFu  /* organ start, width, ramp */
+#define MBT_RB_COUNT_MASK          0x000000FFu
+
+/* ----------------------------------------------------------------------------
+ * Derived constants
+ * ---------------------------------------------------------------------------- */
+#define MBT_DRV_PCAP_MA_MASK       0x0000FFFFu
+#define MBT_DRV_HEAT_RECIP_HI_MASK 0x0000FFFFu
+#define MBT_DRV_WINDOW_MASK        0x00000FFFu
+
+/* ----------------------------------------------------------------------------
+ * Static ranges checked at enable
+ * ---------------------------------------------------------------------------- */
+#define MBT_NCH_MIN                16u
+#define MBT_NCH_MAX                1024u
+#define MBT_NRG_MIN                1u
+#define MBT_NRG_MAX                8u
+#define MBT_CELLS_MAX              8192u
+#define MBT_NVIEWS_MIN             600u
+#define MBT_NVIEWS_MAX             4800u
+#define MBT_LOOKAHEAD_MIN          1u
+#define MBT_LOOKAHEAD_MAX          256u
+#define MBT_VIEW_PERIOD_MIN        21u
+
+#endif /* MBT_REGS_H */
