@@ -1,0 +1,912 @@
+#!/usr/bin/env python3
+# ============================================================================
+# cases.py : top-level test cases, stimulus and expected frames
+# ============================================================================
+"""Writes the files of one top-level case into a folder.
+
+usage: cases.py CASE BUILD FOLDER
+
+BUILD is ``default`` or ``minimum``. The case writes ``script.txt``, its
+view files, its expected frames and ``config.json`` for ``check.py``. Every
+random choice uses a fixed seed.
+"""
+
+import json
+import os
+import sys
+
+import numpy as np
+
+import regs as R
+from model import DEFAULT_BUILD, FIELD_MASKS, MINIMUM_BUILD, Block, default_registers
+from packets import FLG_COMMIT, FLG_FIT_USED, FLG_OPP_USED, FLG_REF_ONLY, FLG_ROT_START
+from phantom import Ellipse, axis_ratio_phantom
+from scan import Scan
+from tbfiles import Case, Packet
+
+ORDER = ["GEOMETRY", "NVIEWS", "LOOKAHEAD", "SCAN_MODE", "KV_SEL",
+         "KV0", "KV0_LIMITS", "KV1", "KV1_LIMITS", "KV2", "KV2_LIMITS", "KV3", "KV3_LIMITS",
+         "BHC_C1", "BHC_C2", "BHC_C3", "HEAT_KCOOL", "HEAT_KHEAT", "HEAT_SHIFT", "HEAT_INIT",
+         "ACK_DEADLINE", "LOOP_LATENCY", "VIEW_PERIOD", "FIT_DET_FLOOR",
+         "MA_REF", "GAMMA", "P_REF", "BLEND", "ORGAN_START", "ORGAN_WIDTH", "ORGAN_RAMP",
+         "ORGAN_FLOOR", "Z_ORIGIN", "Z_SCALE", "SLEW_UP", "SLEW_DOWN", "POWER_CAP",
+         "HEAT_LIMIT", "BUDGET", "FALLBACK", "RB_TOL", "RB_COUNT"]
+
+MARK_SAFE = 1
+
+
+class Top:
+    """One case: the testbench script, the model and the expected frames."""
+
+    def __init__(self, folder, build, timeout=3_000_000):
+        self.case = Case(folder)
+        self.folder = folder
+        self.build = DEFAULT_BUILD if build == "default" else MINIMUM_BUILD
+        self.build_name = build
+        self.block = Block(self.build)
+        self.regs = default_registers()
+        self.segment = 0
+        self.frames = []
+        self.arrivals = 0
+        self.config = {"build": build, "checks": []}
+        self.case.cmd("timeout", timeout)
+
+    # ------------------------------------------------------------------
+    # Software steps
+    # ------------------------------------------------------------------
+    def reset(self, cycles=8, probe=None):
+        """Reset. With ``probe`` a STATUS read starts that many cycles after
+        rst_n rises, and a readback word is offered from that edge."""
+        if probe is not None:
+            self.case.cmd("reset", cycles, "%04x" % R.REGS["STATUS"],
+                          "%08x" % (R.ST_FIRST | R.ST_SAFE),
+                          "%08x" % (R.ST_FIRST | R.ST_SAFE | R.ST_ENABLED | R.ST_ARMED), probe)
+        else:
+            self.case.cmd("reset", cycles)
+        self.block.reset()
+
+    def write(self, name, value, err=0, mark=-1):
+        addr = R.REGS[name] if isinstance(name, str) else name
+        self.case.cmd("apb_write", "%04x" % addr, "%08x" % (value & 0xFFFFFFFF), err, mark)
+        if isinstance(name, str) and name in self.regs and err == 0:
+            self.regs[name] = value
+            self.block.write(name, value)
+
+    def read(self, name, value, mask=0xFFFFFFFF, err=0):
+        addr = R.REGS[name] if isinstance(name, str) else name
+        self.case.read(addr, value, mask, err)
+
+    def command(self, bit, err=0, mark=-1):
+        self.write("CMD", bit, err, mark)
+
+    def tables(self, gtab_words, nch, nrg, ztab=None):
+        for rg in range(nrg):
+            for ch in range(nch):
+                i = rg * 1024 + ch
+                self.case.cmd("apb_write", "%04x" % (R.GTAB_BASE + 4 * i), "%08x" % gtab_words[i], 0)
+        self.block.gtab = list(gtab_words)
+        if ztab is not None:
+            entries = ztab
+        else:
+            entries = {0: 0x4000, 1: 0x4000}
+        if self.build["ZREF_ON"]:
+            for i, v in sorted(entries.items()):
+                self.case.cmd("apb_write", "%04x" % (R.ZTAB_BASE + 4 * i), "%08x" % v, 0)
+            for i, v in entries.items():
+                self.block.ztab[i] = v
+            self.block.zref.table = self.block.ztab
+        else:
+            # unmapped without the z reference, refused and logged
+            self.case.cmd("apb_write", "%04x" % R.ZTAB_BASE, "00000001", 1)
+            self.block.fifo.append((R.EVT_APB_REF, self.block.seq, R.ZTAB_BASE | (1 << 16)))
+
+    def configure(self, values):
+        self.regs.update(values)
+        for name in ORDER:
+            self.write(name, self.regs[name])
+
+    def enable(self, expect_reasons=0):
+        self.command(R.CMD_ENABLE)
+        self.case.poll(R.REGS["STATUS"], 0, R.ST_VBUSY, 200)
+        reasons = self.block.enable()
+        assert reasons == expect_reasons, "model validation 0x%x, case expects 0x%x" % (
+            reasons, expect_reasons)
+        if reasons:
+            self.read("STATUS", 0, R.ST_ENABLED)
+            self.read("VAL_RESULT", (1 << 17) | reasons, 0x3FFFF)
+        else:
+            self.read("STATUS", R.ST_ENABLED, R.ST_ENABLED)
+            self.read("VAL_RESULT", 1 << 17, 0x3FFFF)
+        return reasons
+
+    def safe_clear(self, mark=-1):
+        self.command(R.CMD_SAFE_CLEAR, mark=mark)
+        self.block.safe_clear()
+        self.case.cmd("wait_cycles", 2)
+        self.case.cmd("check_safe", 0)
+
+    def disable(self, cooling_steps=0):
+        self.command(R.CMD_DISABLE)
+        self.block.disable(cooling_steps)
+
+    def start(self, values, scan, ztab=None):
+        """Reset, tables, registers, enable and safe-state clear."""
+        self.reset()
+        self.tables(scan.table(), scan.nch, scan.nrg, ztab)
+        self.configure(values)
+        self.write("INT_ENABLE", 0x3E)
+        self.enable()
+        self.safe_clear()
+
+    # ------------------------------------------------------------------
+    # Views
+    # ------------------------------------------------------------------
+    def play(self, packets, mode=None, wait=True, modes=None, safe_at=None):
+        """Plays packets and expects the model's frames. ``modes`` gives the
+        comparison of each packet's frame, ``safe_at`` the packet before
+        which the checker is in safe state."""
+        self.segment += 1
+        expected = []
+        for i, p in enumerate(packets):
+            if safe_at is not None and i == safe_at:
+                self.block.enter_safe()
+            frame = self.block.packet(p.sent_beats()) if p.has_tlast() else None
+            if frame is not None:
+                p.seq = frame.seq
+                m = (modes[i] if modes else None) or mode or "X"
+                expected.append((frame.data(), m))
+                if m != "D":
+                    self.arrivals += 1
+                self.frames.append({"seq": frame.seq, "view": frame.view, "metric": frame.metric,
+                                    "ppred": frame.ppred, "setpoint": frame.setpoint,
+                                    "flags": frame.flags, "target": frame.target,
+                                    "mareq": frame.mareq})
+        fallback = self.block.active.fallback if self.block.active else 0
+        self.case.expect("expected%d.txt" % self.segment, expected, fallback,
+                         self.regs["ACK_DEADLINE"])
+        self.case.views("views%d.txt" % self.segment, packets)
+        if wait:
+            self.case.cmd("wait_das")
+            self.case.cmd("wait_frames", self.arrivals, 400000)
+        return expected
+
+    def finish(self, **config):
+        self.case.cmd("wait_cycles", 300)
+        self.case.finish()
+        self.config.update(config)
+        self.config["regs"] = self.regs
+        self.config["frames"] = self.frames
+        with open(os.path.join(self.folder, "config.json"), "w") as f:
+            json.dump(self.config, f)
+
+
+def packets(words_list, **kw):
+    return [Packet(w, **kw) for w in words_list]
+
+
+def wide_limits(**over):
+    v = default_registers()
+    v.update(over)
+    return v
+
+
+# ============================================================================
+# Scans
+# ============================================================================
+def case_axial(t):
+    ph = axis_ratio_phantom(1.8, off_centre=(20.0, -15.0), phi=0.3)
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=ph, seed=11, jitter=3)
+    values = wide_limits(NVIEWS=600, LOOKAHEAD=8, MA_REF=3200, GAMMA=0x6000, P_REF=0x3000,
+                         BLEND=0x5000, FIT_DET_FLOOR=0)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 1800), bubble=5))
+    flags = [f["flags"] for f in t.frames]
+    assert all(f & FLG_REF_ONLY for f in flags[:300]), "first half rotation not on reference"
+    assert sum(1 for f in flags if f & FLG_FIT_USED) > 1000
+    assert sum(1 for f in flags if f & FLG_ROT_START) >= 2
+    t.finish()
+
+
+def case_helical(t):
+    ph = Ellipse(160.0, 90.0, 10.0, 5.0, 0.2, taper=0.25, taper_period=300.0)
+    scan = Scan(nch=16, nrg=4, nviews=600, phantom=ph, couch_step=150, couch_start=-20000,
+                seed=12)
+    ztab = {i: 0x3000 + (i * 37) % 0x2000 for i in range(0, 1200)}
+    values = wide_limits(GEOMETRY=(4 << 16) | 16, NVIEWS=600, LOOKAHEAD=16, SCAN_MODE=3,
+                         MA_REF=2400, GAMMA=0x8000, P_REF=0x2800, BLEND=0x4000,
+                         Z_ORIGIN=-30000, Z_SCALE=int(round(1100 * (1 << 24) / 270000.0)),
+                         ORGAN_START=0xF0000, ORGAN_WIDTH=0x30000, ORGAN_RAMP=0x8000,
+                         ORGAN_FLOOR=0x5000, BHC_C1=0x4100, BHC_C2=0x0200, BHC_C3=0xFF80)
+    t.start(values, scan, ztab)
+    words = scan.views(0, 1300)
+    pk = packets(words)
+    pk[700].ctrl = "C"
+    t.case.cmd("gen_ready_pct", 30)
+    t.play(pk)
+    t.finish()
+
+
+def case_large(t):
+    rng = np.random.default_rng(5)
+    nch, nrg = 1024, 8
+    offset = rng.integers(0, 3000, size=(nrg, nch))
+    gain = rng.uniform(0.7, 1.6, size=(nrg, nch))
+    bad = np.zeros((nrg, nch), dtype=bool)
+    for rg, ch in [(0, 0), (0, 5), (0, 6), (0, 7), (3, 1023), (7, 512), (7, 513)]:
+        bad[rg][ch] = True
+    scan = Scan(nch=nch, nrg=nrg, nviews=600, phantom=axis_ratio_phantom(2.2, off_centre=(30, 0)),
+                seed=13, offset=offset, gain=gain, bad=bad)
+    values = wide_limits(GEOMETRY=(nrg << 16) | nch, NVIEWS=600, LOOKAHEAD=4, MA_REF=3000,
+                         GAMMA=0x8000, P_REF=0x3000, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    pk = packets(scan.views(0, 6))
+    t.play(pk)
+    t.disable()
+    t.case.cmd("wait_cycles", 50)
+    t.write("SCAN_MODE", 1)
+    t.enable()
+    pk = packets(scan.views(6, 4), bubble=20)
+    pk[1].ctrl = "C"
+    t.play(pk)
+    t.finish()
+
+
+# ============================================================================
+# Errors on the preview stream
+# ============================================================================
+def case_errors(t):
+    scan = Scan(nch=16, nrg=2, nviews=600, phantom=axis_ratio_phantom(1.4), seed=14)
+    values = wide_limits(GEOMETRY=(2 << 16) | 16, NVIEWS=600, LOOKAHEAD=8, GAMMA=0x8000,
+                         P_REF=0x3000, VIEW_PERIOD=80)
+    t.start(values, scan)
+    pk = packets(scan.views(0, 700))
+    rng = np.random.default_rng(3)
+    for i in range(20, 680, 23):
+        kind = i % 5
+        if kind == 0:
+            pk[i].ctrl = "C"
+        elif kind == 1:
+            pk[i].ctrl, pk[i].arg = "T", 36          # one beat short, DR-5
+        elif kind == 2:
+            pk[i].ctrl, pk[i].arg = "L", int(rng.integers(1, 9))
+        elif kind == 3:
+            pk[i].ctrl, pk[i].arg = "T", int(rng.integers(1, 21))
+        else:
+            pk[i].bubble = 40
+    # The period is short, so the block is disabled as soon as the stream ends
+    t.play(pk, wait=False)
+    t.case.cmd("wait_das")
+    t.disable()
+    t.case.cmd("wait_frames", t.arrivals, 20000)
+    t.case.cmd("check_safe", 0)
+    t.read("STATUS", 0, R.ST_SAFE)
+
+    # the clear of the reset cause, then every CRC, framing and runt event
+    events = t.block.fifo
+    assert 20 < len(events) <= 32
+    t.read("EVT_STATUS", len(events))
+    t.read("INT_STATUS", R.INT_EVT_PENDING, 0x3F)
+    for code, seq, data in events:
+        t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
+        t.read("EVT_DATA", data)
+    t.read("EVT_HEAD", 0)
+    t.finish()
+
+
+def case_ring_wrap(t):
+    """A CRC-bad view written at ring address 0 after the wrap, used later as
+    the opposite view."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(2.0), seed=15)
+    values = wide_limits(NVIEWS=600, LOOKAHEAD=8, GAMMA=0x8000, P_REF=0x3000, BLEND=0x6000)
+    t.start(values, scan)
+    pk = packets(scan.views(0, 4420))
+    for i in (4095, 4096, 4097):
+        pk[i].ctrl = "C"
+    t.play(pk)
+    w, d = 300, 8
+    for k in (4096 - d + w, 4097 - d + w):
+        f = t.frames[k]
+        assert not f["flags"] & FLG_OPP_USED, "bad opposite entry used at %d" % k
+        assert f["flags"] & FLG_FIT_USED
+    if t.build["OPPOSITE_ON"]:
+        assert t.frames[4096 - d + w - 2]["flags"] & FLG_OPP_USED
+    t.finish()
+
+
+def case_lookahead_wrap(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(2.3), seed=16,
+                angle_start=(1 << 20) - 5000)
+    values = wide_limits(NVIEWS=600, LOOKAHEAD=256, GAMMA=0x8000, P_REF=0x3000)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 1500)))
+    t.finish()
+
+
+# ============================================================================
+# Link
+# ============================================================================
+def case_ack_deadline(t):
+    """Acks in the deadline cycle, one cycle after it and in the cycle the
+    resend starts. Views are 51 cycles apart and D = 280, so no frame is on
+    the link when a first deadline expires and a resend starts in cycle
+    t_L + D + 2."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.2), seed=17)
+    deadline = 280
+    values = wide_limits(NVIEWS=600, ACK_DEADLINE=deadline, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    t.case.cmd("gen_delay", 30)
+    t.case.cmd("gen_copy", 10, deadline)          # on time in the deadline cycle
+    t.case.cmd("gen_copy", 20, deadline + 1)      # after expiry, in PEND, cancels
+    t.case.cmd("gen_copy", 30, -1)                # resend acked in its deadline cycle
+    t.case.cmd("gen_copy", 30, deadline)
+    t.case.cmd("gen_copy", 35, deadline + 2)      # in the cycle the resend starts
+    t.case.cmd("gen_copy", 40, -1)                # resend acked one cycle late
+    t.case.cmd("gen_copy", 40, deadline + 1)
+    t.case.cmd("sb_mark_resend", 40, MARK_SAFE)
+    pk = packets(scan.views(0, 60), idle=30)
+    t.play(pk)
+    t.case.cmd("check_safe_rise", MARK_SAFE, deadline + 1, 8)
+    t.config["resends"] = [30, 35, 40]
+
+    # events of one source keep their order; the late ack and the safe
+    # entry come from two sources, so the check stops before them
+    for code, seq, data in t.block.fifo:
+        t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
+        t.read("EVT_DATA", data)
+    for seq in (30, 35, 40):
+        t.read("EVT_HEAD", (1 << 31) | (seq << 8) | R.EVT_RESEND, 0x8000FFFF)
+        t.read("EVT_DATA", seq)
+    t.finish()
+
+
+# ============================================================================
+# Safe state
+# ============================================================================
+def case_safe_backward(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=18)
+    values = wide_limits(NVIEWS=600, MA_REF=6400, FALLBACK=1600, SLEW_UP=320)
+    t.start(values, scan)
+    pk = packets(scan.views(0, 80))
+    pk[50].ctrl, pk[50].arg, pk[50].mark = "B", 3000, MARK_SAFE
+    t.play(pk)
+    t.case.cmd("check_safe_rise", MARK_SAFE, 1, 8)
+    t.read("STATUS", R.ST_SAFE | (1 << (8 + 2)), R.ST_SAFE | 0xFF00)
+    t.read("INT_STATUS", R.INT_SAFE_ENTRY, R.INT_SAFE_ENTRY)
+    t.case.cmd("check_irq", 1)
+    t.write("INT_STATUS", R.INT_SAFE_ENTRY)
+    t.read("INT_STATUS", 0, R.INT_SAFE_ENTRY)
+    t.case.cmd("check_irq", 0)
+    t.finish(check_slew=True)
+
+
+def case_safe_watchdog(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=19)
+    period = 200
+    values = wide_limits(NVIEWS=600, VIEW_PERIOD=period)
+    t.start(values, scan)
+    pk = packets(scan.views(0, 40), idle=20)
+    pk[-1].mark = MARK_SAFE
+    t.play(pk)
+    total = period + period // 2
+    t.case.cmd("wait_cycles", total + 40)
+    t.case.cmd("check_safe_rise", MARK_SAFE, 1 + total, 8)
+    t.safe_clear(mark=2)
+    t.case.cmd("wait_cycles", total + 40)
+    t.case.cmd("check_safe_rise", 2, total, 8)
+    t.finish()
+
+
+def case_halt_timeout(t):
+    """The DAS stops in mid-packet. The watchdog ends the packet, which is
+    long enough to be accepted as a framing error."""
+    scan = Scan(nch=16, nrg=2, nviews=600, phantom=axis_ratio_phantom(1.5), seed=35)
+    period = 120
+    values = wide_limits(GEOMETRY=(2 << 16) | 16, NVIEWS=600, VIEW_PERIOD=period)
+    t.start(values, scan)
+    pk = packets(scan.views(0, 21), idle=5)
+    pk[19].mark = MARK_SAFE
+    pk[20].ctrl, pk[20].arg = "H", 30
+    t.play(pk[:20])
+    t.play(pk[20:], mode="S", wait=False)
+    total = period + period // 2
+    t.case.cmd("wait_cycles", total + 200)
+    t.case.cmd("check_safe_rise", MARK_SAFE, 1 + total, 8)
+    t.case.cmd("wait_frames", t.arrivals, 1000)
+    t.finish()
+
+
+def case_safe_readback(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=20)
+    values = wide_limits(NVIEWS=600, LOOP_LATENCY=0, RB_TOL=160, RB_COUNT=3, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    t.case.cmd("gen_scale", 0)
+    t.case.cmd("gen_mark_ack", 2, MARK_SAFE)
+    pk = packets(scan.views(0, 30), idle=10)
+    t.play(pk)
+    if t.build["READBACK_ON"]:
+        t.case.cmd("check_safe_rise", MARK_SAFE, 0, 8)
+    else:
+        t.case.cmd("check_safe", 0)
+    t.finish()
+
+
+def case_safe_ack(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=21)
+    deadline = 200
+    values = wide_limits(NVIEWS=600, ACK_DEADLINE=deadline, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    t.case.cmd("gen_drop", 5, 2)
+    t.case.cmd("sb_mark_resend", 5, MARK_SAFE)
+    t.play(packets(scan.views(0, 40), idle=20))
+    t.case.cmd("wait_cycles", 2 * deadline)
+    t.case.cmd("check_safe_rise", MARK_SAFE, deadline + 1, 8)
+    t.finish()
+
+
+def case_safe_overflow(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=22)
+    values = wide_limits(NVIEWS=600, ACK_DEADLINE=60000, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    # ack table: 16 outstanding frames, the 17th start evicts
+    t.case.cmd("gen_acks", 0)
+    t.case.cmd("sb_mark_first", 16, MARK_SAFE)
+    t.play(packets(scan.views(0, 17), idle=10))
+    t.case.cmd("check_safe_rise", MARK_SAFE, -1, 8)
+    t.finish()
+
+
+def case_safe_queue(t):
+    """Queue overflow under a stalled link, and queued records that must stay
+    reduced after a clear."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=23)
+    values = wide_limits(NVIEWS=600, MA_REF=12800, FALLBACK=1600, SLEW_UP=320,
+                         ACK_DEADLINE=60000, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 20), idle=10))
+
+    # frame 20 stalls on the link, 21 to 24 fill the queue, 25 does not fit
+    t.case.cmd("gen_hold", 100000)
+    held = packets(scan.views(20, 8), idle=10)
+    held[5].mark = MARK_SAFE
+    t.play(held, modes=["X"] + ["R"] * 4 + ["D"] * 3, safe_at=6, wait=False)
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_cycles", 300)
+    t.case.cmd("check_safe_rise_lat", MARK_SAFE, -3, 8)
+
+    # clear while the first held frame is on the link
+    t.case.cmd("gen_hold", 0)
+    t.case.cmd("wait_cycles", 6)
+    t.safe_clear()
+    t.case.cmd("wait_frames", t.arrivals, 20000)
+    t.case.cmd("sb_exact")
+    t.play(packets(scan.views(28, 60), idle=10))
+    t.finish(check_slew=True)
+
+
+def case_reset_traffic(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=24)
+    values = wide_limits(NVIEWS=600)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 30)))
+
+    # a frame stalled on the link and a register read in flight when reset comes
+    t.case.cmd("gen_hold", 100000)
+    t.play(packets(scan.views(30, 1)), mode="D", wait=False)
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_cycles", 150)
+    t.case.cmd("apb_fork_read", "%04x" % R.REGS["STATUS"], "%08x" % (R.ST_FIRST | R.ST_SAFE),
+               "%08x" % (R.ST_FIRST | R.ST_SAFE | R.ST_ENABLED))
+    t.reset(2)
+    t.case.cmd("wait_cycles", 10)
+    t.case.cmd("gen_hold", 0)
+    t.tables(scan.table(), 16, 1)
+    t.configure({})
+    t.enable()
+    t.safe_clear()
+    t.play(packets(scan.views(31, 30)))
+
+    # the first packet is slow, so reset cuts it, and the rest arrive disabled
+    pk = packets(scan.views(61, 30))
+    pk[0].bubble = 90
+    t.case.views("views_cut.txt", pk)
+    t.case.cmd("wait_cycles", 100)
+    t.reset(3, probe=1)
+    t.case.cmd("wait_das")
+    t.case.cmd("check_safe", 1)
+    t.read("SEQ", 0)
+    t.tables(scan.table(), 16, 1)
+    t.configure({})
+    t.enable()
+    t.safe_clear()
+    t.play(packets(scan.views(91, 30)))
+    t.finish()
+
+
+def case_enable_disable(t):
+    """Disable and enable in mid-scan with slew and budget binding, and a
+    packet in progress at enable."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(2.0), seed=25)
+    values = wide_limits(NVIEWS=600, MA_REF=6400, GAMMA=0x8000, P_REF=0x3000,
+                         SLEW_UP=64, SLEW_DOWN=96, BUDGET=600 * 1500, FALLBACK=320)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 400)))
+    t.disable()
+    t.case.cmd("wait_cycles", 100)
+    t.play(packets(scan.views(400, 5)))             # skipped while disabled
+    slow = packets(scan.views(405, 1), bubble=95)   # in progress at enable
+    t.play(slow, wait=False)
+    t.case.cmd("wait_cycles", 10)
+    t.enable()
+    t.case.cmd("wait_das")
+    t.play(packets(scan.views(406, 500)))
+    t.finish(check_slew=True, check_budget=True)
+
+
+def case_commit(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.6), seed=26)
+    values = wide_limits(NVIEWS=600, MA_REF=3200, GAMMA=0x4000, P_REF=0x3000)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 150)))
+    t.write("MA_REF", 4000)
+    t.write("GAMMA", 0x6000)
+    t.command(R.CMD_COMMIT)
+    t.case.poll(R.REGS["STATUS"], R.ST_ARMED, R.ST_ARMED | R.ST_VBUSY, 200)
+    assert t.block.arm_commit(150) == 0
+    t.write("MA_REF", 1000, err=1)                 # shadow locked while armed
+    t.play(packets(scan.views(150, 600)))
+    t.read("COMMIT_COUNT", 1)
+    assert sum(1 for f in t.frames if f["flags"] & FLG_COMMIT) == 1
+
+    # an armed commit is cancelled by disable, and the shadow set unlocks
+    t.write("FALLBACK", 2000)
+    t.command(R.CMD_COMMIT)
+    t.case.poll(R.REGS["STATUS"], R.ST_ARMED, R.ST_ARMED | R.ST_VBUSY, 200)
+    t.disable()
+    t.read("STATUS", 0, R.ST_ARMED | R.ST_ATTACHED | R.ST_ENABLED)
+    t.write("FALLBACK", 480)
+    t.write("KV_SEL", 2)
+    t.write("KV2_LIMITS", (12800 << 16) | 480)
+    t.enable()
+    t.play(packets(scan.views(750, 100)))
+    t.read("COMMIT_COUNT", 1)
+    t.finish()
+
+
+def case_commit_budget(t):
+    """A commit that raises the budget, attached at a rotation start while
+    the budget cap binds, and a cancel refused once the commit is attached."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.3), seed=33)
+    values = wide_limits(NVIEWS=600, MA_REF=4800, BUDGET=600 * 2000, FALLBACK=320)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 450)))
+    t.write("BUDGET", 600 * 3000)
+    t.command(R.CMD_COMMIT)
+    t.case.poll(R.REGS["STATUS"], R.ST_ARMED, R.ST_ARMED | R.ST_VBUSY, 200)
+    assert t.block.arm_commit(450) == 0
+    before = len(t.frames)
+    t.play(packets(scan.views(450, 150)))
+    t.play(packets(scan.views(600, 1)), wait=False)
+    t.case.poll(R.REGS["STATUS"], R.ST_ATTACHED, R.ST_ATTACHED, 100)
+    t.command(R.CMD_CANCEL, err=1)
+    t.case.cmd("wait_das")
+    t.play(packets(scan.views(601, 400)))
+    t.read("COMMIT_COUNT", 1)
+    binding = [f for f in t.frames[before:] if f["setpoint"] < 4800]
+    assert binding, "budget cap never bound"
+    t.finish(check_budget=True)
+
+
+def case_watchdog_idle(t):
+    """Enable and clear with a DAS that never starts."""
+    scan = Scan(nch=16, nrg=1, nviews=600, seed=34)
+    period = 300
+    t.reset()
+    t.tables(scan.table(), 16, 1)
+    t.configure(wide_limits(NVIEWS=600, VIEW_PERIOD=period))
+    t.enable()
+    t.safe_clear(mark=2)
+    total = period + period // 2
+    t.case.cmd("wait_cycles", total + 40)
+    t.case.cmd("check_safe_rise", 2, total, 8)
+    t.case.cmd("check_safe", 1)
+    t.read("STATUS", R.ST_SAFE | (1 << (8 + 1)), R.ST_SAFE | 0xFF00)
+    t.finish()
+
+
+# ============================================================================
+# Design review cases
+# ============================================================================
+def case_dr1_budget(t):
+    scan = Scan(nch=16, nrg=1, nviews=1200, phantom=axis_ratio_phantom(1.0, major=120), seed=27)
+    values = wide_limits(NVIEWS=1200, KV0_LIMITS=(12800 << 16) | 320, MA_REF=3200,
+                         BUDGET=1920000, FALLBACK=320)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 1500)))
+    t.case.cmd("check_safe", 0)
+    t.finish(check_budget=True)
+
+
+def case_dr7_heat(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=28)
+    values = wide_limits(NVIEWS=600, MA_REF=8000, HEAT_KCOOL=int(0.002 * 2 ** 32), HEAT_KHEAT=3,
+                         HEAT_SHIFT=4, HEAT_INIT=10_000_000, HEAT_LIMIT=40_000_000,
+                         FALLBACK=320, VIEW_PERIOD=1 << 23)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 800)))
+    t.case.cmd("check_safe", 0)
+    assert min(f["setpoint"] for f in t.frames[400:]) < 8000, "heat cap never bound"
+    # a change of kV clears budget and slew but keeps the heat
+    t.disable()
+    t.write("KV_SEL", 1)
+    t.enable()
+    t.read("HEAT_LIM", t.block.hist.h)
+    t.play(packets(scan.views(800, 200)))
+    t.finish()
+
+
+def case_heat_cooling(t):
+    """Cooling while disabled: one step every view period, then the heat cap
+    of the next views starts from the cooled heat."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=37)
+    period = 1000
+    values = wide_limits(NVIEWS=600, MA_REF=8000, HEAT_KCOOL=int(0.002 * 2 ** 32), HEAT_KHEAT=3,
+                         HEAT_SHIFT=4, HEAT_INIT=39_000_000, HEAT_LIMIT=40_000_000,
+                         FALLBACK=320, VIEW_PERIOD=period)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 300)))
+    assert min(f["setpoint"] for f in t.frames[100:]) < 8000, "heat cap never bound"
+
+    # five steps are due 1,000 to 5,000 cycles after the disable, none near 5,500
+    t.disable(cooling_steps=5)
+    t.case.cmd("wait_cycles", 5500)
+    t.read("HEAT_LIM", t.block.hist.h)
+    t.read("HEAT_CHK", t.block.hist.h)
+    t.enable()
+    t.safe_clear()
+    t.play(packets(scan.views(300, 200)))
+    t.finish()
+
+
+def case_dr8_slew(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(2.5, off_centre=(40, 0)),
+                seed=29)
+    values = wide_limits(NVIEWS=600, MA_REF=3200, GAMMA=0x8000, P_REF=0x3000, SLEW_UP=8,
+                         SLEW_DOWN=6, FALLBACK=320)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 1300)))
+    t.case.cmd("check_safe", 0)
+    t.finish(check_slew=True)
+
+
+def case_dr6_readback(t):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(2.0), seed=30)
+    d = 64
+    values = wide_limits(NVIEWS=600, LOOKAHEAD=d, MA_REF=3200, GAMMA=0x8000, P_REF=0x3000,
+                         LOOP_LATENCY=d - 1, RB_TOL=200, RB_COUNT=3, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    t.case.cmd("gen_apply", d - 1)
+    t.case.cmd("gen_lag", 4)
+    t.play(packets(scan.views(0, 1300), idle=4))
+    t.case.cmd("check_safe", 0)
+    t.finish()
+
+
+def case_disable_drain(t):
+    """Disable while an accepted view is still arriving at 1,024 x 8."""
+    nch, nrg = 1024, 8
+    scan = Scan(nch=nch, nrg=nrg, nviews=600, phantom=axis_ratio_phantom(1.5), seed=31)
+    values = wide_limits(GEOMETRY=(nrg << 16) | nch, NVIEWS=600, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 2)))
+    t.play(packets(scan.views(2, 1)), wait=False)
+    t.case.cmd("wait_cycles", 1000)
+    t.disable()
+    t.write("GEOMETRY", (1 << 16) | 512, err=1)
+    t.case.cmd("apb_write", "%04x" % (R.GTAB_BASE + 4), "00004000", 1, -1)
+    t.command(R.CMD_ENABLE)
+    t.case.poll(R.REGS["STATUS"], 0, R.ST_VBUSY, 200)
+    t.read("VAL_RESULT", (1 << 17) | R.REF_NOT_DRAINED, 0x3FFFF)
+    t.read("STATUS", 0, R.ST_ENABLED)
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_frames", 3, 20000)
+    t.read("STATUS", R.ST_DRAINED, R.ST_DRAINED | R.ST_ENABLED)
+    t.write("GEOMETRY", (1 << 16) | 512)
+    t.finish()
+
+
+def case_zref_bad_view(t):
+    scan = Scan(nch=16, nrg=2, nviews=600, phantom=axis_ratio_phantom(1.5), couch_step=50,
+                seed=32)
+    ztab = {i: 0x2000 + 8 * i for i in range(0, 1000)}
+    values = wide_limits(GEOMETRY=(2 << 16) | 16, NVIEWS=600, LOOKAHEAD=256, SCAN_MODE=1,
+                         Z_ORIGIN=0, Z_SCALE=int(round(1 << 24) / 50.0))
+    t.start(values, scan, ztab)
+    pk = packets(scan.views(0, 40))
+    pk[11].ctrl = "C"
+    t.play(pk)
+    if t.build["ZREF_ON"]:
+        assert t.block.zref.dz == 50
+    t.finish()
+
+
+def case_random_regs(t, seed):
+    rng = np.random.default_rng(seed)
+    nch = int(rng.choice([16, 24, 40]))
+    nrg = int(rng.integers(1, 3))
+    n = int(rng.integers(300, 1200)) * 2 // 2 * 2
+    n = max(600, min(4800, n))
+    d = int(rng.integers(1, 40))
+    kv = int(rng.integers(60, 141))
+    lo = int(rng.integers(160, 800))
+    hi = int(rng.integers(lo, 12800))
+    fb = int(rng.integers(lo, hi + 1))
+    values = wide_limits(
+        GEOMETRY=(nrg << 16) | nch, NVIEWS=n, LOOKAHEAD=d, SCAN_MODE=int(rng.integers(0, 4)),
+        KV_SEL=int(rng.integers(0, 4)),
+        BHC_C1=int(rng.integers(0x3800, 0x4800)), BHC_C2=int(rng.integers(-300, 300)) & 0xFFFF,
+        BHC_C3=int(rng.integers(-60, 60)) & 0xFFFF,
+        MA_REF=int(rng.integers(800, 9000)), GAMMA=int(rng.integers(0, 0x9000)),
+        P_REF=int(rng.integers(0x1000, 0x5000)), BLEND=int(rng.integers(0, 0x8001)),
+        ORGAN_START=int(rng.integers(0, 1 << 20)), ORGAN_WIDTH=int(rng.integers(0, 1 << 19)),
+        ORGAN_RAMP=int(rng.integers(0, 1 << 16)), ORGAN_FLOOR=int(rng.integers(0, 0x9000)),
+        SLEW_UP=int(rng.integers(20, 2000)), SLEW_DOWN=int(rng.integers(20, 2000)),
+        FALLBACK=fb, FIT_DET_FLOOR=int(rng.integers(0, 1 << 28)))
+    sel = values["KV_SEL"]
+    values["KV%d" % sel] = kv
+    values["KV%d_LIMITS" % sel] = (hi << 16) | lo
+    values["POWER_CAP"] = kv * int(rng.integers(max(fb, hi // 2), hi + 1))
+    values["BUDGET"] = n * int(rng.integers(fb, hi + 1))
+    ph = axis_ratio_phantom(float(rng.uniform(1.0, 2.5)), off_centre=(float(rng.uniform(-40, 40)), 0))
+    scan = Scan(nch=nch, nrg=nrg, nviews=n, phantom=ph, seed=seed,
+                couch_step=int(rng.integers(0, 200)))
+    # a refused set first, then the set itself
+    t.reset()
+    t.tables(scan.table(), nch, nrg)
+    bad = dict(values)
+    bad["FALLBACK"] = lo - 1
+    t.configure(bad)
+    t.enable(expect_reasons=R.REF_FB_RANGE)
+    t.read("INT_STATUS", R.INT_ENABLE_REF, R.INT_ENABLE_REF)
+    t.configure(values)
+    t.enable()
+    t.safe_clear()
+    t.play(packets(scan.views(0, n + n // 2)))
+    t.finish(check_slew=True, check_budget=True)
+
+
+def case_prediction(t):
+    """Prediction target on centred ellipses of axis ratio 1.0 to 2.5, 1,200
+    views per rotation, lookahead 8. Two off-centre ellipses are measured and
+    reported only."""
+    t.config["prediction"] = {"window": 600, "lookahead": 8, "limit": 0.05,
+                              "required": 0.95 if t.build_name == "default" else None}
+    values = wide_limits(NVIEWS=1200, LOOKAHEAD=8, MA_REF=1600, GAMMA=0x8000, P_REF=0x3000,
+                         BLEND=0x8000, KV0_LIMITS=(0xFFFF << 16) | 16, FALLBACK=16,
+                         VIEW_PERIOD=20000)
+    phantoms = [(1.0, (0.0, 0.0), True), (1.5, (0.0, 0.0), True), (2.0, (0.0, 0.0), True),
+                (2.5, (0.0, 0.0), True), (1.5, (35.0, -20.0), False), (2.5, (35.0, -20.0), False)]
+    scans = []
+    for i, (ratio, off, _) in enumerate(phantoms):
+        scans.append(Scan(nch=16, nrg=1, nviews=1200,
+                          phantom=axis_ratio_phantom(ratio, off_centre=off),
+                          seed=40 + i, angle_start=i * 77777))
+    t.start(values, scans[0])
+    segments = []
+    for i, scan in enumerate(scans):
+        if i:
+            t.disable()
+            t.enable()
+        start = len(t.frames)
+        t.play(packets(scan.views(0, 1800)))
+        ratio, off, required = phantoms[i]
+        segments.append([start, len(t.frames), ratio, list(off), required])
+    t.config["segments"] = segments
+    t.finish()
+
+
+def case_apb_map(t):
+    """Register map seen from APB: feature bits, reset values, refusals,
+    left-out registers, table read-back and the derived constants."""
+    scan = Scan(nch=16, nrg=1, nviews=600, seed=36)
+    build = t.build
+    t.reset()
+    feature = sum(1 << i for i, name in enumerate(R.FEATURE_BITS) if build[name])
+    t.read("FEATURE", feature)
+    t.read("STATUS", R.ST_FIRST | R.ST_SAFE | R.ST_DRAINED | (1 << (8 + 6)))
+    for name in ("VAL_RESULT", "INT_STATUS", "INT_ENABLE", "SEQ", "COMMIT_COUNT", "EVT_DROPS",
+                 "GEOMETRY", "NVIEWS", "MA_REF", "BUDGET", "DRV_PCAP_MA", "DRV_WINDOW"):
+        t.read(name, 0)
+
+    # refusals: read-only, unmapped, statistics range, strobe
+    t.write("FEATURE", 0, err=1)
+    t.write("STATUS", 0, err=1)
+    t.read(0x1000, 0, err=1)
+    t.read(0x0400, 0, err=1)
+    t.read(0x0FFC, 0, err=1)
+    t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000003", 1, -1)   # two commands
+    t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000008", 1, -1)   # cancel, nothing armed
+
+    # left-out features read as zero and ignore writes without an error
+    for name, feat in sorted(R.FEATURE_OF.items()):
+        t.write(name, 0x1234)
+        t.read(name, 0x1234 & FIELD_MASKS.get(name, 0xFFFFFFFF) if build[feat] else 0)
+
+    # tables
+    t.case.cmd("apb_write", "%04x" % (R.GTAB_BASE + 4 * 5), "8123abcd", 0, -1)
+    t.read(R.GTAB_BASE + 4 * 5, 0x8123ABCD)
+    if build["ZREF_ON"]:
+        t.case.cmd("apb_write", "%04x" % (R.ZTAB_BASE + 4 * 7), "ffff5678", 0, -1)
+        t.read(R.ZTAB_BASE + 4 * 7, 0x5678)
+    else:
+        t.read(R.ZTAB_BASE + 4 * 7, 0, err=1)
+
+    # derived constants after enable, static writes refused while enabled
+    t.tables(scan.table(), 16, 1)
+    values = wide_limits(NVIEWS=1000, KV0=110, POWER_CAP=110 * 4000 + 37, HEAT_KHEAT=3)
+    t.configure(values)
+    t.enable()
+    t.read("DRV_PCAP_MA", 4000)
+    recip = (1 << 40) // (110 * 3)
+    t.read("DRV_HEAT_RECIP_LO", recip & 0xFFFFFFFF)
+    t.read("DRV_HEAT_RECIP_HI", recip >> 32)
+    t.read("DRV_NOM_INCR", (1 << 32) // 1000)
+    t.read("DRV_WINDOW", 500)
+    t.write("NVIEWS", 1200, err=1)
+    t.read(R.GTAB_BASE, 0, err=1)
+    t.write("MA_REF", 1234)
+    t.read("MA_REF", 1234)
+    t.read("STATUS", R.ST_ENABLED | R.ST_HIST_KEPT, R.ST_ENABLED | R.ST_HIST_KEPT | R.ST_FIRST)
+    t.safe_clear()
+    t.play(packets(scan.views(0, 20)))
+    t.read("SEQ", (20 << 16) | 20)
+    t.finish()
+
+
+CASES = {
+    "axial": case_axial,
+    "helical": case_helical,
+    "large": case_large,
+    "errors": case_errors,
+    "ring_wrap": case_ring_wrap,
+    "lookahead_wrap": case_lookahead_wrap,
+    "ack_deadline": case_ack_deadline,
+    "safe_backward": case_safe_backward,
+    "safe_watchdog": case_safe_watchdog,
+    "safe_readback": case_safe_readback,
+    "halt_timeout": case_halt_timeout,
+    "safe_ack": case_safe_ack,
+    "safe_overflow": case_safe_overflow,
+    "safe_queue": case_safe_queue,
+    "reset_traffic": case_reset_traffic,
+    "enable_disable": case_enable_disable,
+    "commit": case_commit,
+    "commit_budget": case_commit_budget,
+    "watchdog_idle": case_watchdog_idle,
+    "dr1_budget": case_dr1_budget,
+    "dr6_readback": case_dr6_readback,
+    "dr7_heat": case_dr7_heat,
+    "dr8_slew": case_dr8_slew,
+    "heat_cooling": case_heat_cooling,
+    "disable_drain": case_disable_drain,
+    "zref_bad_view": case_zref_bad_view,
+    "apb_map": case_apb_map,
+    "random1": lambda t: case_random_regs(t, 101),
+    "random2": lambda t: case_random_regs(t, 202),
+    "random3": lambda t: case_random_regs(t, 303),
+    "prediction": case_prediction,
+}
+
+
+def main():
+    if len(sys.argv) != 4 or sys.argv[1] not in CASES or sys.argv[2] not in ("default", "minimum"):
+        print("usage: cases.py CASE default|minimum FOLDER; cases: " + " ".join(sorted(CASES)))
+        return 2
+    name, build, folder = sys.argv[1:]
+    top = Top(folder, build)
+    top.config["case"] = name
+    CASES[name](top)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check.py : frame checks after a top-level run
+# ============================================================================
+"""Checks the frames that the testbench received, independently of its
+scoreboard: the CRC of every frame with zlib, the sequence of new frames,
+the limits that every setpoint must meet, and the prediction target.
+
+usage: check.py FOLDER
+"""
+
+import json
+import math
+import os
+import sys
+
+from packets import FLG_RESEND, FLG_SAFE, decode_frame
+
+failures = []
+
+
+def fail(text):
+    failures.append(text)
+    if len(failures) <= 30:
+        print("FAIL " + text)
+
+
+def load_frames(folder):
+    frames = []
+    path = os.path.join(folder, "frames.txt")
+    if not os.path.exists(path):
+        fail("no frames.txt")
+        return frames
+    for line in open(path):
+        cycle, hexdata, safe = line.split()
+        f = decode_frame(bytes.fromhex(hexdata))
+        f["cycle"] = int(cycle)
+        f["safe_at_start"] = int(safe)
+        frames.append(f)
+    return frames
+
+
+def check_limits(config, new):
+    regs = config["regs"]
+    sel = regs["KV_SEL"] & 3
+    kv = regs["KV%d" % sel] & 0xFF
+    lo = regs["KV%d_LIMITS" % sel] & 0xFFFF
+    hi = regs["KV%d_LIMITS" % sel] >> 16
+    for f in new:
+        sp = f["setpoint"]
+        if f["flags"] & FLG_SAFE:
+            if sp > regs["FALLBACK"]:
+                fail("seq %d in safe state at %d above the fallback" % (f["seq"], sp))
+            continue
+        if sp < lo or sp > hi:
+            fail("seq %d setpoint %d outside [%d, %d]" % (f["seq"], sp, lo, hi))
+        if kv * sp > regs["POWER_CAP"]:
+            fail("seq %d power %d above the cap" % (f["seq"], kv * sp))
+    if config.get("check_slew"):
+        up = regs["SLEW_UP"]
+        for a, b in zip(new, new[1:]):
+            if b["setpoint"] - a["setpoint"] > up:
+                fail("seq %d rises %d after seq %d, slew limit %d" % (
+                    b["seq"], b["setpoint"] - a["setpoint"], a["seq"], up))
+    if config.get("check_budget"):
+        n = regs["NVIEWS"]
+        values = [f["setpoint"] for f in new]
+        window = sum(values[:n])
+        worst = window
+        for i in range(n, len(values)):
+            window += values[i] - values[i - n]
+            worst = max(worst, window)
+        if len(values) >= n and worst > regs["BUDGET"]:
+            fail("%d consecutive setpoints sum to %d, budget %d" % (n, worst, regs["BUDGET"]))
+
+
+def check_prediction(config, new):
+    pred = config["prediction"]
+    regs = config["regs"]
+    frames = config["frames"]
+    by_seq = {f["seq"]: f for f in new}
+    lines = []
+    total_hits = total = 0
+    for start, end, ratio, off, required in config["segments"]:
+        misses = []
+        hits = count = 0
+        for k in range(start + pred["window"], end - pred["lookahead"]):
+            expected = frames[k]
+            seen = by_seq.get(expected["seq"])
+            if seen is None or seen["flags"] & FLG_SAFE:
+                continue
+            # invert mA = mA_ref * exp(p - p_ref) with gamma 1
+            p = regs["P_REF"] / 4096.0 + math.log(max(seen["setpoint"], 1) / regs["MA_REF"])
+            measured = frames[k + pred["lookahead"]]["metric"] / 4096.0
+            count += 1
+            if abs(p - measured) <= pred["limit"]:
+                hits += 1
+            else:
+                misses.append((expected["seq"], round(p - measured, 3)))
+        share = hits / count if count else 0.0
+        lines.append("ratio %.1f centre (%g, %g) mm: %d of %d views within %.2f (%.1f %%)%s" % (
+            ratio, off[0], off[1], hits, count, pred["limit"], 100.0 * share,
+            "" if required else ", reported only"))
+        if misses:
+            lines.append("  misses (seq, error): " + " ".join("%d:%+.3f" % m for m in misses[:40])
+                         + (" ..." if len(misses) > 40 else ""))
+        if required:
+            total_hits += hits
+            total += count
+        if required and pred["required"] is not None and share < pred["required"]:
+            fail("prediction target missed at ratio %.1f: %.1f %%" % (ratio, 100.0 * share))
+    for line in lines:
+        print(line)
+    if total:
+        print("prediction on centred ellipses %d of %d views within %.2f (%.1f %%)" % (
+            total_hits, total, pred["limit"], 100.0 * total_hits / total))
+
+
+def main():
+    folder = sys.argv[1]
+    config = json.load(open(os.path.join(folder, "config.json")))
+    frames = load_frames(folder)
+    for f in frames:
+        if not f["crc_ok"]:
+            fail("frame seq %d with a bad CRC" % f["seq"])
+        if f["reserved"]:
+            fail("frame seq %d with reserved bits %04x" % (f["seq"], f["reserved"]))
+    new = [f for f in frames if not f["flags"] & FLG_RESEND]
+    resent = [f["seq"] for f in frames if f["flags"] & FLG_RESEND]
+    if "resends" in config and sorted(set(resent)) != sorted(config["resends"]):
+        fail("resent %s, expected %s" % (sorted(set(resent)), config["resends"]))
+    check_limits(config, new)
+    if "prediction" in config:
+        check_prediction(config, new)
+    print("checked %d frames, %d resends" % (len(new), len(resent)))
+    if failures:
+        print("FAIL %d frame checks" % len(failures))
+        return 1
+    print("PASS %s %s" % (config["case"], config["build"]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,220 @@
+# ============================================================================
+# limits.py : limiter, checker and validation, bit-exact
+# ============================================================================
+"""Limiter and checker with their shared history rules, and the validation
+of a register set.
+
+The limiter and the checker keep identical history in the hardware, so the
+model keeps one ``History`` for both and computes the limiter's MALIM, the
+checker's tests and the safe setpoint from it, in the integer arithmetic of
+the limiter and checker sections of the specification. Cooling while the
+block is disabled depends on the number of cycles and is applied by the
+caller through ``cool``.
+"""
+
+M32 = (1 << 32) - 1
+
+FAIL_MIN = 1 << 0
+FAIL_MAX = 1 << 1
+FAIL_POWER = 1 << 2
+FAIL_SLEW_UP = 1 << 3
+FAIL_SLEW_DOWN = 1 << 4
+FAIL_HEAT = 1 << 5
+FAIL_BUDGET = 1 << 6
+
+
+def sub0(x, y):
+    return max(x - y, 0)
+
+
+class Static:
+    """Static values the limits use."""
+
+    def __init__(self, kv, ma_min, ma_max, nviews, kcool, kheat, shift, heat_init):
+        self.kv = kv
+        self.min = ma_min
+        self.max = ma_max
+        self.n = nviews
+        self.kc = kcool
+        self.kh = kheat
+        self.s = shift
+        self.heat_init = heat_init
+
+    def heat_of(self, m):
+        return (self.kv * self.kh * m) >> self.s
+
+    def decay(self, h):
+        return h - ((h * self.kc) >> 32)
+
+
+class Active:
+    """Active copies of the shadow set and derived constants."""
+
+    def __init__(self, static, shadow):
+        self.up = shadow["SLEW_UP"] & 0xFFFF
+        self.down = shadow["SLEW_DOWN"] & 0xFFFF
+        self.limit = shadow["HEAT_LIMIT"] & M32
+        self.budget = shadow["BUDGET"] & M32
+        self.fallback = shadow["FALLBACK"] & 0xFFFF
+        self.pcap = shadow["POWER_CAP"] & M32
+        self.pcap_ma = min(self.pcap // static.kv, 0xFFFF) if static.kv else 0
+        kk = static.kv * static.kh
+        self.recip = (1 << 40) // kk if kk else 0
+
+
+class History:
+    def __init__(self):
+        self.ref = 0
+        self.s = 0
+        self.ring = [0] * 8192
+        self.p = 0
+        self.fill = 0
+        self.h = 0
+        self.psnap = 0
+        self.fsnap = 0
+
+    def clear(self, st):
+        self.s = (st.n - 1) * st.min
+        self.p = 0
+        self.fill = 0
+        self.ref = st.min
+
+    def heat_init(self, st):
+        self.h = st.heat_init & M32
+        self.psnap = self.h
+        self.fsnap = 0
+
+    def cool(self, st, steps):
+        for _ in range(steps):
+            self.h = st.decay(self.h)
+
+    def heat_bound(self, st, act, p):
+        return min((sub0(act.limit, p) * act.recip << st.s) >> 40, (1 << 17) - 1)
+
+    def apply(self, st, act, f, safe):
+        dh = st.decay(self.h)
+        self.psnap = st.decay(dh)
+        self.fsnap = f
+        self.h = min(dh + st.heat_of(f), M32)
+        leaving = self.ring[self.p] if self.fill == st.n - 1 else st.min
+        self.s = self.s - leaving + f
+        self.ring[self.p] = f
+        self.p = 0 if self.p >= st.n - 2 else self.p + 1
+        self.fill = min(self.fill + 1, st.n - 1)
+        self.ref = min(f, act.fallback) if safe else f
+
+
+def limit(hist, st, act, q):
+    """MALIM and the cap-cut flag for request q."""
+    h = min(sub0(hist.heat_bound(st, act, hist.psnap), hist.fsnap), 0xFFFF)
+    b = min(sub0(act.budget, hist.s), 0xFFFF)
+    hi = min(hist.ref + act.up, 0xFFFF)
+    lo = sub0(hist.ref, act.down)
+    v = min(max(q, lo), hi)
+    u = min(st.max, act.pcap_ma, h, b)
+    m = max(st.min, min(v, u))
+    return m, m < lo
+
+
+def check(hist, st, act, m, cap_cut):
+    """Failed-check vector of the checker for MALIM m."""
+    failed = 0
+    r = hist.ref
+    if m < st.min:
+        failed |= FAIL_MIN
+    if m > st.max:
+        failed |= FAIL_MAX
+    if st.kv * m > act.pcap:
+        failed |= FAIL_POWER
+    if m - r > act.up:
+        failed |= FAIL_SLEW_UP
+    if r - m > act.down and not cap_cut:
+        failed |= FAIL_SLEW_DOWN
+    if st.decay(hist.h) + st.heat_of(m) > act.limit:
+        failed |= FAIL_HEAT
+    if hist.s + m > act.budget:
+        failed |= FAIL_BUDGET
+    return failed
+
+
+def safe_setpoint(hist, st, act):
+    h_c = min(sub0(hist.heat_bound(st, act, hist.psnap), hist.fsnap), 0xFFFF)
+    return max(st.min, min(act.fallback, min(hist.ref + act.up, 0xFFFF),
+                           min(sub0(act.budget, hist.s), 0xFFFF), h_c))
+
+
+# ----------------------------------------------------------------------------
+# Validation
+# ----------------------------------------------------------------------------
+REF_MIN_MAX = 1 << 0
+REF_MIN_POWER = 1 << 1
+REF_MIN_HEAT = 1 << 2
+REF_MIN_BUDGET = 1 << 3
+REF_FB_RANGE = 1 << 4
+REF_FB_POWER = 1 << 5
+REF_FB_HEAT = 1 << 6
+REF_FB_BUDGET = 1 << 7
+REF_BUDGET_LOWERED = 1 << 9
+REF_STATIC_RANGE = 1 << 10
+REF_HEAT_BELOW = 1 << 11
+REF_NOT_DRAINED = 1 << 12
+
+
+def static_ok(regs):
+    nch = regs["GEOMETRY"] & 0x7FF
+    nrg = (regs["GEOMETRY"] >> 16) & 0xF
+    n = regs["NVIEWS"] & 0x1FFF
+    d = regs["LOOKAHEAD"] & 0x1FF
+    kv = regs["KV%d" % (regs["KV_SEL"] & 3)] & 0xFF
+    return (16 <= nch <= 1024 and 1 <= nrg <= 8 and nch * nrg <= 8192
+            and 600 <= n <= 4800 and n % 2 == 0 and 1 <= d <= 256 and kv >= 1
+            and (regs["HEAT_KHEAT"] & 0xFFFF) >= 1 and (regs["ACK_DEADLINE"] & 0xFFFF) >= 1
+            and (regs["VIEW_PERIOD"] & 0xFFFFFF) >= 21)
+
+
+def validate(regs, present_heat, enable=True, hist_kept=False, hist_budget=0,
+             will_clear=True, drained=True):
+    """Refusal bits of a validation of the register values ``regs``."""
+    sel = regs["KV_SEL"] & 3
+    kv = regs["KV%d" % sel] & 0xFF
+    limits = regs["KV%d_LIMITS" % sel]
+    lo, hi = limits & 0xFFFF, (limits >> 16) & 0xFFFF
+    n = regs["NVIEWS"] & 0x1FFF
+    fb = regs["FALLBACK"] & 0xFFFF
+    pcap = regs["POWER_CAP"] & M32
+    budget = regs["BUDGET"] & M32
+    limit_h = regs["HEAT_LIMIT"] & M32
+    kh = regs["HEAT_KHEAT"] & 0xFFFF
+    s = regs["HEAT_SHIFT"] & 0x3F
+    kc = regs["HEAT_KCOOL"] & M32
+    cool = (limit_h * kc) >> 32
+
+    def heat(m):
+        return (kv * m * kh) >> s
+
+    bits = 0
+    if lo > hi:
+        bits |= REF_MIN_MAX
+    if kv * lo > pcap:
+        bits |= REF_MIN_POWER
+    if heat(lo) > cool:
+        bits |= REF_MIN_HEAT
+    if n * lo > budget:
+        bits |= REF_MIN_BUDGET
+    if fb < lo or fb > hi:
+        bits |= REF_FB_RANGE
+    if kv * fb > pcap:
+        bits |= REF_FB_POWER
+    if heat(fb) > cool:
+        bits |= REF_FB_HEAT
+    if n * fb > budget:
+        bits |= REF_FB_BUDGET
+    if hist_kept and (not enable or not will_clear) and budget < hist_budget:
+        bits |= REF_BUDGET_LOWERED
+    if enable and not static_ok(regs):
+        bits |= REF_STATIC_RANGE
+    if limit_h < present_heat:
+        bits |= REF_HEAT_BELOW
+    if enable and not drained:
+        bits |= REF_NOT_DRAINED
+    return bits

@@ -1,0 +1,132 @@
+# ============================================================================
+# regs.py : register map, commands and status fields
+# ============================================================================
+"""Register addresses and fields of the APB map.
+
+The addresses are taken from the register map of the specification. When the
+software header is present, ``check_header`` compares every address with it,
+which the model self-test runs.
+"""
+
+import os
+import re
+
+REGS = {
+    "FEATURE": 0x0000, "CMD": 0x0004, "STATUS": 0x0008, "VAL_RESULT": 0x000C,
+    "INT_STATUS": 0x0010, "INT_ENABLE": 0x0014, "SEQ": 0x0018, "HEAT_LIM": 0x001C,
+    "HEAT_CHK": 0x0020, "COMMIT_COUNT": 0x0024,
+    "EVT_STATUS": 0x0040, "EVT_HEAD": 0x0044, "EVT_DATA": 0x0048, "EVT_DROPS": 0x004C,
+    "GEOMETRY": 0x0100, "NVIEWS": 0x0104, "LOOKAHEAD": 0x0108, "SCAN_MODE": 0x010C,
+    "KV_SEL": 0x0110,
+    "KV0": 0x0120, "KV0_LIMITS": 0x0124, "KV1": 0x0128, "KV1_LIMITS": 0x012C,
+    "KV2": 0x0130, "KV2_LIMITS": 0x0134, "KV3": 0x0138, "KV3_LIMITS": 0x013C,
+    "BHC_C1": 0x0140, "BHC_C2": 0x0144, "BHC_C3": 0x0148,
+    "HEAT_KCOOL": 0x0150, "HEAT_KHEAT": 0x0154, "HEAT_SHIFT": 0x0158, "HEAT_INIT": 0x015C,
+    "ACK_DEADLINE": 0x0160, "LOOP_LATENCY": 0x0164, "VIEW_PERIOD": 0x0168,
+    "FIT_DET_FLOOR": 0x016C,
+    "MA_REF": 0x0200, "GAMMA": 0x0204, "P_REF": 0x0208, "BLEND": 0x020C,
+    "ORGAN_START": 0x0210, "ORGAN_WIDTH": 0x0214, "ORGAN_RAMP": 0x0218,
+    "ORGAN_FLOOR": 0x021C, "Z_ORIGIN": 0x0220, "Z_SCALE": 0x0224,
+    "SLEW_UP": 0x0228, "SLEW_DOWN": 0x022C, "POWER_CAP": 0x0230, "HEAT_LIMIT": 0x0234,
+    "BUDGET": 0x0238, "FALLBACK": 0x023C, "RB_TOL": 0x0240, "RB_COUNT": 0x0244,
+    "DRV_PCAP_MA": 0x0300, "DRV_HEAT_RECIP_LO": 0x0304, "DRV_HEAT_RECIP_HI": 0x0308,
+    "DRV_NOM_INCR": 0x030C, "DRV_WINDOW": 0x0310,
+}
+
+ZTAB_BASE = 0x4000
+GTAB_BASE = 0x8000
+
+# Registers removed by a build parameter
+FEATURE_OF = {
+    "BHC_C1": "BEAM_HARDENING_ON", "BHC_C2": "BEAM_HARDENING_ON", "BHC_C3": "BEAM_HARDENING_ON",
+    "LOOP_LATENCY": "READBACK_ON", "RB_TOL": "READBACK_ON", "RB_COUNT": "READBACK_ON",
+    "BLEND": "OPPOSITE_ON",
+    "ORGAN_START": "ORGAN_WINDOW_ON", "ORGAN_WIDTH": "ORGAN_WINDOW_ON",
+    "ORGAN_RAMP": "ORGAN_WINDOW_ON", "ORGAN_FLOOR": "ORGAN_WINDOW_ON",
+    "Z_ORIGIN": "ZREF_ON", "Z_SCALE": "ZREF_ON",
+}
+
+FEATURE_BITS = ["ORGAN_WINDOW_ON", "ZREF_ON", "OPPOSITE_ON", "BEAM_HARDENING_ON", "READBACK_ON"]
+
+# Commands
+CMD_ENABLE = 1 << 0
+CMD_DISABLE = 1 << 1
+CMD_COMMIT = 1 << 2
+CMD_CANCEL = 1 << 3
+CMD_HIST_CLEAR = 1 << 4
+CMD_SAFE_CLEAR = 1 << 5
+
+# STATUS fields
+ST_ENABLED = 1 << 0
+ST_ARMED = 1 << 1
+ST_ATTACHED = 1 << 2
+ST_DRAINED = 1 << 3
+ST_VBUSY = 1 << 4
+ST_SAFE = 1 << 5
+ST_HIST_KEPT = 1 << 6
+ST_FIRST = 1 << 7
+
+# INT_STATUS causes
+INT_EVT_PENDING = 1 << 0
+INT_EVT_OVERFLOW = 1 << 1
+INT_SAFE_ENTRY = 1 << 2
+INT_COMMIT_DONE = 1 << 3
+INT_COMMIT_REF = 1 << 4
+INT_ENABLE_REF = 1 << 5
+
+# Validation refusal reasons
+REF_MIN_MAX = 1 << 0
+REF_MIN_POWER = 1 << 1
+REF_MIN_HEAT = 1 << 2
+REF_MIN_BUDGET = 1 << 3
+REF_FB_RANGE = 1 << 4
+REF_FB_POWER = 1 << 5
+REF_FB_HEAT = 1 << 6
+REF_FB_BUDGET = 1 << 7
+REF_BUDGET_LOWERED = 1 << 9
+REF_STATIC_RANGE = 1 << 10
+REF_HEAT_BELOW = 1 << 11
+REF_NOT_DRAINED = 1 << 12
+
+# Event codes
+EVT_CRC_FAIL = 0x01
+EVT_FRAME_ERR = 0x02
+EVT_RUNT = 0x03
+EVT_CAP_CUT = 0x04
+EVT_SAFE_ENTRY = 0x05
+EVT_ACK_UNKNOWN = 0x06
+EVT_ACK_LATE = 0x07
+EVT_RESEND = 0x08
+EVT_COMMIT_REF = 0x09
+EVT_APB_REF = 0x0A
+EVT_COMMIT_DONE = 0x0B
+EVT_ENABLE_REF = 0x0C
+EVT_SAFE_CLEAR = 0x0D
+EVT_SAFE_REDUCED = 0x0E
+EVT_CHK_FAIL = 0x0F
+
+# Validation sequencer, decision cycle to result
+VAL_LAT = 245
+
+
+def header_path():
+    return os.path.join(os.path.dirname(__file__), "..", "..", "sw", "mbt_regs.h")
+
+
+def check_header(path=None):
+    """Differences between this map and the software header, or None when
+    the header does not exist."""
+    path = path or header_path()
+    if not os.path.exists(path):
+        return None
+    found = {}
+    for line in open(path):
+        m = re.match(r"\s*#define\s+MBT_(?:REG_)?(\w+?)(?:_ADDR|_OFFSET)?\s+\(?(0x[0-9A-Fa-f]+)u?\)?", line)
+        if m:
+            found[m.group(1)] = int(m.group(2), 16)
+    diffs = []
+    for name, addr in REGS.items():
+        if name in found and found[name] != addr:
+            diffs.append("%s at 0x%04x in the header, 0x%04x in the map" % (name, found[name], addr))
+    missing = [n for n in REGS if n not in found]
+    return diffs, missing

@@ -1,0 +1,332 @@
+#!/usr/bin/env python3
+# ============================================================================
+# selftest.py : self-test of the reference model
+# ============================================================================
+"""Checks the model against float64, numpy.linalg.lstsq, zlib and the
+invariants that the specification states, independently of the design."""
+
+import math
+import os
+import random
+import sys
+import zlib
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import regs as R                                                   # noqa: E402
+from angle import Angle, sincos                                    # noqa: E402
+from fit import Fit, lstsq_value, solve                            # noqa: E402
+from limits import Active, History, Static, check, limit, safe_setpoint  # noqa: E402
+from model import Block, DEFAULT_BUILD, default_registers          # noqa: E402
+from modulation import exp2_mantissa, exponent                     # noqa: E402
+from packets import (build_view, check_view, crc32_bitwise, decode_frame,
+                     encode_frame)                                 # noqa: E402
+from phantom import Ellipse, Scanner                               # noqa: E402
+from sample_path import (LN_TABLE, beam_hardening, correct, ingest_samples, line_integral,
+                         ln_q20, metric_of)                        # noqa: E402
+from zref import ZRef                                              # noqa: E402
+
+results = []
+
+
+def report(name, ok, detail=""):
+    results.append(ok)
+    print("%s %s %s" % ("ok  " if ok else "FAIL", name, detail))
+
+
+# ----------------------------------------------------------------------------
+# CRC and formats
+# ----------------------------------------------------------------------------
+def test_crc():
+    rng = random.Random(1)
+    ok = True
+    for n in (0, 1, 4, 12, 100):
+        data = bytes(rng.randrange(256) for _ in range(n))
+        ok &= crc32_bitwise(data) == zlib.crc32(data)
+    words = [rng.getrandbits(32) for _ in range(20)]
+    view = build_view(3, 0x12345, -5, 1 << 22, words[:16])
+    ok &= check_view(view) and not check_view(view[:-1] + [view[-1] ^ 1])
+    frame = encode_frame(0x1234, 0x0A05, 0xDEADBEEF, 0x0C80)
+    fields = decode_frame(frame)
+    ok &= fields["crc_ok"] and fields["seq"] == 0x1234 and fields["target"] == 0xDEADBEEF
+    ok &= frame[0] == 0x34 and frame[2] == 0x05 and frame[8] == 0x80
+    report("crc32 against zlib and bit-serial, frame layout", ok)
+
+
+# ----------------------------------------------------------------------------
+# Log and beam hardening
+# ----------------------------------------------------------------------------
+def test_log():
+    # both ends of every table segment at several exponents
+    xs = []
+    for e in range(11, 24):
+        for i in range(1024):
+            base = (1 << e) + ((i << e) >> 10)
+            xs += [base, base + max(((1 << e) >> 10) - 1, 0)]
+    xs = np.unique(np.clip(np.array(xs + list(range(1, 2048))), 1, (1 << 24) - 1))
+    err = np.abs(ln_q20(xs) / 2.0 ** 20 - np.log(xs.astype(np.float64))).max()
+    report("ln(x) in Q5.20 within 2^-16 of float64", err < 2.0 ** -16, "max %.3g" % err)
+
+    i0 = (1 << 22) + 12345
+    p = line_integral(i0, xs)
+    exact = np.log(i0 / xs.astype(np.float64))
+    mask = (exact > 0) & (exact < 15.9)
+    err = np.abs(p[mask] / 4096.0 - exact[mask]).max()
+    report("line integral within 2^-10 of float64", err <= 2.0 ** -10, "max %.3g (2^%.2f)" % (
+        err, math.log2(err)))
+    report("ln table ends", LN_TABLE[0] == 0 and LN_TABLE[1024] == 726817)
+
+    ps = np.arange(0, 65536, 7)
+    ident = beam_hardening(ps, 0x4000, 0, 0)
+    ok = np.array_equal(ident, ps)
+    c1, c2, c3 = 0x4100, 0x0200, 0xFF80
+    got = beam_hardening(ps, c1, c2, c3) / 4096.0
+    x = ps / 4096.0
+    ref = np.clip(c1 / 2.0 ** 14 * x + c2 / 2.0 ** 18 * x ** 2 + (c3 - 65536) / 2.0 ** 22 * x ** 3,
+                  0, 65535 / 4096.0)
+    err = np.abs(got - ref)
+    ok &= bool(np.all(err <= x * 2.0 ** -14 + 2.0 ** -13 + 2.0 ** -12))
+    report("beam hardening identity and bound", ok, "max %.3g" % err.max())
+
+
+# ----------------------------------------------------------------------------
+# exp2 and modulation
+# ----------------------------------------------------------------------------
+def test_exp():
+    fs = []
+    for s in range(64):
+        fs += [s << 10, (s << 10) + 1023]
+    fs = sorted(set(fs + list(range(0, 65536, 97))))
+    worst = max(abs(exp2_mantissa(f) / 32768.0 / 2.0 ** (f / 65536.0) - 1.0) for f in fs)
+    report("exp2 mantissa within 2^-15.3 relative", worst <= 2.0 ** -15.3,
+           "2^%.2f" % math.log2(worst))
+    worst = 0.0
+    for ppred in range(0, 65536, 61):
+        for gamma in (0x8000, 0x4000, 0x1234):
+            i, f = exponent(ppred, 0x3000, gamma)
+            if not -15 <= i <= 15:
+                continue
+            value = exp2_mantissa(f) * 2.0 ** (i - 15)
+            x = gamma / 32768.0 * (ppred - 0x3000) / 4096.0
+            worst = max(worst, abs(value / math.exp(x) - 1.0))
+    report("exp within 2^-11 relative of float64", worst <= 2.0 ** -11, "2^%.2f" % math.log2(worst))
+
+
+# ----------------------------------------------------------------------------
+# Sine, angle and z reference
+# ----------------------------------------------------------------------------
+def test_angle():
+    worst = 0.0
+    for a in range(0, 1 << 20, 13):
+        s, c = sincos(a)
+        t = 4.0 * math.pi * a / 2 ** 20
+        worst = max(worst, abs(s - 16384 * math.sin(t)), abs(c - 16384 * math.cos(t)))
+    report("sin and cos 2theta within 1.0006 LSB", worst <= 1.0006, "%.4f" % worst)
+
+    ang = Angle()
+    n = 600
+    nominal = (1 << 32) // n
+    ang.load(nominal)
+    starts = 0
+    for v in range(3 * n + 5):
+        r = ang.record(True, v, (v * (1 << 20) // n + 100) % (1 << 20), 8)
+        starts += r["rot_start"]
+    ok = starts == 3 and abs(ang.incr - (1 << 32) / n) < 2
+    r = ang.record(False, 0, 0, 8)
+    ok &= r["view"] == 3 * n + 5
+    report("angle rotation starts, mean increment, bad-view prediction", ok,
+           "incr %d nominal %d" % (ang.incr, nominal))
+
+    z = ZRef(True)
+    z.load(0, 0)
+    z.record(True, -50, 256)
+    z.record(True, 0, 256)
+    z.record(False, 0, 256)
+    couch, _, predicted = z.record(True, 100, 256)
+    report("z step kept across a bad view", predicted == 12900 and z.dz == 50,
+           "Z %d" % predicted)
+
+
+# ----------------------------------------------------------------------------
+# Fit
+# ----------------------------------------------------------------------------
+def test_fit():
+    rng = np.random.default_rng(7)
+    w = 300
+    fit = Fit(sincos, True)
+    fit.load(w, 0x3000, 0x4000)
+    worst = 0
+    exact = True
+    checked = 0
+    for k in range(1500):
+        angle = (k * (1 << 20) // 600 + int(rng.integers(-50, 50))) % (1 << 20)
+        p = int(12000 + 4000 * math.cos(4 * math.pi * angle / 2 ** 20) + rng.integers(-300, 300))
+        valid = rng.random() > 0.03
+        pangle = (angle + 8 * (1 << 20) // 600) % (1 << 20)
+        ps, pc = sincos(pangle)
+        ppred, fit_ok, opp_ok = fit.record(k, p, angle, valid, 8, pc, ps, 0)
+        entries = fit.window_entries(k)
+        sums = [0] * 9
+        for e in entries:
+            sums = [a + b for a, b in zip(sums, fit.terms(e[0], e[1]))]
+        exact &= sums == fit.sums
+        if fit_ok:
+            p_fit, det, q = solve(fit.sums, pc, ps)
+            if (det << q) > (1 << 42):
+                ref = lstsq_value(entries, sincos, pc, ps)
+                if 0 <= ref < 65536:
+                    worst = max(worst, abs(p_fit - ref))
+                    checked += 1
+    report("fit sums equal the stored window at every view", exact)
+    report("fit within 4 LSB of numpy.linalg.lstsq", worst <= 4 and checked > 1000,
+           "max %.2f LSB over %d views" % (worst, checked))
+
+
+# ----------------------------------------------------------------------------
+# Reduce and ingest
+# ----------------------------------------------------------------------------
+def test_sample_path():
+    rng = np.random.default_rng(3)
+    ok = True
+    for _ in range(50):
+        nch, nrg = 16 + int(rng.integers(0, 40)), int(rng.integers(1, 9))
+        p = rng.integers(0, 65536, size=nch * nrg)
+        rgs = np.repeat(np.arange(nrg), nch)
+        m = metric_of(p, rgs, nrg, False, False)
+        best = max(np.convolve(p[rgs == g], np.ones(9), "valid").max() for g in range(nrg))
+        ok &= m == int(math.floor(best / 9.0 + 0.5))
+    report("metric is the rounded largest boxcar mean", ok)
+
+    raw = np.array([5000, 100, 70000])
+    words = np.array([(1000 << 16) | 0x6000, (200 << 16) | 0x4000, 0x2000])
+    got = correct(raw, words).tolist()
+    ok = got == [6000, 1, 35000]
+    nch = 16
+    table = [0x4000] * 8192
+    for ch in (5, 6, 7):
+        table[ch] |= 1 << 31
+    beats = [0, 0, 0, 1000] + [100 * (c + 1) for c in range(nch)] + [0]
+    values, _ = ingest_samples(beats, nch, 1, table)
+    ok &= values[5] == 500 and values[6] == 500 and values[7] == 900
+    report("correction and bad-channel replacement", ok, str(got))
+
+
+# ----------------------------------------------------------------------------
+# Limits
+# ----------------------------------------------------------------------------
+def test_limits():
+    rng = np.random.default_rng(9)
+    worst = {"budget": 0, "heat": 0}
+    failed_any = 0
+    for trial in range(6):
+        n = 600
+        st = Static(120, 320, 12800, n, int(0.001 * 2 ** 32), 2, 5, 1000000)
+        shadow = default_registers()
+        shadow.update(SLEW_UP=200, SLEW_DOWN=300, HEAT_LIMIT=60000000, BUDGET=n * 2500,
+                      FALLBACK=400, POWER_CAP=120 * 9000)
+        act = Active(st, shadow)
+        hist = History()
+        hist.clear(st)
+        hist.heat_init(st)
+        window = [st.min] * (n - 1)
+        for k in range(3000):
+            q = int(rng.integers(0, 14000))
+            m, cut = limit(hist, st, act, q)
+            failed = check(hist, st, act, m, cut)
+            failed_any |= failed
+            f = safe_setpoint(hist, st, act) if failed else m
+            heat_next = st.decay(hist.h) + st.heat_of(f)
+            worst["heat"] = max(worst["heat"], heat_next - act.limit)
+            worst["budget"] = max(worst["budget"], sum(window) + f - act.budget)
+            window = window[1:] + [f]
+            hist.apply(st, act, f, False)
+    report("limiter output passes the checker, caps and budget hold",
+           failed_any == 0 and worst["heat"] <= 0 and worst["budget"] <= 0,
+           "checks 0x%x, heat margin %d, budget margin %d" % (failed_any, worst["heat"],
+                                                              worst["budget"]))
+
+    # the first rotation with the budget binding
+    n = 1200
+    st = Static(120, 320, 12800, n, 1 << 20, 1, 8, 0)
+    shadow = default_registers()
+    shadow.update(BUDGET=1920000)
+    act = Active(st, shadow)
+    hist = History()
+    hist.clear(st)
+    hist.heat_init(st)
+    failed_any = 0
+    for k in range(2 * n):
+        m, cut = limit(hist, st, act, 3200)
+        failed_any |= check(hist, st, act, m, cut)
+        hist.apply(st, act, m, False)
+    report("budget in the first rotation needs no illegal command", failed_any == 0)
+
+
+# ----------------------------------------------------------------------------
+# Phantom and registers
+# ----------------------------------------------------------------------------
+def test_phantom():
+    e = Ellipse(150.0, 60.0, 20.0, -10.0, 0.4)
+    worst = 0.0
+    for theta in (0.0, 0.7, 1.9, 3.0):
+        for t in (-100.0, -20.0, 0.0, 35.0, 58.0):
+            # ray x cos + y sin = t, direction (-sin, cos)
+            u = np.linspace(-400, 400, 400001)
+            x = t * math.cos(theta) - u * math.sin(theta) - e.x0
+            y = t * math.sin(theta) + u * math.cos(theta) - e.y0
+            xr = x * math.cos(e.phi) + y * math.sin(e.phi)
+            yr = -x * math.sin(e.phi) + y * math.cos(e.phi)
+            inside = (xr / e.a) ** 2 + (yr / e.b) ** 2 <= 1.0
+            numeric = inside.sum() * (u[1] - u[0]) * e.mu
+            worst = max(worst, abs(numeric - float(e.project(theta, np.array([t]))[0])))
+    report("ellipse projection against numeric integration", worst < 1e-3, "%.2g" % worst)
+
+    sc = Scanner(nch=16, nviews=1200, seed=4)
+    i0, raw = sc.counts(e, 0)
+    i0b, rawb = Scanner(nch=16, nviews=1200, seed=4).counts(e, 0)
+    report("counts repeat with the seed", i0 == i0b and np.array_equal(raw, rawb))
+
+    found = R.check_header()
+    if found is None:
+        report("register map against the software header", False, "header missing")
+    else:
+        diffs, missing = found
+        report("register map against the software header", not diffs,
+               "; ".join(diffs) + ("" if not missing else " (not in header: %s)" % " ".join(missing)))
+
+
+def test_block():
+    block = Block(DEFAULT_BUILD)
+    for name, value in default_registers().items():
+        block.write(name, value)
+    ok = block.enable() == 0
+    block.safe_clear()
+    sc = Scanner(nch=16, nviews=1200, seed=2)
+    e = Ellipse(170.0, 100.0)
+    seqs = []
+    for v in range(30):
+        i0, raw = sc.counts(e, v)
+        frame = block.packet(build_view(v, sc.angle_of(v), 0, i0, raw))
+        seqs.append(frame.seq)
+        ok &= frame.target == v + 8 and frame.setpoint == 3200
+    ok &= seqs == list(range(30))
+    ok &= block.packet([1] * 20) is None
+    report("block: one frame per accepted view, none for a runt", ok)
+
+
+def main():
+    for test in (test_crc, test_log, test_exp, test_angle, test_fit, test_sample_path,
+                 test_limits, test_phantom, test_block):
+        test()
+    failed = results.count(False)
+    if failed:
+        print("FAIL %d of %d model checks" % (failed, len(results)))
+        return 1
+    print("PASS model self-test, %d checks" % len(results))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,395 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of mbt_top
+// ============================================================================
+
+module tb_top #(
+    parameter ORGAN_WINDOW_ON   = 1,
+    parameter ZREF_ON           = 1,
+    parameter OPPOSITE_ON       = 1,
+    parameter BEAM_HARDENING_ON = 1,
+    parameter READBACK_ON       = 1
+);
+  timeunit 1ns; timeprecision 1ps;
+
+  import mbt_tb_pkg::*;
+
+  // The reset synchronizer releases the logic on the second edge after rst_n
+  // rises, so the ports are ready from the second cycle on.
+  localparam int READY_GRACE = 2;
+
+  logic clk = 0;
+  logic rst_n = 1;
+  bit   reset_seen = 0;
+  always #1.5 clk = ~clk;
+
+  mbt_axis32_if das_bus (clk);
+  mbt_rb_if     rb_bus (clk);
+  mbt_cmd_if    cmd_bus (clk);
+  mbt_apb_if    apb_bus (clk);
+
+  // --------------------------------------------------------------------------
+  // Design
+  // --------------------------------------------------------------------------
+  mbt_top #(
+      .ORGAN_WINDOW_ON  (ORGAN_WINDOW_ON),
+      .ZREF_ON          (ZREF_ON),
+      .OPPOSITE_ON      (OPPOSITE_ON),
+      .BEAM_HARDENING_ON(BEAM_HARDENING_ON),
+      .READBACK_ON      (READBACK_ON)
+  ) dut (
+      .mbt_clk       (clk),
+      .mbt_rst_n     (rst_n),
+      .mbt_das_tvalid(das_bus.tvalid),
+      .mbt_das_tready(das_bus.tready),
+      .mbt_das_tdata (das_bus.tdata),
+      .mbt_das_tlast (das_bus.tlast),
+      .mbt_rb_tvalid (rb_bus.tvalid),
+      .mbt_rb_tready (rb_bus.tready),
+      .mbt_rb_tdata  (rb_bus.tdata),
+      .mbt_rb_tuser  (rb_bus.tuser),
+      .mbt_psel      (apb_bus.psel),
+      .mbt_penable   (apb_bus.penable),
+      .mbt_pwrite    (apb_bus.pwrite),
+      .mbt_paddr     (apb_bus.paddr),
+      .mbt_pwdata    (apb_bus.pwdata),
+      .mbt_pstrb     (apb_bus.pstrb),
+      .mbt_pprot     (apb_bus.pprot),
+      .mbt_prdata    (apb_bus.prdata),
+      .mbt_pready    (apb_bus.pready),
+      .mbt_pslverr   (apb_bus.pslverr),
+      .mbt_cmd_tvalid(cmd_bus.tvalid),
+      .mbt_cmd_tready(cmd_bus.tready),
+      .mbt_cmd_tdata (cmd_bus.tdata),
+      .mbt_cmd_tlast (cmd_bus.tlast),
+      .mbt_irq       (cmd_bus.irq),
+      .mbt_safe_state(cmd_bus.safe)
+  );
+
+  // --------------------------------------------------------------------------
+  // Cycle count, safe-state edges, port rules
+  // --------------------------------------------------------------------------
+  // The count moves on the falling edge, so every process woken by the rising
+  // edge reads the same value.
+  always @(negedge clk) tb_state::cycle <= tb_state::cycle + 1;
+
+  logic safe_q = 1;
+  longint cycles_out_of_reset = 0;
+
+  always @(posedge clk) begin
+    if (cmd_bus.safe === 1'b1 && safe_q !== 1'b1) tb_state::safe_rises.push_back(tb_state::cycle);
+    safe_q <= cmd_bus.safe;
+    if (!rst_n) cycles_out_of_reset <= 0;
+    else cycles_out_of_reset <= cycles_out_of_reset + 1;
+  end
+
+  property ready_outside_reset;
+    @(posedge clk) reset_seen && rst_n && cycles_out_of_reset >= READY_GRACE |->
+        das_bus.tready && rb_bus.tready;
+  endproperty
+  a_streams_ready :
+  assert property (ready_outside_reset)
+  else
+    tb_state::fail($sformatf("TREADY low outside reset, preview %b readback %b, %0d cycles after rst_n rose",
+                             das_bus.tready, rb_bus.tready, cycles_out_of_reset));
+
+  property quiet_in_reset;
+    @(posedge clk) reset_seen && (!rst_n || cycles_out_of_reset < READY_GRACE) |->
+        !das_bus.tready && !rb_bus.tready && !apb_bus.pready &&
+        !cmd_bus.tvalid && cmd_bus.safe;
+  endproperty
+  a_reset_quiet :
+  assert property (quiet_in_reset)
+  else tb_state::fail("port active or safe_state low during reset");
+
+  property no_x_outside_reset;
+    @(posedge clk) reset_seen && rst_n && cycles_out_of_reset >= READY_GRACE |->
+        !$isunknown({das_bus.tready, rb_bus.tready, apb_bus.pready, cmd_bus.tvalid,
+                     cmd_bus.safe, cmd_bus.irq});
+  endproperty
+  a_known :
+  assert property (no_x_outside_reset)
+  else tb_state::fail("control output unknown");
+
+  property cmd_stable;
+    @(posedge clk) disable iff (!rst_n)
+        cmd_bus.tvalid && !cmd_bus.tready |=> cmd_bus.tvalid && $stable(cmd_bus.tdata) &&
+        $stable(cmd_bus.tlast);
+  endproperty
+  a_cmd_stable :
+  assert property (cmd_stable)
+  else tb_state::fail("command byte changed while stalled");
+
+  // --------------------------------------------------------------------------
+  // Agents
+  // --------------------------------------------------------------------------
+  das_agent das;
+  gen_agent gen;
+  apb_agent apb;
+  scoreboard board;
+  string case_dir;
+  longint limit = 2_000_000;
+
+  always @(posedge clk) begin
+    if (tb_state::cycle > limit) begin
+      $display("FAIL watchdog: no end after %0d cycles", limit);
+      $fatal(1, "hung test");
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Case script
+  // --------------------------------------------------------------------------
+  task automatic apply_reset(int cycles, bit probe, logic [15:0] addr, logic [31:0] value,
+                             logic [31:0] mask, int delay);
+    logic [31:0] rdata;
+    bit err;
+    @(posedge clk);
+    rst_n <= 0;
+    repeat (cycles) @(posedge clk);
+    board.count = 0;
+    board.offered = 0;
+    gen.count = 0;
+    gen.pending.delete();
+    board.sent.delete();
+    board.sent_end.delete();
+    das.last_sample_at.delete();
+    rst_n <= 1;
+    if (probe) begin
+      gen.inject(16'hFFFF);
+      repeat (delay) @(posedge clk);
+      apb.access(0, addr, 0, rdata, err);
+      if (err || ((rdata ^ value) & mask) != 0)
+        tb_state::fail($sformatf("first read after reset of %04h gave %08h err %0d, expected %08h",
+                                 addr, rdata, err, value));
+    end
+  endtask
+
+  // A read that runs beside the script, for an access that reset cuts
+  task automatic fork_read(logic [15:0] addr, logic [31:0] value, logic [31:0] mask);
+    fork
+      begin
+        logic [31:0] rdata;
+        bit err;
+        apb.access(0, addr, 0, rdata, err, 100000);
+        if (err || ((rdata ^ value) & mask) != 0)
+          tb_state::fail($sformatf("read of %04h across reset gave %08h err %0d, expected %08h",
+                                   addr, rdata, err, value));
+      end
+    join_none
+  endtask
+
+  task automatic wait_until_frames(int count, int cycles);
+    int waited = 0;
+    while (board.frames < count && waited < cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (board.frames < count)
+      tb_state::fail($sformatf("%0d frames after %0d cycles, waited for %0d", board.frames,
+                               cycles, count));
+  endtask
+
+  task automatic check_rise(int mark, int offset, int bound);
+    longint from = tb_state::marks[mark] + offset;
+    bit found = 0;
+    if (tb_state::marks[mark] < 0) begin
+      tb_state::fail($sformatf("mark %0d never set", mark));
+      return;
+    end
+    foreach (tb_state::safe_rises[i]) begin
+      longint r = tb_state::safe_rises[i];
+      if (r < tb_state::marks[mark]) continue;
+      if (r < from)
+        tb_state::fail($sformatf("safe_state rose at %0d, %0d cycles after mark %0d, detection at + %0d",
+                                 r, r - tb_state::marks[mark], mark, offset));
+      else if (r > from + bound)
+        tb_state::fail($sformatf("safe_state rose at %0d, %0d cycles after mark %0d + %0d (bound %0d)",
+                                 r, r - from, mark, offset, bound));
+      else
+        $display("safe_state rose %0d cycles after mark %0d + %0d", r - from, mark, offset);
+      found = 1;
+      break;
+    end
+    if (!found) tb_state::fail($sformatf("safe_state did not rise after mark %0d", mark));
+  endtask
+
+  task automatic run_script(string path);
+    int fd, n, a, b, c, d;
+    string line, cmd, text;
+    logic [31:0] rdata, value, mask, wdata;
+    logic [15:0] addr;
+    bit err;
+    int want_err;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_state::fail($sformatf("cannot open script %s", path));
+      return;
+    end
+    while ($fgets(line, fd)) begin
+      cmd = "";
+      n = $sscanf(line, "%s", cmd);
+      if (n < 1 || cmd.len() == 0 || cmd[0] == "#") continue;
+      if (cmd == "timeout") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        limit = tb_state::cycle + a;
+      end else if (cmd == "das_load") begin
+        n = $sscanf(line, "%s %s", cmd, text);
+        das.load({case_dir, "/", text});
+      end else if (cmd == "das_resume") begin
+        das.resume();
+      end else if (cmd == "das_drop") begin
+        das.drop_pending();
+      end else if (cmd == "wait_das") begin
+        do @(posedge clk); while (das.beats.size() != 0 && !das.halted);
+        @(posedge clk);
+      end else if (cmd == "wait_cycles") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        repeat (a) @(posedge clk);
+      end else if (cmd == "wait_frames") begin
+        n = $sscanf(line, "%s %d %d", cmd, a, b);
+        wait_until_frames(a, n > 2 ? b : 200000);
+      end else if (cmd == "wait_mark") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        while (tb_state::marks[a] < 0) @(posedge clk);
+      end else if (cmd == "expect") begin
+        n = $sscanf(line, "%s %s", cmd, text);
+        board.load({case_dir, "/", text});
+      end else if (cmd == "apb_write") begin
+        want_err = 0;
+        c = -1;
+        n = $sscanf(line, "%s %h %h %d %d", cmd, addr, wdata, want_err, c);
+        apb.access(1, addr, wdata, rdata, err);
+        if (c >= 0) tb_state::set_mark(c, tb_state::cycle);
+        if (want_err >= 0 && err != want_err[0])
+          tb_state::fail($sformatf("write %04h <= %08h: PSLVERR %0d, expected %0d", addr, wdata, err,
+                                   want_err));
+      end else if (cmd == "apb_read") begin
+        want_err = 0;
+        n = $sscanf(line, "%s %h %h %h %d", cmd, addr, value, mask, want_err);
+        apb.access(0, addr, 0, rdata, err);
+        if (want_err >= 0 && err != want_err[0])
+          tb_state::fail($sformatf("read %04h: PSLVERR %0d, expected %0d", addr, err, want_err));
+        if (((rdata ^ value) & mask) != 0)
+          tb_state::fail($sformatf("read %04h gave %08h, expected %08h under mask %08h", addr, rdata,
+                                   value, mask));
+      end else if (cmd == "apb_fork_read") begin
+        n = $sscanf(line, "%s %h %h %h", cmd, addr, value, mask);
+        fork_read(addr, value, mask);
+      end else if (cmd == "apb_poll") begin
+        n = $sscanf(line, "%s %h %h %h %d", cmd, addr, value, mask, a);
+        b = 0;
+        do begin
+          apb.access(0, addr, 0, rdata, err);
+          b++;
+        end while (((rdata ^ value) & mask) != 0 && b < a);
+        if (((rdata ^ value) & mask) != 0)
+          tb_state::fail($sformatf("poll %04h ended at %08h, expected %08h under mask %08h", addr,
+                                   rdata, value, mask));
+      end else if (cmd == "reset") begin
+        a = 0;
+        d = 0;
+        n = $sscanf(line, "%s %d %h %h %h %d", cmd, a, addr, value, mask, d);
+        apply_reset(a, n >= 5, addr, value, mask, d);
+      end else if (cmd == "check_safe") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        if (cmd_bus.safe !== a[0]) tb_state::fail($sformatf("safe_state %b, expected %0d", cmd_bus.safe, a));
+      end else if (cmd == "check_irq") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        if (cmd_bus.irq !== a[0]) tb_state::fail($sformatf("irq %b, expected %0d", cmd_bus.irq, a));
+      end else if (cmd == "check_safe_rise") begin
+        n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
+        check_rise(a, b, c);
+      end else if (cmd == "check_safe_rise_lat") begin
+        n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
+        check_rise(a, board.latency_min + b, c);
+      end else if (cmd == "sb_mark_first") begin
+        n = $sscanf(line, "%s %d %d", cmd, a, b);
+        board.first_mark[a] = b;
+      end else if (cmd == "gen_delay") begin
+        n = $sscanf(line, "%s %d", cmd, gen.ack_delay);
+      end else if (cmd == "gen_drop") begin
+        n = $sscanf(line, "%s %d %d", cmd, a, b);
+        repeat (b) gen.add_action(a, -1);
+      end else if (cmd == "gen_copy") begin
+        n = $sscanf(line, "%s %d %d", cmd, a, b);
+        gen.add_action(a, b);
+      end else if (cmd == "gen_apply") begin
+        n = $sscanf(line, "%s %d", cmd, gen.apply_after);
+      end else if (cmd == "gen_mark_ack") begin
+        n = $sscanf(line, "%s %d %d", cmd, a, b);
+        gen.ack_mark[a] = b;
+      end else if (cmd == "gen_hold") begin
+        n = $sscanf(line, "%s %d", cmd, gen.hold_low);
+      end else if (cmd == "gen_ready_pct") begin
+        n = $sscanf(line, "%s %d", cmd, gen.ready_low_pct);
+      end else if (cmd == "gen_lag") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        gen.lag_cycles = real'(a > 0 ? a : 1);
+      end else if (cmd == "gen_scale") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        gen.scale = real'(a) / 100.0;
+      end else if (cmd == "gen_acks") begin
+        n = $sscanf(line, "%s %d", cmd, gen.acks_on);
+      end else if (cmd == "gen_inject") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        gen.inject(16'(a));
+      end else if (cmd == "sb_rules") begin
+        board.rules_only = 1;
+      end else if (cmd == "sb_exact") begin
+        board.rules_only = 0;
+      end else if (cmd == "sb_mark_resend") begin
+        n = $sscanf(line, "%s %d %d", cmd, a, b);
+        board.resend_mark[a] = b;
+      end else if (cmd == "mark") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        tb_state::set_mark(a, tb_state::cycle);
+      end else if (cmd == "note") begin
+        $display("%s", line.substr(5, line.len() - 2));
+      end else if (cmd == "end") begin
+        break;
+      end else begin
+        tb_state::fail($sformatf("unknown script command %s", cmd));
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
+    for (int i = 0; i < MAX_MARKS; i++) tb_state::marks[i] = -1;
+    das = new(das_bus);
+    gen = new(cmd_bus, rb_bus, {case_dir, "/generator.txt"});
+    apb = new(apb_bus);
+    board = new(cmd_bus, das, gen, {case_dir, "/frames.txt"});
+    $display("build ORGAN_WINDOW_ON=%0d ZREF_ON=%0d OPPOSITE_ON=%0d BEAM_HARDENING_ON=%0d READBACK_ON=%0d",
+             ORGAN_WINDOW_ON, ZREF_ON, OPPOSITE_ON, BEAM_HARDENING_ON, READBACK_ON);
+    apb.idle();
+
+    // Reset is asserted from the start. Flops whose reset input starts low
+    // see no edge and are cleared only by the first clock, so the port rules
+    // and the bound checkers are checked from the second clock on. Silicon
+    // holds those flops in reset at once, which simulation cannot show.
+    $assertoff;
+    rst_n = 0;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+    reset_seen = 1;
+    fork
+      das.run();
+      gen.run();
+      board.run();
+    join_none
+    run_script({case_dir, "/script.txt"});
+    board.finish();
+    foreach (tb_state::safe_rises[i]) $display("safe_state rose in cycle %0d", tb_state::safe_rises[i]);
+    $fclose(gen.fd);
+    if (tb_state::errors != 0) begin
+      $display("FAIL %0d errors", tb_state::errors);
+      $fatal(1, "test failed");
+    end
+    $display("SIM OK at cycle %0d", tb_state::cycle);
+    $finish;
+  end
+
+endmodule
