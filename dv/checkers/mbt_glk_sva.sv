@@ -1,0 +1,162 @@
+// ============================================================================
+// mbt_glk_sva.sv : bound assertions of the command link
+// ============================================================================
+
+module mbt_glk_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        mbt_chk_safe,
+    input logic        mbt_chk_rec_valid,
+    input logic        mbt_cmd_tvalid,
+    input logic        mbt_cmd_tready,
+    input logic [ 7:0] mbt_cmd_tdata,
+    input logic        mbt_cmd_tlast,
+    input logic        mbt_rb_tready,
+    input logic [ 7:0] mbt_glk_cause,
+    input logic        mbt_glk_evt_valid,
+    input logic [ 2:0] q_count,
+    input logic        q_push,
+    input logic        q_drop,
+    input logic        start_new,
+    input logic        start_resend,
+    input logic        tx_free,
+    input logic [15:0] start_seq,
+    input logic [15:0] start_sp,
+    input logic [15:0] start_flags,
+    input logic [15:0] fallback,
+    input logic [15:0] rec_seq
+);
+
+  localparam int FLG_SAFE = 2;
+  localparam int FLG_RESEND = 5;
+  localparam int LAT_BUSY = 17;
+  localparam int REC_GAP = 21;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Command stream handshake
+  // ==========================================================================
+  a_hold :
+  assert property (mbt_cmd_tvalid && !mbt_cmd_tready |=> mbt_cmd_tvalid && $stable(
+      mbt_cmd_tdata
+  ) && $stable(
+      mbt_cmd_tlast
+  ));
+  a_last_valid :
+  assert property (mbt_cmd_tlast |-> mbt_cmd_tvalid);
+  a_rb_ready :
+  assert property ($past(rst_n) |-> mbt_rb_tready);
+
+  // sixteen bytes per frame, TLAST on the last
+  int bytes_in_frame;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bytes_in_frame <= 0;
+    else if (mbt_cmd_tvalid && mbt_cmd_tready)
+      bytes_in_frame <= mbt_cmd_tlast ? 0 : bytes_in_frame + 1;
+  end
+  a_frame_len :
+  assert property (mbt_cmd_tvalid |-> (mbt_cmd_tlast == (bytes_in_frame == 15)));
+
+  // ==========================================================================
+  // Queue and start
+  // ==========================================================================
+  a_q_bound :
+  assert property (q_count <= 3'd4);
+  a_q_drop :
+  assert property (q_drop |-> q_count == 3'd4 && !start_new);
+  a_start_free :
+  assert property ((start_new || start_resend) |-> tx_free);
+  a_start_one :
+  assert property (!(start_new && start_resend));
+  a_new_first :
+  assert property ((tx_free && q_count != 0) |-> start_new);
+  a_new_flag :
+  assert property (start_new |-> !start_flags[FLG_RESEND]);
+  a_resend_flag :
+  assert property (start_resend |-> start_flags[FLG_RESEND]);
+  a_safe_start :
+  assert property ((start_new || start_resend) && mbt_chk_safe |->
+                                 start_sp <= fallback && start_flags[FLG_SAFE]);
+  a_cause_bits :
+  assert property ((mbt_glk_cause & 8'hC7) == 8'h00);
+
+  // ==========================================================================
+  // One in-order frame per queued record
+  // ==========================================================================
+  // Shadow of the sequence numbers that entered the queue, in order
+  logic [15:0] shadow[8];
+  int unsigned shadow_wr, shadow_rd;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr <= 0;
+      shadow_rd <= 0;
+    end else begin
+      if (q_push) begin
+        shadow[shadow_wr%8] <= rec_seq;
+        shadow_wr <= shadow_wr + 1;
+      end
+      if (start_new) shadow_rd <= shadow_rd + 1;
+    end
+  end
+  a_in_order :
+  assert property (start_new |-> shadow_wr != shadow_rd && start_seq == shadow[shadow_rd%8]);
+  a_no_loss :
+  assert property (shadow_wr - shadow_rd == q_count);
+
+  // ==========================================================================
+  // Latency, record to first byte, ready held high
+  // ==========================================================================
+  // Ages of the records in the queue, and whether ready was low or records
+  // came closer than 21 cycles since each arrived, which voids the bound
+  int age[8];
+  bit void_bound[8];
+  int since_rec;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_rec <= REC_GAP;
+      foreach (void_bound[i]) void_bound[i] <= 1'b1;
+    end else begin
+      since_rec <= mbt_chk_rec_valid ? 1 : since_rec + 1;
+      foreach (age[i]) begin
+        age[i] <= age[i] + 1;
+        if (!mbt_cmd_tready) void_bound[i] <= 1'b1;
+      end
+      if (q_push) begin
+        age[shadow_wr%8] <= 1;
+        void_bound[shadow_wr%8] <= !mbt_cmd_tready || since_rec < REC_GAP;
+      end
+      if (mbt_chk_rec_valid && since_rec < REC_GAP) foreach (void_bound[i]) void_bound[i] <= 1'b1;
+    end
+  end
+  a_latency :
+  assert property (start_new && !void_bound[shadow_rd%8] |-> age[shadow_rd%8] < LAT_BUSY);
+
+endmodule
+
+// ============================================================================
+// Readback monitor
+// ============================================================================
+module mbt_glk_rbmon_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic wait_push,
+    input logic wait_pop,
+    input logic wait_full,
+    input logic mbt_glk_hist_we,
+    input logic hist_read
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_wait_room :
+  assert property (wait_push |-> !wait_full || wait_pop);
+  a_port_one :
+  assert property (!(mbt_glk_hist_we && hist_read));
+
+endmodule
+
+bind mbt_glk mbt_glk_sva u_mbt_glk_sva (.*);
+bind mbt_glk_rbmon mbt_glk_rbmon_sva u_mbt_glk_rbmon_sva (.*);

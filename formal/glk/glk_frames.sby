@@ -1,0 +1,32 @@
+# ============================================================================
+# glk_frames.sby : one in-order frame per record, latency bound
+# ============================================================================
+
+[tasks]
+order
+latency
+
+[options]
+mode bmc
+order: depth 40
+latency: depth 45
+
+[engines]
+smtbmc yices
+
+[script]
+order: read_slang --top glk_frames_formal -G GAP=1 -G STALLS=0 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv
+latency: read_slang --top glk_frames_formal -G GAP=21 -G STALLS=0 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv
+prep -top glk_frames_formal
+
+[files]
+../../rtl/include/mbt_defs.vh
+../../rtl/include/mbt_glk_defs.vh
+../../rtl/common/mbt_fifo.v
+../../rtl/common/mbt_ram_sp.v
+../../rtl/glk/mbt_glk_tx.v
+../../rtl/glk/mbt_glk_acktab.v
+../../rtl/glk/mbt_glk_rbmon.v
+../../rtl/glk/mbt_glk.v
+crc32_step_free.sv
+glk_frames_formal.sv
