@@ -1,0 +1,546 @@
+=====================================================
+Maybole-ATCM test plan
+=====================================================
+
+.. ===========================================================================
+.. testplan.rst : requirements, tests and cover points
+.. ===========================================================================
+
+1 Verification
+==============
+
+Maybole-ATCM is verified in simulation at two levels. Every unit has a
+self-checking testbench under ``dv/unit/<unit>`` whose expected values come
+from a reference model of its specification section or from an independent
+implementation (float64, ``numpy.linalg.lstsq``, zlib). The top-level
+testbench runs case scripts from the Python model of the whole block in both
+builds and compares every frame byte for byte. The bound checkers of
+``dv/checkers`` are compiled into the unit testbench of their unit and all of
+them into the top-level testbench, so their assertions run in both. The
+properties that simulation misses most easily are also proved at small sizes
+by SymbiYosys (``make formal``).
+
+The following table lists the make targets that carry the verification.
+
+=================  ==========================================================
+Target             Content
+=================  ==========================================================
+``make test``      every unit and top-level test, both builds
+``make coverage``  the same tests with line, branch and cover point coverage
+``make formal``    proofs of ``formal/*`` at small sizes
+``make mutants``   one-line RTL faults, each run against the test that
+                   catches it
+=================  ==========================================================
+
+Test names are the make targets without the ``test-`` prefix. A top-level
+case runs in both builds as ``top_<case>_default`` and
+``top_<case>_minimum``. Below, ``top_<case>`` stands for both unless a build is
+named. Every top-level test also checks the port rules that the testbench
+asserts (stream inputs ready from the second cycle after reset, quiet ports
+and safe state in reset, command bytes held while stalled), the frame CRC
+with zlib, the limits of every frame, and a latency of at most 192 cycles.
+
+2 Requirement figures
+=====================
+
+The following table maps every figure of the requirements to the tests that
+check it.
+
+=======================================  ============================================  ==========================================
+Figure                                   Value                                         Tests
+=======================================  ============================================  ==========================================
+channels and row groups                  16 to 1,024 by 1 to 8                         ``ing_full`` (1,024 x 8, back to back),
+                                                                                       ``ing_small``, ``top_large``,
+                                                                                       ``reg_valid`` (static ranges)
+views per rotation                       600 to 4,800, even                            ``reg_valid``, ``ang_unit`` (600 and
+                                                                                       4,800), ``top_random1`` to 3 (drawn)
+lookahead                                1 to 256 views                                ``top_lookahead_wrap`` (256),
+                                                                                       ``ang_unit``, ``zrf_unit``,
+                                                                                       ``reg_valid``
+command latency                          at most 192 cycles, every build               ``top_latency`` (maximum over all
+                                                                                       top-level tests), every top-level test
+current limits                           min and max of the active kV                  ``lim_caps``, ``lim_random``,
+                                                                                       ``chk_safe``, frame check of every
+                                                                                       top-level test
+power cap                                kV times mA under the cap                     ``lim_caps``, ``chk_safe``,
+                                                                                       ``top_random1`` to 3
+anode heat                               projected heat under the limit                ``lim_caps``, ``lim_history``,
+                                                                                       ``top_dr7_heat``, ``top_heat_cooling``
+rotation budget                          sum over N consecutive views                  ``lim_history``, ``top_dr1_budget``,
+                                                                                       ``top_commit_budget``, frame check
+upward slew                              per view                                      ``lim_caps``, ``top_dr8_slew``, frame
+                                                                                       check
+safe-state entry                         within 8 cycles of each cause                 ``chk_safe``, ``top_safe_backward``,
+                                                                                       ``top_safe_watchdog``
+view watchdog                            1.5 view periods                              ``chk_watchdog``, ``top_safe_watchdog``,
+                                                                                       ``top_watchdog_idle``
+ack deadline and resend                  one resend, then safe state                   ``glk_deadline``, ``glk_late``,
+                                                                                       ``top_ack_deadline``, ``top_safe_ack``
+readback monitor                         tolerance for a set number of views           ``glk_readback``, ``top_safe_readback``,
+                                                                                       ``top_dr6_readback``
+CRC-32                                   32 bits per cycle                             ``ing_crc_step``, ``ing_crc``,
+                                                                                       ``glk_crc``
+gain table                               8,192 entries                                 ``ing_full``, ``ing_table``,
+                                                                                       ``top_large``
+logarithm table                          1,024 entries, interpolated, Q4.12            ``log_accuracy``
+logarithm accuracy                       within 2^-10 of float64                       ``log_accuracy``, ``top_model_selftest``
+beam-hardening correction                programmable cubic                            ``log_bhc``, ``top_helical``
+boxcar                                   9 channels, metric within 16 cycles           ``red_random``, ``red_b2b``
+helical lead row group                   along the couch direction                     ``red_helical``, ``top_helical``
+sine table                               quarter wave, interpolated                    ``ang_sincos``
+fit window                               half a rotation, exact sums                   ``fit_lstsq``, ``fit_sums``
+fit ring                                 4,096 entries                                 ``fit_sums``, ``top_ring_wrap``
+z reference                              4,096 entries, interpolated                   ``zrf_unit``
+gamma                                    0 to 1                                        ``mod_unit``
+exp accuracy                             within 2^-11 relative                         ``mod_exp2``, ``top_model_selftest``
+budget ring                              8,192 entries                                 ``lim_history`` (N = 1,200),
+                                                                                       ``top_random1`` to 3 (N drawn up
+                                                                                       to 4,800)
+prediction                               within 0.05 for 95 % of views after the       ``top_prediction_default``
+                                         first half rotation, 1,200 views, d = 8
+ingest ready                             never low at one sample per cycle             ``ing_full``, every top-level test
+=======================================  ============================================  ==========================================
+
+The clock of 333 MHz is a synthesis and layout figure (``make synth`` and
+``make pnr``) and has no simulation test.
+
+3 Block rules
+=============
+
+The following table maps the rules of the block specification, section by
+section, to the tests that check them.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+3: ports quiet and safe state high during reset       every top-level test, ``top_reset_traffic``
+3: stream inputs ready and APB served in the first    ``top_reset_traffic``, ``reg_apb``,
+cycle after reset                                     ``glk_*``, ``ing_reset``
+3: a packet cut by reset is not accepted, its         ``ing_reset``, ``top_reset_traffic``
+remainder is a packet of its own
+4.2: runt dropped, counted and logged, no sequence    ``ing_framing``, ``top_errors``
+number
+4.2: accepted view yields exactly one frame           ``ing_*``, every top-level test
+4.2: framing error and CRC failure flagged            ``ing_framing``, ``ing_crc``, ``top_errors``,
+``PRED_ONLY``, header predicted                       ``ang_unit``, ``zrf_unit``
+4.2: beats past the trailer dropped                   ``ing_framing``
+4.2: packet started while disabled never accepted     ``ing_framing``, ``top_enable_disable``
+5.1: frame layout, byte order and CRC                 ``glk_crc``, every top-level test
+5.1: sequence numbers without gap or duplicate        every top-level test, ``glk_overflow``
+5.1: sequence number wraps at 2^16                    ``ing_wrap``
+5.1: target view is view number plus d                ``ang_unit``, every top-level test
+5.2: every flag bit                                   cover points CP-GLK-1 to CP-GLK-12
+5.3: resend repeats the frame with ``RESEND``,        ``glk_deadline``, ``glk_safe``,
+lowered when safe state began                         ``top_ack_deadline``
+5.3: new frames before resends, no frame cut          ``glk_backpressure``, ``glk_latency``
+6: each cause sets safe state within 8 cycles         ``chk_safe``, ``glk_readback``,
+                                                      ``glk_deadline``, ``glk_overflow``,
+                                                      ``top_safe_*``
+6: only a software clear resets the safe state        ``chk_safe``, ``top_safe_watchdog``
+6: safe setpoint keeps slew, heat and budget, never   ``chk_safe``
+below min
+6: queued and outstanding frames lowered to the       ``glk_safe``, ``top_safe_queue``
+fallback with ``SAFE``
+6: slew reference drops to the fallback on entry,     ``chk_safe``, ``glk_safe``
+first frames after a clear rise within the slew
+6: other errors logged without safe state             ``top_errors``, ``glk_unknown``,
+                                                      ``glk_late``, ``reg_apb``
+7: static and table writes only when disabled and     ``reg_apb``, ``top_disable_drain``
+drained
+7: enable validates and loads static and shadow       ``reg_valid``, ``top_commit``
+sets together
+7: commit attached to the first view of the next      ``reg_commit``, ``ang_unit``,
+rotation, every unit switches at that view            ``top_commit``, ``top_commit_budget``
+8: latency at most 192 cycles with ready held high    ``top_latency``
+9: table access while enabled or not drained          ``reg_apb``, ``top_disable_drain``
+9: shadow write while a commit is armed or attached   ``reg_commit``, ``top_commit``
+9: event push and pop in one cycle                    ``reg_events``
+9: ack in the exact deadline cycle                    ``glk_deadline``, ``top_ack_deadline``
+9: safe-state entry while a frame is on the link      ``glk_safe``
+9: software clear and a new cause in one cycle        ``chk_safe``
+9: readback and frame write on the history RAM        ``glk_readback``
+9: commit and disable in one cycle                    ``reg_commit``
+====================================================  ===========================================
+
+4 Unit rules
+============
+
+4.1 Ingest
+----------
+
+The following table maps the rules of the ingest section to its tests. The
+ingest tests compare every output beat, record and event with the model
+cycle by cycle.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.1.2: packet roles by position, also with early     ``ing_framing``, ``ing_bubbles``
+TLAST
+10.1.2: judgement order runt, timeout, length, CRC    ``ing_framing``, ``ing_crc``
+10.1.2: ``mbt_ing_skip_end`` of a skipped packet      ``ing_framing``
+10.1.3: view timeout ends a candidate as runt or      ``ing_framing``, ``top_halt_timeout``
+framing error, later beats ignored
+10.1.4: CRC of header and samples, every bit          ``ing_crc``, ``ing_crc_step``
+position
+10.1.5: offset, gain, rounding and clamp              ``ing_table``, ``ing_full``
+10.1.6: bad-channel replacement, both, one or no      ``ing_badch``, ``top_large``
+good neighbour
+10.1.7: token slots and output latency                ``ing_bubbles``, ``ing_small``, ``ing_full``
+10.1.8: record fields, ``mbt_ing_busy``,              ``ing_framing``, ``ing_wrap``
+``mbt_ing_seq_next``
+10.1.9: one event per packet with its data            ``ing_framing``, ``ing_crc``
+10.1.10: table read latency and hold                  ``ing_table``, ``ing_reset``
+10.1.11: reset clears outputs, table kept             ``ing_reset``, ``ing_clear``
+====================================================  ===========================================
+
+4.2 Log
+-------
+
+The following table maps the rules of the log section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.2.2: logarithm by leading one and table, both      ``log_accuracy``, ``log_accuracy_min``
+ends of every segment
+10.2.3: line integral, clamp at 0, saturation at      ``log_accuracy``
+65,535, I0 of zero
+10.2.4: cubic correction, six steps, p' = p when      ``log_bhc``, ``log_stream_min``
+left out
+10.2.5: latency of 12 in both builds                  ``log_stream``, ``log_stream_min``
+10.2.6: reset empties the pipeline, sample before     ``log_stream``
+any I0
+====================================================  ===========================================
+
+4.3 Reduce
+----------
+
+The following table maps the rules of the reduce section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.3.3: runs, window and sums per row group           ``red_random``
+10.3.4: axial maximum and helical lead row group      ``red_random``, ``red_helical``
+10.3.6: short views, runts, CLOSE without I0          ``red_random``, ``red_reset``
+10.3.8: metric 6 cycles after CLOSE, I0 right after   ``red_b2b``
+CLOSE
+====================================================  ===========================================
+
+4.4 Angle
+---------
+
+The following table maps the rules of the angle section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.4.4: bad-view angle and view number predicted      ``ang_unit``, ``top_errors``
+10.4.4: unwrap, backward step, rotation start         ``ang_unit``, ``top_safe_backward``
+10.4.5: mean increment, spoiled rotation kept out     ``ang_unit``
+10.4.7: commit attachment to one record               ``ang_unit``, ``reg_commit``, ``top_commit``
+10.4.8: sine and cosine within 1.0006 LSB             ``ang_sincos``
+10.4.10: reset and load with a record in flight       ``ang_unit``
+====================================================  ===========================================
+
+4.5 Z reference
+---------------
+
+The following table maps the rules of the z reference section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.5.3: couch step kept across a bad view             ``zrf_unit``, ``top_zref_bad_view``
+10.5.4: index clamped below the origin and past the   ``zrf_unit``
+end
+10.5.5: interpolation                                 ``zrf_unit``
+10.5.6: table access                                  ``zrf_unit``, ``top_apb_map``
+10.5.7: pass-through with ZFAC 1.0 when left out      ``zrf_off``, ``top_*_minimum``
+10.5.9: reset with a record in flight                 ``zrf_unit``
+====================================================  ===========================================
+
+4.6 Fit
+-------
+
+The following table maps the rules of the fit section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.6.2: ring addresses and views counter              ``fit_sums``
+10.6.3: sums equal the window exactly                 ``fit_sums``, ``make formal`` (fit)
+10.6.5: solve within 4 LSB of least squares           ``fit_lstsq``, ``fit_noopp``
+10.6.6: usability, blend and flags                    ``fit_opposite``, ``fit_refonly``
+10.6.6: CRC-bad view at the ring wrap later read as   ``fit_opposite``, ``top_ring_wrap``
+opposite view
+10.6.6: first W records on the reference alone        ``fit_refonly``, every top-level test
+10.6.7: p_ref and beta switch with the commit record  ``fit_sums``, ``top_commit``
+10.6.8: reset in mid-traffic, W = 0 until a load      ``fit_reset``
+====================================================  ===========================================
+
+4.7 Modulation
+--------------
+
+The following table maps the rules of the modulation section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.7.2: copies loaded with the commit record, gamma   ``mod_unit``
+and floor limited to 1.0
+10.7.3 and 10.7.4: exponent and power of two          ``mod_exp2``, ``mod_unit``
+10.7.5: organ window, wrap, ramps that meet           ``mod_unit``, ``top_helical``
+10.7.5: window left out                               ``mod_nowin``
+10.7.6: product, rounding and saturation              ``mod_unit``
+10.7.8: reset with records in flight                  ``mod_unit``
+====================================================  ===========================================
+
+4.8 Limiter and checker
+-----------------------
+
+The following table maps the rules of the limiter and checker sections to
+their tests, which share one testbench and one reference model.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.8.4: history, window of N - 1 setpoints, clear     ``lim_history``
+10.8.4: heat carried over a clear, cooling while      ``lim_history``, ``top_heat_cooling``
+disabled
+10.8.5: priority of slew, caps and floor, cap cut     ``lim_caps``, ``lim_random``
+10.8.6: ``MBT_EVT_CAP_CUT``                           ``lim_caps``, ``top_dr1_budget``
+10.8.8: reset in mid-traffic                          ``lim_random``
+10.9.2: every check bit                               ``chk_safe``
+10.9.3: safe setpoint and ``SAFE_REDUCED``            ``chk_safe``
+10.9.4: causes and their bounds, clear against a      ``chk_safe``
+new cause
+10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
+10.9.6: backward angle, bad views skipped             ``chk_safe``, ``top_safe_backward``
+10.9.7: event order and merging                       ``chk_safe``
+====================================================  ===========================================
+
+4.9 Link
+--------
+
+The following table maps the rules of the link section to its tests. The
+link tests compare the unit with a SystemVerilog reference cycle by cycle.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.10.2: frame words and CRC                          ``glk_crc``
+10.10.3: queue overflow, drop counted                 ``glk_overflow``, ``top_safe_queue``
+10.10.3: latency 2 idle and at most 17                ``glk_latency``
+10.10.4: safe reduction of queue and ack table        ``glk_safe``
+10.10.5: ack states, deadline cycle, late and         ``glk_deadline``, ``glk_late``,
+unknown acks                                          ``glk_unknown``
+10.10.5: table overflow, evicted frame's ack          ``glk_overflow``, ``top_safe_overflow``
+10.10.6: readback comparison, tolerance edges, no     ``glk_readback``, ``top_dr6_readback``
+reference before L frames
+10.10.6: monitor left out                             ``glk_minimal``
+10.10.7: commit record, commit done on a drop         ``glk_commit``
+10.10.8: reset in mid-traffic, a record and an ack    ``glk_*`` (every link test ends with it)
+in the first cycle after it
+====================================================  ===========================================
+
+4.10 Registers
+--------------
+
+The following table maps the rules of the register section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+11.2.1: wait states and back-to-back transfers        ``reg_apb``
+11.2.2: every refusal code and its precedence         ``reg_apb``, ``top_apb_map``
+11.2.3: drain                                         ``reg_apb``, ``top_disable_drain``
+11.3: map, reset values, left-out features            ``reg_apb``, ``reg_apb_min``,
+                                                      ``top_apb_map``
+11.4: enable, history clear and heat load             ``reg_commit``, ``reg_valid``
+11.5: commit, cancel, attach and completion races     ``reg_commit``, ``top_commit``
+11.6.1: every refusal reason, static ranges           ``reg_valid``, ``top_random1`` to 3
+11.6.2: derived constants                             ``reg_valid``, ``top_apb_map``
+11.6.3: validation latency of 151 cycles              ``reg_commit``
+11.8: source queues, round robin, FIFO and drops      ``reg_events``
+11.9: interrupt causes                                ``reg_events``
+11.10: reset and the first access after it            ``reg_apb``
+====================================================  ===========================================
+
+5 Requirements without a test
+=============================
+
+The following items have no test in simulation:
+
+* the 333 MHz clock, which ``make synth`` and ``make pnr`` check,
+* the rule that every output is driven from a register, which is a design
+  rule and is not measured,
+* a frame sequence number wrapping at 2^16 at the top level, which would
+  need 65,536 views (``ing_wrap`` checks the wrap in ingest only),
+* the event FIFO of the link (10.10.5) found full, which needs more than one
+  readback word per cycle on average.
+
+6 Coverage
+==========
+
+6.1 Measurement
+---------------
+
+``make coverage`` builds every unit and top-level simulator again with
+Verilator's line coverage and its cover properties (``--coverage-line``,
+``--coverage-user``), runs the tests of ``make test`` on them, merges the data
+of every test that passed with ``verilator_coverage`` and reports the figures
+per unit and in total. A source line of ``rtl/`` counts when a Verilator line
+or branch point spans it and is covered when one of those points was hit. A
+branch is one arm of an if, else-if chain, case or conditional operator.
+Points of one source location are summed over every instance and testbench.
+The target fails when the line or the branch figure of the total is below
+90 %, when a test that passed left no data or unreadable data, when an
+exclusion matches nothing, or when a cover point of section 6.3 was not seen
+or has no cover property. A failed test is listed and its data is not counted.
+
+6.2 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line with
+the file, the lines and the reason. Only generated constant tables may be
+excluded. None is excluded at present, because the tests read every entry of
+every table and only the default arms of the table case statements, which no
+index can reach, stay uncovered.
+
+6.3 Cover points
+----------------
+
+The following tables list the events that must be seen in simulation. Each
+is counted by the cover property named in the second column, as
+``<checker module>.<label>``.
+
+Ingest, log and reduce:
+
+========  ================================  ==================================================
+Point     Cover property                    Event
+========  ================================  ==================================================
+CP-ING-1  ``mbt_ing_sva.c_crc_fail``        CRC failure event
+CP-ING-2  ``mbt_ing_sva.c_frame_err``       framing error event
+CP-ING-3  ``mbt_ing_sva.c_runt``            runt event
+CP-ING-4  ``mbt_ing_sva.c_disabled_view``   candidate still in progress after a disable
+CP-LOG-1  ``mbt_log_sva.c_i0_then_sample``  SAMPLE right after its I0 uses the new L0
+CP-LOG-2  ``mbt_log_sva.c_saturated``       line integral saturated at 65,535
+CP-LOG-3  ``mbt_log_sva.c_clamped``         sample brighter than I0 clamped to 0
+CP-RED-1  ``mbt_red_sva.c_window_full``     full 9-channel window
+CP-RED-2  ``mbt_red_sva.c_close_then_i0``   I0 in the cycle after a CLOSE
+CP-RED-3  ``mbt_red_sva.c_metric_max``      largest metric
+========  ================================  ==================================================
+
+Angle, fit and modulation:
+
+========  ===========================================  ==================================================
+Point     Cover property                               Event
+========  ===========================================  ==================================================
+CP-ANG-1  ``mbt_ang_sva.c_rot_start``                  rotation start
+CP-ANG-2  ``mbt_ang_sva.c_lookahead_wrap``             predicted angle crossing 360 degrees
+CP-ANG-3  ``mbt_ang_sva.c_bad_view_predicted``         bad view with predicted angle and view number
+CP-ANG-4  ``mbt_ang_sva.c_commit_attached``            commit attached to a rotation start
+CP-FIT-1  ``mbt_fit_sva.c_ref_only``                   prediction from the reference alone
+CP-FIT-2  ``mbt_fit_sva.c_fit_only``                   prediction from the fit alone
+CP-FIT-3  ``mbt_fit_sva.c_opposite_only``              prediction from the opposite view alone
+CP-FIT-4  ``mbt_fit_sva.c_blend``                      blend of fit and opposite view
+CP-FIT-5  ``mbt_fit_sva.c_bad_view``                   bad view predicted from earlier views
+CP-FIT-6  ``mbt_fit_sums_cov.c_bad_opposite_at_wrap``  CRC-bad entry at the ring wrap read as opposite
+                                                       view
+CP-MOD-1  ``mbt_mod_sva.c_saturated``                  setpoint request saturated at 0xFFFF
+CP-MOD-2  ``mbt_mod_sva.c_window_inside``              target angle inside the organ sector
+========  ===========================================  ==================================================
+
+Limiter and checker:
+
+=========  =====================================  ==================================================
+Point      Cover property                         Event
+=========  =====================================  ==================================================
+CP-LIM-1   ``mbt_lim_cov.c_max_binds``            max of the active kV binds
+CP-LIM-2   ``mbt_lim_cov.c_power_binds``          power cap binds below max
+CP-LIM-3   ``mbt_lim_cov.c_heat_binds``           heat cap binds
+CP-LIM-4   ``mbt_lim_cov.c_budget_binds``         budget cap binds
+CP-LIM-5   ``mbt_lim_cov.c_commit_budget_binds``  budget binds on the commit record of a rotation
+                                                  start
+CP-LIM-6   ``mbt_lim_cov.c_slew_up_binds``        upward slew binds
+CP-LIM-7   ``mbt_lim_cov.c_slew_down_binds``      downward slew binds
+CP-LIM-8   ``mbt_lim_cov.c_min_floor``            request below min raised to min
+CP-LIM-9   ``mbt_lim_cov.c_cap_cut``              cap cut below the downward slew
+CP-CHK-1   ``mbt_chk_sva.c_cause_cap``            safe state by a command above a cap
+CP-CHK-2   ``mbt_chk_sva.c_cause_watchdog``       safe state by the view watchdog
+CP-CHK-3   ``mbt_chk_sva.c_cause_backward``       safe state by a backward angle
+CP-CHK-4   ``mbt_chk_sva.c_cause_readback``       safe state by the readback monitor
+CP-CHK-5   ``mbt_chk_sva.c_cause_ack``            safe state by an ack missing after the resend
+CP-CHK-6   ``mbt_chk_sva.c_cause_overflow``       safe state by a queue or table overflow
+CP-CHK-7   ``mbt_chk_sva.c_clear_with_cause``     software clear in the cycle of a new cause
+CP-CHK-8   ``mbt_chk_sva.c_cap_fail``             record failing a recomputed cap
+CP-CHK-9   ``mbt_chk_sva.c_safe_reduced``         safe setpoint below the fallback
+CP-CHK-10  ``mbt_chk_sva.c_cap_cut_passed``       flagged cap cut accepted outside safe state
+=========  =====================================  ==================================================
+
+Link:
+
+=========  ===============================================  ==================================================
+Point      Cover property                                   Event
+=========  ===============================================  ==================================================
+CP-GLK-1   ``mbt_glk_sva.c_flag_pred_only``                 frame with ``PRED_ONLY``
+CP-GLK-2   ``mbt_glk_sva.c_flag_ref_only``                  frame with ``REF_ONLY``
+CP-GLK-3   ``mbt_glk_sva.c_flag_safe``                      frame with ``SAFE``
+CP-GLK-4   ``mbt_glk_sva.c_flag_cap_cut``                   frame with ``CAP_CUT``
+CP-GLK-5   ``mbt_glk_sva.c_flag_safe_reduced``              frame with ``SAFE_REDUCED``
+CP-GLK-6   ``mbt_glk_sva.c_flag_resend``                    frame with ``RESEND``
+CP-GLK-7   ``mbt_glk_sva.c_flag_crc_bad``                   frame with ``CRC_BAD``
+CP-GLK-8   ``mbt_glk_sva.c_flag_frame_err``                 frame with ``FRAME_ERR``
+CP-GLK-9   ``mbt_glk_sva.c_flag_rot_start``                 frame with ``ROT_START``
+CP-GLK-10  ``mbt_glk_sva.c_flag_commit``                    frame with ``COMMIT``
+CP-GLK-11  ``mbt_glk_sva.c_flag_opp_used``                  frame with ``OPP_USED``
+CP-GLK-12  ``mbt_glk_sva.c_flag_fit_used``                  frame with ``FIT_USED``
+CP-GLK-13  ``mbt_glk_sva.c_queue_drop``                     record dropped on a full queue
+CP-GLK-14  ``mbt_glk_sva.c_safe_entry_mid_frame``           safe-state entry while a frame is on the link
+CP-GLK-15  ``mbt_glk_sva.c_stall``                          command byte held by a low ready
+CP-GLK-16  ``mbt_glk_acktab_cov.c_ack_at_deadline``         first ack in the exact deadline cycle
+CP-GLK-17  ``mbt_glk_acktab_cov.c_ack_after_deadline``      first ack one cycle after the deadline
+CP-GLK-18  ``mbt_glk_acktab_cov.c_ack_cancels_resend``      ack while the resend is pending
+CP-GLK-19  ``mbt_glk_acktab_cov.c_ack_at_resend_start``     ack in the cycle the resend starts
+CP-GLK-20  ``mbt_glk_acktab_cov.c_ack_at_resend_deadline``  resend ack in the exact deadline cycle
+CP-GLK-21  ``mbt_glk_acktab_cov.c_ack_at_resend_expiry``    ack lost exactly at the resend deadline
+CP-GLK-22  ``mbt_glk_acktab_cov.c_given_up``                resend deadline expired without ack
+CP-GLK-23  ``mbt_glk_acktab_cov.c_table_overflow``          ack table overflow
+CP-GLK-24  ``mbt_glk_acktab_cov.c_ack_late``                ack after the frame was given up
+CP-GLK-25  ``mbt_glk_acktab_cov.c_ack_unknown``             ack that matches no entry
+=========  ===============================================  ==================================================
+
+Registers:
+
+=========  =======================================  ==================================================
+Point      Cover property                           Event
+=========  =======================================  ==================================================
+CP-REG-1   ``mbt_reg_sva.c_access_after_reset``     APB access in the first cycle after reset
+CP-REG-2   ``mbt_reg_sva.c_first_enable``           first enable with the heat load
+CP-REG-3   ``mbt_reg_sva.c_enable_clears_history``  later enable that clears the history
+CP-REG-4   ``mbt_reg_sva.c_commit_done``            commit completed at the link
+CP-REG-5   ``mbt_reg_sva.c_disable_at_attach``      disable in the cycle of the attach
+CP-REG-6   ``mbt_reg_sva.c_event_overflow``         event dropped on a full FIFO
+CP-REG-7   ``mbt_reg_valid_cov.c_min_max``          refusal ``MBT_REF_MIN_MAX``
+CP-REG-8   ``mbt_reg_valid_cov.c_min_power``        refusal ``MBT_REF_MIN_POWER``
+CP-REG-9   ``mbt_reg_valid_cov.c_min_heat``         refusal ``MBT_REF_MIN_HEAT``
+CP-REG-10  ``mbt_reg_valid_cov.c_min_budget``       refusal ``MBT_REF_MIN_BUDGET``
+CP-REG-11  ``mbt_reg_valid_cov.c_fb_range``         refusal ``MBT_REF_FB_RANGE``
+CP-REG-12  ``mbt_reg_valid_cov.c_fb_power``         refusal ``MBT_REF_FB_POWER``
+CP-REG-13  ``mbt_reg_valid_cov.c_fb_heat``          refusal ``MBT_REF_FB_HEAT``
+CP-REG-14  ``mbt_reg_valid_cov.c_fb_budget``        refusal ``MBT_REF_FB_BUDGET``
+CP-REG-15  ``mbt_reg_valid_cov.c_budget_lowered``   refusal ``MBT_REF_BUDGET_LOWERED``
+CP-REG-16  ``mbt_reg_valid_cov.c_static_range``     refusal ``MBT_REF_STATIC_RANGE``
+CP-REG-17  ``mbt_reg_valid_cov.c_heat_below``       refusal ``MBT_REF_HEAT_BELOW``
+CP-REG-18  ``mbt_reg_valid_cov.c_not_drained``      refusal ``MBT_REF_NOT_DRAINED``
+CP-REG-19  ``mbt_reg_apb_cov.c_unmapped``           APB refusal code 0, unmapped
+CP-REG-20  ``mbt_reg_apb_cov.c_read_only``          APB refusal code 1, read-only
+CP-REG-21  ``mbt_reg_apb_cov.c_strobe``             APB refusal code 2, strobe
+CP-REG-22  ``mbt_reg_apb_cov.c_static_locked``      APB refusal code 3, static locked
+CP-REG-23  ``mbt_reg_apb_cov.c_shadow_locked``      APB refusal code 4, shadow locked
+CP-REG-24  ``mbt_reg_apb_cov.c_command``            APB refusal code 5, command
+=========  =======================================  ==================================================
+
+``MBT_REF_HEAT_LOWERED`` is never set and has no cover point.
