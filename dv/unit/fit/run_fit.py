@@ -1,0 +1,403 @@
+#!/usr/bin/python3
+# ============================================================================
+# run_fit.py : fit unit test, stimulus, simulation and check
+# ============================================================================
+"""Writes the stimulus of one scenario, runs the testbench binary on it and
+checks its log against the reference model (fit_model.py) and against
+numpy.linalg.lstsq.
+
+usage: run_fit.py SCENARIO SIM_BINARY WORK_DIR [--depth D] [--opposite 0|1]
+                  [--plusargs "+verilator+rand+reset+2"]
+"""
+
+import argparse
+import math
+import pathlib
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import fit_model  # noqa: E402
+
+LAT = 26
+II = 8
+FLG_PRED_ONLY = 1 << fit_model.FLG_PRED_ONLY
+FLG_COMMIT = 1 << fit_model.FLG_COMMIT
+
+
+# ============================================================================
+# Stimulus
+# ============================================================================
+class Stimulus:
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.lines = []
+        self.seq = int(self.rng.integers(0, 1 << 16))
+
+    def cfg(self, window, lookahead, floor):
+        self.lines.append(f"cfg {window} {lookahead} {floor}")
+
+    def shadow(self, p_ref, blend):
+        self.lines.append(f"shadow {p_ref} {blend}")
+
+    def load(self):
+        self.lines.append("load")
+
+    def reset(self, cycles):
+        self.lines.append(f"reset {cycles}")
+
+    def idle(self, cycles):
+        self.lines.append(f"idle {cycles}")
+
+    def record(self, angle, metric, flags, target_angle, gap, with_load=0):
+        t = 2.0 * math.pi * 2.0 * target_angle / (1 << 20)
+        psin = int(round(16384 * math.sin(t)))
+        pcos = int(round(16384 * math.cos(t)))
+        self.lines.append(
+            f"rec {self.seq} {angle % (1 << 20)} {metric} {flags} {psin} {pcos} "
+            f"{gap} {with_load}")
+        self.seq = (self.seq + 1) & 0xFFFF
+
+    def gap(self, short=0.1):
+        if self.rng.random() < short:
+            return II
+        return int(self.rng.integers(21, 40))
+
+    def scan(self, views, window, lookahead, bad=0.05, ratio=1.6, noise=0.01,
+             bad_runs=0, random_metric=False, first_with_load=False):
+        """Views of an elliptical water phantom over N = 2W views a turn."""
+        n_views = 2 * window
+        incr = (1 << 20) / n_views
+        start = float(self.rng.integers(0, 1 << 20))
+        mu = 0.0206
+        semi_b = 90.0 + 40.0 * self.rng.random()
+        semi_a = semi_b * ratio
+        tilt = self.rng.random() * math.pi
+        bad_left = 0
+        for k in range(views):
+            angle = int(start + k * incr + self.rng.integers(-3, 4))
+            theta = 2.0 * math.pi * angle / (1 << 20) - tilt
+            chord = 2.0 * semi_a * semi_b / math.sqrt(
+                (semi_a * math.sin(theta)) ** 2 + (semi_b * math.cos(theta)) ** 2)
+            if random_metric:
+                metric = int(self.rng.integers(0, 1 << 16))
+            else:
+                p = mu * chord + self.rng.normal(0.0, noise)
+                metric = int(min(max(round(p * 4096), 0), 0xFFFF))
+            flags = int(self.rng.integers(0, 1 << 16)) & ~(FLG_PRED_ONLY | FLG_COMMIT)
+            if bad_runs and bad_left == 0 and self.rng.random() < 0.01:
+                bad_left = bad_runs
+            if bad_left or self.rng.random() < bad:
+                flags |= FLG_PRED_ONLY
+                bad_left = max(bad_left - 1, 0)
+            target = angle + lookahead * incr
+            self.record(angle, metric, flags, int(target), self.gap(),
+                        1 if (first_with_load and k == 0) else 0)
+
+    def write(self, path):
+        path.write_text("\n".join(self.lines) + "\n")
+
+
+def scenario_lstsq(st):
+    # window sizes 8 to 2,400, bad views, ring and sequence wrap
+    for window, views, floor in ((8, 60, 0), (9, 60, 0), (12, 80, 0), (64, 300, 0),
+                                 (300, 900, 1 << 20), (1200, 3000, 1 << 24),
+                                 (2400, 5200, 1 << 24)):
+        st.cfg(window, min(8, window - 1), floor)
+        st.shadow(int(st.rng.integers(8000, 40000)), 0x4000)
+        st.load()
+        st.scan(views, window, min(8, window - 1), bad=0.05,
+                ratio=1.0 + 1.5 * st.rng.random(), bad_runs=3)
+        st.idle(40)
+    st.seq = 0xFFF0
+    st.cfg(2400, 8, 0)
+    st.load()
+    st.scan(5000, 2400, 8, bad=0.1, ratio=2.5)
+
+
+def scenario_sums(st):
+    # full-range metrics and angles, loads in mid-stream, closest spacing
+    for window in (8, 13, 64, 300, 8, 2400):
+        st.cfg(window, min(5, window - 1), 0)
+        st.shadow(int(st.rng.integers(0, 1 << 16)), int(st.rng.integers(0, 0x8001)))
+        with_load = int(st.rng.random() < 0.5)
+        if not with_load:
+            st.load()
+        views = min(3 * window + 50, 2600)
+        for k in range(views):
+            angle = int(st.rng.integers(0, 1 << 20))
+            metric = int(st.rng.integers(0, 1 << 16))
+            flags = FLG_PRED_ONLY if st.rng.random() < 0.2 else 0
+            st.record(angle, metric, flags, int(st.rng.integers(0, 1 << 20)),
+                      st.gap(short=0.5), with_load if k == 0 else 0)
+        st.idle(30)
+
+
+def scenario_opposite(st):
+    # a CRC-bad view at ring wrap that later serves as opposite view
+    window, lookahead = 300, 64
+    st.cfg(window, lookahead, 0)
+    for blend in (0x0000, 0x4000, 0x8000):
+        st.shadow(20000, blend)
+        # entry 4095 and entry 0 of the ring are bad, seen as opposite views
+        # W - d records later
+        st.seq = (4096 * int(st.rng.integers(0, 16)) - 2 * window) & 0xFFFF
+        st.load()
+        start_seq = st.seq
+        n_views = 2 * window
+        incr = (1 << 20) / n_views
+        for k in range(3 * window):
+            seq = (start_seq + k) & 0xFFFF
+            angle = int(k * incr)
+            metric = int(4096 * (6 + 2 * math.cos(4 * math.pi * angle / (1 << 20))))
+            flags = FLG_PRED_ONLY if (seq % 4096) in (4095, 0, 1) else 0
+            if k == 2 * window + 10:
+                flags |= FLG_COMMIT
+                st.shadow(30000, 0x6000)
+            st.record(angle, metric, flags, int(angle + lookahead * incr), st.gap())
+        st.idle(40)
+
+
+def scenario_refonly(st):
+    # the first W views after every load run on the reference alone
+    for window, p_ref in ((8, 1234), (300, 20000), (37, 65535), (2400, 7)):
+        st.cfg(window, min(16, window - 1), 0)
+        st.shadow(p_ref, 0x2000)
+        st.load()
+        st.scan(window + 40, window, min(16, window - 1), bad=0.0)
+        st.idle(30)
+
+
+def scenario_reset(st):
+    # reset in mid-traffic, a record with the load in the first cycle after
+    for window in (8, 300):
+        st.cfg(window, 5, 0)
+        st.shadow(10000, 0x3000)
+        st.load()
+        st.scan(3 * window, window, 5, bad=0.05)
+        # record in flight when reset is asserted
+        st.record(1000, 20000, 0, 2000, 5)
+        st.reset(3)
+        st.scan(2 * window + 20, window, 5, bad=0.05, first_with_load=True)
+        st.record(3000, 25000, 0, 2000, 12)
+        st.reset(2)
+        # records before any load run with W = 0
+        st.scan(20, window, 5, bad=0.0)
+        st.idle(40)
+        st.load()
+        st.scan(2 * window + 20, window, 5, bad=0.05)
+        st.idle(20)
+
+
+SCENARIOS = {
+    "lstsq": (scenario_lstsq, 11),
+    "sums": (scenario_sums, 12),
+    "opposite": (scenario_opposite, 13),
+    "refonly": (scenario_refonly, 14),
+    "reset": (scenario_reset, 15),
+    "noopp": (scenario_lstsq, 16),
+}
+
+# counts a scenario must reach, so that its case is known to have occurred
+SCENARIO_MIN = {
+    "opposite": (("opp_bad_wrap", 6), ("opp_used", 1000)),
+    "refonly": (("ref_only", 2745),),
+    "lstsq": (("lstsq", 5000),),
+    "sums": (("sums", 4000),),
+    "reset": (("out", 2000),),
+}
+
+
+# ============================================================================
+# Check
+# ============================================================================
+class Checker:
+    def __init__(self, depth, opposite_on):
+        self.model = fit_model.FitModel(depth, opposite_on)
+        self.errors = 0
+        self.trig = {}
+        self.cfg = (0, 1, 0)
+        self.shadow = (0, 0)
+        self.load_cycle = None
+        self.expected = {}
+        self.sum_expected = {}
+        self.views_since_load = 0
+        self.stats = {"usable": 0, "lstsq": 0, "worst": 0.0, "ref_only": 0,
+                      "opp_used": 0, "fit_used": 0, "out": 0, "sums": 0,
+                      "opp_bad_seen": 0, "opp_bad_wrap": 0}
+
+    def fail(self, text):
+        self.errors += 1
+        if self.errors <= 20:
+            print("FAIL " + text)
+
+    def run(self, lines):
+        # TRIG lines come three cycles after their IN line
+        for line in lines:
+            f = line.split()
+            if f and f[0] == "TRIG":
+                self.trig[int(f[1])] = (int(f[2]), int(f[3]))
+        for line in lines:
+            f = line.split()
+            if not f:
+                continue
+            tag = f[0]
+            if tag == "RESET":
+                self.model.reset()
+                self.expected.clear()
+                self.sum_expected.clear()
+                self.views_since_load = 0
+            elif tag == "CFG":
+                self.cfg = (int(f[1]), int(f[2]), int(f[3]))
+            elif tag == "SHADOW":
+                self.shadow = (int(f[1]), int(f[2]))
+            elif tag == "LOAD":
+                self.model.load(self.cfg[0], *self.shadow)
+                self.views_since_load = 0
+            elif tag == "IN":
+                self.record(f)
+            elif tag == "SUM":
+                self.check_sum(f)
+            elif tag == "FITP":
+                self.check_fit(f)
+            elif tag == "OUT":
+                self.check_out(f)
+        if self.expected:
+            self.fail(f"{len(self.expected)} records without output")
+
+    def record(self, f):
+        seq, angle, metric, flags, psin, pcos = (int(x) for x in f[2:8])
+        psin = psin - (1 << 16) if psin >= 1 << 15 else psin
+        pcos = pcos - (1 << 16) if pcos >= 1 << 15 else pcos
+        if angle not in self.trig:
+            self.fail(f"no reference sin and cos for angle {angle}")
+            return
+        c, s = self.trig[angle]
+        ideal_c = 16384 * math.cos(4 * math.pi * angle / (1 << 20))
+        ideal_s = 16384 * math.sin(4 * math.pi * angle / (1 << 20))
+        if abs(c - ideal_c) > 2.5 or abs(s - ideal_s) > 2.5:
+            self.fail(f"reference sin and cos of {angle} off by more than 2 LSB")
+        window, lookahead, floor = self.cfg
+        self.views_since_load += 1
+        opp_seq = (seq + lookahead - self.model.w) & 0xFFFF
+        if (self.model.opposite_on and self.model.v + 1 > self.model.w and
+                lookahead < self.model.w and
+                not self.model.ring_valid[opp_seq % self.model.depth]):
+            self.stats["opp_bad_seen"] += 1
+            if opp_seq % self.model.depth in (self.model.depth - 1, 0):
+                self.stats["opp_bad_wrap"] += 1
+        result = self.model.record(seq, c, s, metric, flags, pcos, psin, lookahead,
+                                   floor, *self.shadow)
+        result["views"] = self.views_since_load
+        result["window"] = self.model.w
+        self.sum_expected[seq] = result["sums"]
+        self.expected[seq] = result
+        if result["fit_ok"]:
+            self.stats["usable"] += 1
+            entries = self.model.window(seq)
+            if len(entries[0]) >= 3:
+                exact = fit_model.lstsq_fit(entries, pcos, psin)
+                if 0.0 <= exact < 65535.0:
+                    err = abs(result["p_fit"] - exact)
+                    n = result["sums"][0]
+                    a00 = n << (17 - max(n.bit_length(), 3))
+                    spread = (result["det"] << result["q"]) / a00 ** 3
+                    bound = (1 + exact / 8192) * max(6.0, 1.5 / spread)
+                    self.stats["lstsq"] += 1
+                    self.stats["worst"] = max(self.stats["worst"], err / bound)
+                    if err > bound:
+                        self.fail(f"seq {seq}: fit {result['p_fit']} against lstsq "
+                                  f"{exact:.2f}, W {window}, n {n}, det(A/n) {spread:.4f}")
+
+    def check_sum(self, f):
+        seq = int(f[1])
+        got = [int(x) for x in f[2:11]]
+        want = self.sum_expected.pop(seq, None)
+        self.stats["sums"] += 1
+        if want is None:
+            self.fail(f"sums for unknown seq {seq}")
+        elif got != want:
+            self.fail(f"seq {seq}: sums {got}, window gives {want}")
+
+    def check_fit(self, f):
+        seq, p_fit = int(f[1]), int(f[2])
+        want = self.expected.get(seq)
+        if want is not None and want["det"] > 0 and p_fit != want["p_fit"]:
+            self.fail(f"seq {seq}: fit value {p_fit}, model {want['p_fit']}")
+
+    def check_out(self, f):
+        seq, ppred, flags = int(f[2]), int(f[3]), int(f[4])
+        want = self.expected.pop(seq, None)
+        self.stats["out"] += 1
+        if want is None:
+            self.fail(f"output for unknown seq {seq}")
+            return
+        got_flags = ((flags >> fit_model.FLG_REF_ONLY) & 1,
+                     (flags >> fit_model.FLG_OPP_USED) & 1,
+                     (flags >> fit_model.FLG_FIT_USED) & 1)
+        want_flags = (want["ref_only"], want["opp_used"], want["fit_used"])
+        self.stats["ref_only"] += got_flags[0]
+        self.stats["opp_used"] += got_flags[1]
+        self.stats["fit_used"] += got_flags[2]
+        if ppred != want["ppred"] or got_flags != want_flags:
+            self.fail(f"seq {seq}: PPRED {ppred} flags {got_flags}, model "
+                      f"{want['ppred']} {want_flags}")
+        if want["views"] <= want["window"] and not got_flags[0]:
+            self.fail(f"seq {seq}: view {want['views']} of the first W = "
+                      f"{want['window']} not reference-only")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("sim")
+    parser.add_argument("work")
+    parser.add_argument("--depth", type=int, default=4096)
+    parser.add_argument("--opposite", type=int, default=1)
+    parser.add_argument("--plusargs", default="+verilator+rand+reset+2")
+    args = parser.parse_args()
+
+    work = pathlib.Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+    build, seed = SCENARIOS[args.scenario]
+    stim = Stimulus(seed)
+    build(stim)
+    stim_path = work / "stim.txt"
+    log_path = work / "sim.log"
+    stim.write(stim_path)
+
+    proc = subprocess.run([args.sim, *args.plusargs.split(), "+verilator+seed+7",
+                           f"+stim={stim_path}", f"+log={log_path}"],
+                          capture_output=True, text=True)
+    sys.stdout.write(proc.stdout)
+    sys.stdout.write(proc.stderr)
+    if proc.returncode != 0 or not log_path.exists():
+        print(f"FAIL simulation exited with {proc.returncode}")
+        sys.exit(1)
+    lines = log_path.read_text().splitlines()
+    if not lines or not lines[-1].startswith("END"):
+        print("FAIL simulation log incomplete")
+        sys.exit(1)
+
+    checker = Checker(args.depth, args.opposite)
+    checker.run(lines)
+    st = checker.stats
+    print(f"records {st['out']}, sums checked {st['sums']}, fit usable {st['usable']}, "
+          f"lstsq compared {st['lstsq']}, worst {st['worst']:.2f} of the bound, "
+          f"REF_ONLY {st['ref_only']}, OPP_USED {st['opp_used']}, FIT_USED {st['fit_used']}")
+    for key, least in SCENARIO_MIN.get(args.scenario, ()):
+        if st[key] < least:
+            checker.fail(f"only {st[key]} of {key}, at least {least} expected")
+    print(f"opposite entries bad {st['opp_bad_seen']}, of them at the ring wrap "
+          f"{st['opp_bad_wrap']}")
+    sim_failed = any(line.startswith("FAIL") for line in proc.stdout.splitlines())
+    if checker.errors or sim_failed:
+        print(f"FAIL fit_{args.scenario}: {checker.errors} mismatches")
+        sys.exit(1)
+    print(f"PASS fit_{args.scenario}")
+
+
+if __name__ == "__main__":
+    main()

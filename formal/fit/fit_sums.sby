@@ -1,0 +1,38 @@
+# ============================================================================
+# fit_sums.sby : exact window sums, 8-view window, 16-entry ring
+# ============================================================================
+
+[tasks]
+count
+metric
+leave
+reach
+
+[options]
+reach: mode cover
+reach: depth 40
+
+~reach: mode prove
+~reach: depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+count:  read_slang --top fit_sums_formal -G CHECK=0 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
+metric: read_slang --top fit_sums_formal -G CHECK=1 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
+leave:  read_slang --top fit_sums_formal -G CHECK=2 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
+reach:  read_slang --top fit_sums_formal -G CHECK=0 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
+prep -top fit_sums_formal
+flatten
+memory_map
+opt -full
+
+[files]
+../../rtl/include/mbt_defs.vh
+../../rtl/include/mbt_fit_defs.vh
+../../rtl/common/mbt_ram_sp.v
+../../rtl/ang/mbt_sincos_rom.v
+../../rtl/ang/mbt_sincos.v
+../../rtl/fit/mbt_fit_sums.v
+fit_sums_formal.sv
