@@ -1,0 +1,229 @@
+.. ===========================================================================
+.. checker.rst : checker unit, diverse cap check and safe state
+.. ===========================================================================
+
+10.9 Checker
+------------
+
+The checker (``mbt_chk``) tests the limited setpoint of every record against
+every hard cap again, with its own copy of every limit, its own heat state
+and its own budget ring, and in a different arithmetic order from the
+limiter. A command that fails is replaced in the same record by the safe
+setpoint and puts the block in safe state, so it never leaves the block. The
+checker writes the final setpoint to MAFIN, returns it to the limiter on
+``mbt_chk_fin_valid`` and ``mbt_chk_fin_ma``, and updates its own history
+from it by the rules of section 10.8.4.
+
+The checker also owns the safe state. It runs the view watchdog, compares the
+header angles of consecutive good views, and collects the safe-state causes of
+the link.
+
+The unit is a fixed-latency pipeline without backpressure. Every record that
+enters leaves exactly ``MBT_CHK_LAT`` cycles later.
+
+10.9.1 Ports
+~~~~~~~~~~~~
+
+The following table lists the ports of ``mbt_chk`` beyond ``clk`` and
+``rst_n`` and beyond the configuration inputs, which are those of the limiter
+(section 10.8.1) with ``mbt_reg_shd_power_cap`` in place of
+``mbt_reg_drv_pcap_ma``. Every output is driven from a register.
+
+============================  ====  =====  ===========================================
+Port                          Dir   Width  Description
+============================  ====  =====  ===========================================
+``mbt_reg_safe_clear``        in    1      safe-state clear, one cycle
+``mbt_reg_shd_power_cap``     in    32     power cap in kV times setpoint code
+``mbt_ing_rec_valid``         in    1      record tap of ingest, one cycle
+``mbt_ing_rec``               in    296    record tap of ingest
+``mbt_ing_skip_end``          in    1      end of a packet in progress at enable
+``mbt_glk_cause``             in    8      safe-state causes of the link, pulses
+``mbt_lim_rec_valid``         in    1      input record, one cycle
+``mbt_lim_rec``               in    296    input record
+``mbt_chk_rec_valid``         out   1      output record, one cycle
+``mbt_chk_rec``               out   296    output record
+``mbt_chk_fin_valid``         out   1      final setpoint valid, same cycle as the record
+``mbt_chk_fin_ma``            out   16     final setpoint, equal to MAFIN
+``mbt_chk_safe``              out   1      safe state, the ``mbt_safe_state`` output
+``mbt_chk_cause``             out   8      causes since the last clear, ``MBT_CAUSE_*``
+``mbt_chk_view_timeout``      out   1      watchdog expiry, one cycle
+``mbt_chk_heat``              out   32     anode heat H of the checker
+``mbt_chk_evt_valid``         out   1      event valid, one cycle
+``mbt_chk_evt_code``          out   8      event code
+``mbt_chk_evt_seq``           out   16     sequence number
+``mbt_chk_evt_data``          out   32     event data
+============================  ====  =====  ===========================================
+
+The active copies (up, down, power cap P_c, L, B, F, R) are loaded like
+those of the limiter, on ``mbt_reg_cfg_load`` and when a record with
+``FLAGS.COMMIT`` enters the checker, and that record is checked with the new
+values.
+
+10.9.2 Checks
+~~~~~~~~~~~~~
+
+For a record with m = MALIM, the checker evaluates the following tests on its
+own history after the final setpoint of the previous view. r is the slew
+reference as it stood in the cycle in which the record was in the limiter's
+loop stage s5, three cycles before it entered the checker, so both units test
+slew against the same reference. Each test that holds sets its bit in the
+failed-check vector, defined in ``mbt_chk_defs.vh``.
+
+=====  ==============  ======================================================
+Bit    Name            Fails when
+=====  ==============  ======================================================
+0      MIN             m < min
+1      MAX             m > max
+2      POWER           kV·m > P_c, a 24-bit product against the 32-bit cap
+3      SLEW_UP         m − r > up, as a signed 17-bit difference
+4      SLEW_DOWN       r − m > down and ``FLAGS.CAP_CUT`` is clear
+5      HEAT            δ(H) + a(m) > L, exact, with the checker's H
+6      BUDGET          S + m > B, with the checker's S
+=====  ==============  ======================================================
+
+A downward step beyond the slew limit is allowed when the limiter has marked
+it as a cap cut, because the requirements let a hard cap cut current faster
+than the slew limit and only ask that the event is logged. A wrong cut can
+only lower the current, so the checker does not recompute it.
+
+The heat test is exact. The checker forms δ(H) from the heat of the last view
+while the record passes the limiter, and adds a(m) of the record itself.
+
+The checker keeps its history with logic of its own, so that a fault in the
+limiter's history cannot hide a cap violation. It forms the heat of a final
+setpoint as ((kV·f)·kh) >> s rather than (K·f) >> s, groups the partial
+products of the cooling differently, writes its ring downwards from slot
+N − 2, fetches the leaving value after each write and applies it together
+with the next final setpoint, and sets S = N·min − min on a clear. The
+results are those of section 10.8.4 bit for bit. The heat bound of the safe
+setpoint uses the limiter's bound pipeline (``mbt_lim_bound``).
+
+10.9.3 Safe setpoint
+~~~~~~~~~~~~~~~~~~~~
+
+The safe setpoint is formed for every record as
+
+    sp = max(min, min(F, min(r + up, 0xFFFF), min(B ⊖ S, 0xFFFF), h_c))
+
+with h_c = min(C(Psnap) ⊖ fsnap, 0xFFFF) computed by the formulas of section
+10.8.3 on the checker's own heat state. The fallback is validated against max
+and the power cap, so sp meets every cap and the upward slew limit. It can lie
+below r − down, because safe state cuts the current without regard to the
+downward slew.
+
+A record leaves with MAFIN = sp and ``FLAGS.SAFE`` set exactly when
+``mbt_chk_safe`` is high in the cycle in which the record leaves, and
+otherwise with MAFIN = m. ``FLAGS.SAFE_REDUCED`` is set in addition when
+sp < F. A record that fails a check always leaves with the safe setpoint,
+because its failure puts the block in safe state in that cycle.
+
+10.9.4 Safe state
+~~~~~~~~~~~~~~~~~
+
+The safe state is a register that is high during reset and after it, with
+cause ``MBT_CAUSE_RESET``, until ``mbt_reg_safe_clear``. The following table
+lists the causes, the cycle in which each is detected, and the cycle in which
+``mbt_chk_safe`` is high at the latest, counted from the detection cycle t.
+
+==================  ==============================================  ========
+Cause               Detection cycle                                 Safe in
+==================  ==============================================  ========
+``CAP``             ``mbt_lim_rec_valid`` of the failing record     t + 6
+``WATCHDOG``        ``mbt_chk_view_timeout``                        t
+``BACKWARD``        ``mbt_ing_rec_valid`` of the backward view      t + 1
+``READBACK``        the ``mbt_glk_cause`` pulse                     t + 1
+``ACK``             the ``mbt_glk_cause`` pulse                     t + 1
+``OVERFLOW``        the ``mbt_glk_cause`` pulse                     t + 1
+==================  ==============================================  ========
+
+``mbt_chk_cause`` holds every cause seen since the last clear. A clear in
+cycle t empties it and lowers ``mbt_chk_safe`` from cycle t + 1. A cause
+detected in the same cycle t as a clear wins: the safe state stays high and
+``mbt_chk_cause`` holds only the causes of cycle t.
+
+10.9.5 View watchdog
+~~~~~~~~~~~~~~~~~~~~
+
+The watchdog runs whenever ``mbt_reg_enable`` is high and is held at zero
+otherwise. It restarts in any cycle in which ``mbt_ing_rec_valid``,
+``mbt_reg_cfg_load``, ``mbt_ing_skip_end`` or ``mbt_reg_safe_clear`` is high.
+With T = T_v + floor(T_v / 2), a restart in cycle t0 and no further restart,
+``mbt_chk_view_timeout`` and ``mbt_chk_safe`` are high in cycle t0 + T. The
+timeout is itself a restart, so it repeats every T cycles while views stay
+away. The restart at the end of a packet already in progress at enable, and
+at every clear, keeps a dead stream from going unnoticed after a clear.
+
+10.9.6 Backward angle
+~~~~~~~~~~~~~~~~~~~~~
+
+A record on the ingest tap is good when none of ``FLAGS.PRED_ONLY``,
+``FLAGS.CRC_BAD`` and ``FLAGS.FRAME_ERR`` is set. For each good record the
+checker forms (ANGLE − A_P) modulo 2^20, where A_P is the header angle of
+the last good record, and detects a backward angle when bit 19 of the
+difference is set and a previous good record exists. A_P then takes the new
+angle. ``mbt_reg_cfg_load`` forgets the previous good record, because the
+gantry may have moved while the block was disabled.
+
+10.9.7 Events
+~~~~~~~~~~~~~
+
+The following table lists the events of the checker. At most one event
+leaves per cycle. When several are raised together they leave in the order of
+the table, one per cycle, and a later event of the same code merges into one
+still waiting.
+
+======================  ===========================================  ==================
+Event                   Raised when                                  Data
+======================  ===========================================  ==================
+``MBT_EVT_SAFE_CLEAR``  a clear empties a non-empty cause set         cleared cause bits
+``MBT_EVT_CHK_FAIL``    a record fails a check                        {failed checks, m}
+``MBT_EVT_SAFE_ENTRY``  a cause bit is set that was not set before    new cause bits
+======================  ===========================================  ==================
+
+The failed-check vector of ``MBT_EVT_CHK_FAIL`` occupies bits 31:16 and m
+bits 15:0. The sequence field carries SEQ of the record for a check failure,
+and SEQ of the last record that left the checker for the other events. The
+reset cause raises no event.
+
+10.9.8 Pipeline and latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following table lists the stages of ``mbt_chk``. Stage ck holds a record
+that entered k cycles earlier.
+
+=======  ===================================================================
+Stage    Work
+=======  ===================================================================
+c0       active copies loaded on COMMIT, kV·m, partial products of K·m,
+         m − r, L ⊖ Psnap
+c1       a(m), S + m, cap and slew tests, partial products of (L ⊖ Psnap)·R
+c2       δ(H) + a(m), budget test, partial sums
+c3       heat test, 80-bit product, min(F, r + up, B ⊖ S)
+c4       C(Psnap)
+c5       failed-check vector, h_c, sp, safe state of the next cycle
+c6       output register, history update starts
+=======  ===================================================================
+
+The following table lists the constants of the unit, defined in
+``mbt_chk_defs.vh``.
+
+======================  =====  ==================================================
+Constant                Value  Meaning
+======================  =====  ==================================================
+``MBT_CHK_LAT``         6      input record to output record
+``MBT_CHK_II``          16     minimum spacing of input records
+``MBT_CHK_CAP_SAFE``    6      cap failure detection to safe state
+======================  =====  ==================================================
+
+Limiter and checker together take 14 cycles from the limiter input to the
+final setpoint, within the 24 cycles budgeted for them.
+
+10.9.9 Reset, enable and clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset sets the safe state and the reset cause, clears the pipeline, the
+watchdog, the backward-angle history, the events waiting and the history of
+section 10.8.4. A history clear and a heat load act as in the limiter. Enable
+loads the active copies, restarts the watchdog and forgets the previous good
+angle. A safe-state clear restarts the watchdog and has no effect on the
+history.

@@ -1,0 +1,180 @@
+// ============================================================================
+// mbt_chk_sva.sv : checker and safe-state assertions
+// ============================================================================
+
+module mbt_chk_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         mbt_lim_rec_valid,
+    input wire         mbt_chk_rec_valid,
+    input wire [295:0] mbt_chk_rec,
+    input wire         mbt_chk_fin_valid,
+    input wire [ 15:0] mbt_chk_fin_ma,
+    input wire         mbt_chk_safe,
+    input wire [  7:0] mbt_chk_cause,
+    input wire         mbt_chk_view_timeout,
+    input wire         mbt_chk_evt_valid,
+    input wire [  7:0] mbt_glk_cause,
+    input wire         mbt_reg_safe_clear,
+    input wire         mbt_reg_enable,
+    input wire [ 15:0] mbt_reg_cfg_ma_min,
+    input wire [ 15:0] mbt_reg_cfg_ma_max,
+    input wire [  7:0] mbt_reg_cfg_kv,
+    input wire [ 15:0] mbt_reg_cfg_heat_kheat,
+    input wire [  5:0] mbt_reg_cfg_heat_shift,
+    input wire [ 31:0] mbt_reg_cfg_heat_kcool,
+    input wire [ 15:0] mbt_chk_act_up,
+    input wire [ 31:0] mbt_chk_act_power,
+    input wire [ 31:0] mbt_chk_act_limit,
+    input wire [ 31:0] mbt_chk_act_budget,
+    input wire [ 15:0] mbt_chk_act_fallback,
+    input wire [ 15:0] mbt_chk_ref_s1,
+    input wire [ 31:0] mbt_chk_sum,
+    input wire [ 31:0] mbt_chk_heat,
+    input wire         cap_fail,
+    input wire         backward
+);
+
+  localparam MAFIN_LSB = 264;
+  localparam FLAGS_LSB = 280;
+  localparam FLG_SAFE = 2;
+  localparam LAT = 6;
+  localparam SAFE_BOUND = 8;
+
+  wire [15:0] fin = mbt_chk_fin_ma;
+
+  wire [63:0] heat_k = 64'(mbt_reg_cfg_kv) * 64'(mbt_reg_cfg_heat_kheat);
+  wire [63:0] heat_add = (heat_k * 64'(fin)) >> mbt_reg_cfg_heat_shift;
+  wire [63:0] heat_cool = (64'(mbt_chk_heat) * 64'(mbt_reg_cfg_heat_kcool)) >> 32;
+  wire [63:0] heat_after = 64'(mbt_chk_heat) - heat_cool + heat_add;
+
+  // cycles since each kind of cause, for the bound of the safe state
+  int unsigned since_cause;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_cause <= 0;
+    else if ((mbt_glk_cause != 0) || cap_fail || backward || mbt_chk_view_timeout) since_cause <= 1;
+    else if (since_cause != 0 && since_cause < SAFE_BOUND + 1) since_cause <= since_cause + 1;
+    else since_cause <= 0;
+  end
+
+  // ==========================================================================
+  // Pipeline and outputs
+  // ==========================================================================
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_chk_rec_valid |-> $past(
+      mbt_lim_rec_valid, LAT
+  ));
+
+  a_final_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid == mbt_chk_rec_valid &&
+      (!mbt_chk_rec_valid || mbt_chk_fin_ma == mbt_chk_rec[MAFIN_LSB+:16]));
+
+  // ==========================================================================
+  // Every final setpoint meets every cap
+  // ==========================================================================
+  a_min :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_chk_fin_valid |-> fin >= mbt_reg_cfg_ma_min);
+
+  a_max :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_chk_fin_valid |-> fin <= mbt_reg_cfg_ma_max);
+
+  a_power :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid |-> 32'(mbt_reg_cfg_kv) * 32'(fin) <= mbt_chk_act_power);
+
+  a_slew_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid |-> 17'(fin) <= 17'(mbt_chk_ref_s1) + 17'(mbt_chk_act_up));
+
+  a_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid |-> 33'(mbt_chk_sum) + 33'(fin) <= 33'(mbt_chk_act_budget));
+
+  a_heat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid |-> heat_after <= 64'(mbt_chk_act_limit));
+
+  // ==========================================================================
+  // Safe state
+  // ==========================================================================
+  a_safe_in_reset :
+  assert property (@(posedge clk) !rst_n |-> mbt_chk_safe);
+
+  a_safe_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_cause == SAFE_BOUND |-> mbt_chk_safe || $past(
+      mbt_reg_safe_clear, 1
+  ) || $past(
+      mbt_reg_safe_clear, 2
+  ) || $past(
+      mbt_reg_safe_clear, 3
+  ) || $past(
+      mbt_reg_safe_clear, 4
+  ) || $past(
+      mbt_reg_safe_clear, 5
+  ) || $past(
+      mbt_reg_safe_clear, 6
+  ) || $past(
+      mbt_reg_safe_clear, 7
+  ));
+
+  a_link_cause_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (mbt_glk_cause != 0) |=> mbt_chk_safe);
+
+  a_failure_next :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_fail |=> mbt_chk_safe);
+
+  a_timeout_safe :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_chk_view_timeout |-> mbt_chk_safe);
+
+  a_clear_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_safe_clear && (mbt_glk_cause == 0) && !cap_fail && !backward && !mbt_chk_view_timeout
+      |=> !mbt_chk_safe || mbt_chk_view_timeout);
+
+  a_cause_with_safe :
+  assert property (@(posedge clk) disable iff (!rst_n) (mbt_chk_cause != 0) == mbt_chk_safe);
+
+  a_safe_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_rec_valid |-> mbt_chk_safe == mbt_chk_rec[FLAGS_LSB+FLG_SAFE] &&
+      (!mbt_chk_safe || fin <= mbt_chk_act_fallback || fin == mbt_reg_cfg_ma_min));
+
+  a_no_timeout_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !mbt_reg_enable |-> ##1 !mbt_chk_view_timeout);
+
+endmodule
+
+bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .mbt_lim_rec_valid     (mbt_lim_rec_valid),
+    .mbt_chk_rec_valid     (mbt_chk_rec_valid),
+    .mbt_chk_rec           (mbt_chk_rec),
+    .mbt_chk_fin_valid     (mbt_chk_fin_valid),
+    .mbt_chk_fin_ma        (mbt_chk_fin_ma),
+    .mbt_chk_safe          (mbt_chk_safe),
+    .mbt_chk_cause         (mbt_chk_cause),
+    .mbt_chk_view_timeout  (mbt_chk_view_timeout),
+    .mbt_chk_evt_valid     (mbt_chk_evt_valid),
+    .mbt_glk_cause         (mbt_glk_cause),
+    .mbt_reg_safe_clear    (mbt_reg_safe_clear),
+    .mbt_reg_enable        (mbt_reg_enable),
+    .mbt_reg_cfg_ma_min    (mbt_reg_cfg_ma_min),
+    .mbt_reg_cfg_ma_max    (mbt_reg_cfg_ma_max),
+    .mbt_reg_cfg_kv        (mbt_reg_cfg_kv),
+    .mbt_reg_cfg_heat_kheat(mbt_reg_cfg_heat_kheat),
+    .mbt_reg_cfg_heat_shift(mbt_reg_cfg_heat_shift),
+    .mbt_reg_cfg_heat_kcool(mbt_reg_cfg_heat_kcool),
+    .mbt_chk_act_up        (mbt_chk_act_up),
+    .mbt_chk_act_power     (mbt_chk_act_power),
+    .mbt_chk_act_limit     (mbt_chk_act_limit),
+    .mbt_chk_act_budget    (mbt_chk_act_budget),
+    .mbt_chk_act_fallback  (mbt_chk_act_fallback),
+    .mbt_chk_ref_s1        (mbt_chk_ref_s1),
+    .mbt_chk_sum           (mbt_chk_sum),
+    .mbt_chk_heat          (mbt_chk_heat),
+    .cap_fail              (u_safe.cap_fail),
+    .backward              (u_safe.backward)
+);

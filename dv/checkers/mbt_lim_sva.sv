@@ -1,0 +1,140 @@
+// ============================================================================
+// mbt_lim_sva.sv : limiter assertions
+// ============================================================================
+
+module mbt_lim_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         mbt_mod_rec_valid,
+    input wire         mbt_lim_rec_valid,
+    input wire [295:0] mbt_lim_rec,
+    input wire         mbt_lim_evt_valid,
+    input wire         mbt_chk_fin_valid,
+    input wire [ 15:0] mbt_reg_cfg_ma_min,
+    input wire [ 15:0] mbt_reg_cfg_ma_max,
+    input wire [  7:0] mbt_reg_cfg_kv,
+    input wire [ 15:0] mbt_reg_cfg_heat_kheat,
+    input wire [  5:0] mbt_reg_cfg_heat_shift,
+    input wire [ 31:0] mbt_reg_cfg_heat_kcool,
+    input wire [ 15:0] mbt_lim_act_up,
+    input wire [ 15:0] mbt_lim_act_down,
+    input wire [ 15:0] mbt_lim_act_pcap,
+    input wire [ 31:0] mbt_lim_act_limit,
+    input wire [ 31:0] mbt_lim_act_budget,
+    input wire [ 15:0] mbt_lim_ref,
+    input wire [ 31:0] mbt_lim_sum,
+    input wire [ 31:0] mbt_lim_heat,
+    input wire [  1:0] mbt_lim_outstanding,
+    input wire         tick,
+    input wire         in_flight
+);
+
+  localparam MALIM_LSB = 248;
+  localparam FLAGS_LSB = 280;
+  localparam FLG_CAP_CUT = 3;
+  localparam LAT = 8;
+  localparam II = 16;
+
+  wire         [15:0] malim = mbt_lim_rec[MALIM_LSB+:16];
+  wire                floor = (malim == mbt_reg_cfg_ma_min);
+  wire         [16:0] slew_top = {1'b0, mbt_lim_ref} + {1'b0, mbt_lim_act_up};
+  wire         [16:0] slew_low = {1'b0, mbt_lim_ref} - {1'b0, mbt_lim_act_down};
+
+  // exact anode heat after the view
+  wire         [63:0] heat_k = 64'(mbt_reg_cfg_kv) * 64'(mbt_reg_cfg_heat_kheat);
+  wire         [63:0] heat_add = (heat_k * 64'(malim)) >> mbt_reg_cfg_heat_shift;
+  wire         [63:0] heat_cool = (64'(mbt_lim_heat) * 64'(mbt_reg_cfg_heat_kcool)) >> 32;
+  wire         [63:0] heat_after = 64'(mbt_lim_heat) - heat_cool + heat_add;
+
+  // spacing of input records
+  int unsigned        gap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gap <= II;
+    else if (mbt_mod_rec_valid) gap <= 1;
+    else if (gap < II) gap <= gap + 1;
+  end
+
+  // ==========================================================================
+  // Handshake and pipeline
+  // ==========================================================================
+  a_input_spacing :
+  assume property (@(posedge clk) disable iff (!rst_n) mbt_mod_rec_valid |-> gap >= II);
+
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_lim_rec_valid |-> $past(
+      mbt_mod_rec_valid, LAT
+  ));
+
+  a_event_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_lim_evt_valid |-> mbt_lim_rec_valid);
+
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_lim_outstanding <= 2'd1);
+
+  a_no_cooling_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) tick |-> !in_flight && !mbt_lim_rec_valid);
+
+  // ==========================================================================
+  // Cap invariants of the limited setpoint
+  // ==========================================================================
+  a_min :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid |-> malim >= mbt_reg_cfg_ma_min);
+
+  a_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid |-> floor || malim <= mbt_reg_cfg_ma_max);
+
+  a_power :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid |-> floor || malim <= mbt_lim_act_pcap);
+
+  a_slew_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid |-> floor || {1'b0, malim} <= $past(
+      slew_top, 3
+  ));
+
+  a_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid |-> floor || (33'(mbt_lim_sum) + 33'(malim) <= 33'(mbt_lim_act_budget)));
+
+  a_heat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && !mbt_chk_fin_valid |-> floor || heat_after <= 64'(mbt_lim_act_limit));
+
+  a_cut_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_lim_rec_valid && !$past(
+      slew_low[16], 3
+  ) && ({1'b0, malim} < $past(
+      slew_low, 3
+  )) |-> mbt_lim_rec[FLAGS_LSB+FLG_CAP_CUT] && mbt_lim_evt_valid);
+
+endmodule
+
+bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .mbt_mod_rec_valid     (mbt_mod_rec_valid),
+    .mbt_lim_rec_valid     (mbt_lim_rec_valid),
+    .mbt_lim_rec           (mbt_lim_rec),
+    .mbt_lim_evt_valid     (mbt_lim_evt_valid),
+    .mbt_chk_fin_valid     (mbt_chk_fin_valid),
+    .mbt_reg_cfg_ma_min    (mbt_reg_cfg_ma_min),
+    .mbt_reg_cfg_ma_max    (mbt_reg_cfg_ma_max),
+    .mbt_reg_cfg_kv        (mbt_reg_cfg_kv),
+    .mbt_reg_cfg_heat_kheat(mbt_reg_cfg_heat_kheat),
+    .mbt_reg_cfg_heat_shift(mbt_reg_cfg_heat_shift),
+    .mbt_reg_cfg_heat_kcool(mbt_reg_cfg_heat_kcool),
+    .mbt_lim_act_up        (mbt_lim_act_up),
+    .mbt_lim_act_down      (mbt_lim_act_down),
+    .mbt_lim_act_pcap      (mbt_lim_act_pcap),
+    .mbt_lim_act_limit     (mbt_lim_act_limit),
+    .mbt_lim_act_budget    (mbt_lim_act_budget),
+    .mbt_lim_ref           (mbt_lim_ref),
+    .mbt_lim_sum           (mbt_lim_sum),
+    .mbt_lim_heat          (mbt_lim_heat),
+    .mbt_lim_outstanding   (mbt_lim_outstanding),
+    .tick                  (u_hist.tick),
+    .in_flight             (u_hist.in_flight)
+);

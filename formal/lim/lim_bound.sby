@@ -1,0 +1,25 @@
+# ============================================================================
+# lim_bound.sby : heat bound never above the exact headroom
+# ============================================================================
+
+[tasks]
+fixed
+free
+
+[options]
+mode bmc
+depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+fixed: read_slang --top lim_bound_formal -D FIXED_COEFFICIENTS -I . mbt_lim_bound.v lim_bound_formal.sv
+free: read_slang --top lim_bound_formal -I . mbt_lim_bound.v lim_bound_formal.sv
+prep -flatten -top lim_bound_formal
+
+[files]
+../../rtl/include/mbt_defs.vh
+../../rtl/include/mbt_lim_defs.vh
+../../rtl/lim/mbt_lim_bound.v
+lim_bound_formal.sv

@@ -1,0 +1,73 @@
+// ============================================================================
+// lim_bound_formal.sv : proof harness, heat bound never too high
+// ============================================================================
+
+module lim_bound_formal (
+    input wire        clk,
+    input wire [31:0] headroom
+);
+
+`ifdef FIXED_COEFFICIENTS
+  wire [ 7:0] kv = 8'd100;
+  wire [15:0] kheat = 16'd3;
+  wire [ 5:0] shift = 6'd4;
+  wire [47:0] recip = 48'd3665038759;  // floor(2^40 / 300)
+  wire [23:0] heat_k = kv * kheat;
+`else
+  // Free coefficients held for the whole run, with the reciprocal as the
+  // register unit prepares it
+  reg  [ 7:0] kv;
+  reg  [15:0] kheat;
+  reg  [ 5:0] shift;
+  reg  [47:0] recip;
+
+  always @(posedge clk) begin
+    kv    <= kv;
+    kheat <= kheat;
+    shift <= shift;
+    recip <= recip;
+  end
+
+  wire [23:0] heat_k = kv * kheat;
+
+  always @(*) begin
+    assume (heat_k != 24'd0);
+    assume ({32'd0, recip} * {56'd0, heat_k} <= (80'd1 << 40));
+  end
+`endif
+
+  // the limiter pipeline, bound valid four cycles after the headroom
+  wire [16:0] bound;
+
+  mbt_lim_bound u_bound (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .headroom(headroom),
+      .recip   (recip),
+      .shift   (shift),
+      .bound   (bound)
+  );
+
+  reg [31:0] headroom_d1;
+  reg [31:0] headroom_d2;
+  reg [31:0] headroom_d3;
+  reg [31:0] headroom_d4;
+  reg [ 2:0] filled = 3'd0;
+
+  always @(posedge clk) begin
+    headroom_d1 <= headroom;
+    headroom_d2 <= headroom_d1;
+    headroom_d3 <= headroom_d2;
+    headroom_d4 <= headroom_d3;
+    if (filled != 3'd4) filled <= filled + 3'd1;
+  end
+
+  // K x C <= headroom x 2^s, so every m + f <= C adds at most the headroom
+  wire [127:0] lhs = {104'd0, heat_k} * {111'd0, bound};
+  wire [127:0] rhs = {96'd0, headroom_d4} << shift;
+
+  always @(posedge clk) begin
+    if (filled == 3'd4) assert (lhs <= rhs);
+  end
+
+endmodule

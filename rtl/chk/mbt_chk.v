@@ -1,0 +1,511 @@
+// ============================================================================
+// mbt_chk.v : checker, diverse cap check and safe setpoint
+// ============================================================================
+
+module mbt_chk (
+    clk,
+    rst_n,
+    mbt_reg_enable,
+    mbt_reg_cfg_load,
+    mbt_reg_hist_clear,
+    mbt_reg_heat_init,
+    mbt_reg_safe_clear,
+    mbt_reg_cfg_nviews,
+    mbt_reg_cfg_view_period,
+    mbt_reg_cfg_kv,
+    mbt_reg_cfg_ma_min,
+    mbt_reg_cfg_ma_max,
+    mbt_reg_cfg_heat_kcool,
+    mbt_reg_cfg_heat_kheat,
+    mbt_reg_cfg_heat_shift,
+    mbt_reg_cfg_heat_init,
+    mbt_reg_shd_slew_up,
+    mbt_reg_shd_slew_down,
+    mbt_reg_shd_power_cap,
+    mbt_reg_shd_heat_limit,
+    mbt_reg_shd_budget,
+    mbt_reg_shd_fallback,
+    mbt_reg_drv_heat_recip,
+    mbt_ing_rec_valid,
+    mbt_ing_rec,
+    mbt_ing_skip_end,
+    mbt_glk_cause,
+    mbt_lim_rec_valid,
+    mbt_lim_rec,
+    mbt_chk_rec_valid,
+    mbt_chk_rec,
+    mbt_chk_fin_valid,
+    mbt_chk_fin_ma,
+    mbt_chk_safe,
+    mbt_chk_cause,
+    mbt_chk_view_timeout,
+    mbt_chk_heat,
+    mbt_chk_evt_valid,
+    mbt_chk_evt_code,
+    mbt_chk_evt_seq,
+    mbt_chk_evt_data
+);
+
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mbt_defs.vh"
+  `include "mbt_lim_defs.vh"
+  `include "mbt_chk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter RING_DEPTH = MBT_LIM_RING_DEPTH;
+  parameter RING_AW = MBT_LIM_RING_AW;
+
+  input wire clk;
+  input wire rst_n;
+  input wire mbt_reg_enable;
+  input wire mbt_reg_cfg_load;
+  input wire mbt_reg_hist_clear;
+  input wire mbt_reg_heat_init;
+  input wire mbt_reg_safe_clear;
+  input wire [MBT_NVIEWS_W-1:0] mbt_reg_cfg_nviews;
+  input wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
+  input wire [MBT_KV_W-1:0] mbt_reg_cfg_kv;
+  input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
+  input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
+  input wire [31:0] mbt_reg_cfg_heat_kcool;
+  input wire [15:0] mbt_reg_cfg_heat_kheat;
+  input wire [5:0] mbt_reg_cfg_heat_shift;
+  input wire [MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
+  input wire [MBT_MA_W-1:0] mbt_reg_shd_slew_up;
+  input wire [MBT_MA_W-1:0] mbt_reg_shd_slew_down;
+  input wire [MBT_POWER_W-1:0] mbt_reg_shd_power_cap;
+  input wire [MBT_HEAT_W-1:0] mbt_reg_shd_heat_limit;
+  input wire [MBT_BUDGET_W-1:0] mbt_reg_shd_budget;
+  input wire [MBT_MA_W-1:0] mbt_reg_shd_fallback;
+  input wire [MBT_HEAT_RECIP_W-1:0] mbt_reg_drv_heat_recip;
+  input wire mbt_ing_rec_valid;
+  input wire [MBT_REC_W-1:0] mbt_ing_rec;
+  input wire mbt_ing_skip_end;
+  input wire [MBT_CAUSE_W-1:0] mbt_glk_cause;
+  input wire mbt_lim_rec_valid;
+  input wire [MBT_REC_W-1:0] mbt_lim_rec;
+  output reg mbt_chk_rec_valid;
+  output reg [MBT_REC_W-1:0] mbt_chk_rec;
+  output reg mbt_chk_fin_valid;
+  output reg [MBT_MA_W-1:0] mbt_chk_fin_ma;
+  output wire mbt_chk_safe;
+  output wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
+  output wire mbt_chk_view_timeout;
+  output wire [MBT_HEAT_W-1:0] mbt_chk_heat;
+  output reg mbt_chk_evt_valid;
+  output reg [MBT_EVT_CODE_W-1:0] mbt_chk_evt_code;
+  output reg [MBT_SEQ_W-1:0] mbt_chk_evt_seq;
+  output reg [MBT_EVT_DATA_W-1:0] mbt_chk_evt_data;
+
+  localparam [MBT_MA_W-1:0] MA_FULL = {MBT_MA_W{1'b1}};
+  localparam LAT = MBT_CHK_LAT;
+
+  // ==========================================================================
+  // Active copies
+  // ==========================================================================
+  wire mbt_chk_commit = mbt_lim_rec_valid && mbt_lim_rec[MBT_REC_FLAGS_LSB+MBT_FLG_COMMIT];
+  wire mbt_chk_load = mbt_reg_cfg_load || mbt_chk_commit;
+
+  reg [MBT_MA_W-1:0] mbt_chk_act_up;
+  reg [MBT_MA_W-1:0] mbt_chk_act_down;
+  reg [MBT_POWER_W-1:0] mbt_chk_act_power;
+  reg [MBT_HEAT_W-1:0] mbt_chk_act_limit;
+  reg [MBT_BUDGET_W-1:0] mbt_chk_act_budget;
+  reg [MBT_MA_W-1:0] mbt_chk_act_fallback;
+  reg [MBT_HEAT_RECIP_W-1:0] mbt_chk_act_recip;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_act_up       <= {MBT_MA_W{1'b0}};
+      mbt_chk_act_down     <= {MBT_MA_W{1'b0}};
+      mbt_chk_act_power    <= {MBT_POWER_W{1'b0}};
+      mbt_chk_act_limit    <= {MBT_HEAT_W{1'b0}};
+      mbt_chk_act_budget   <= {MBT_BUDGET_W{1'b0}};
+      mbt_chk_act_fallback <= {MBT_MA_W{1'b0}};
+      mbt_chk_act_recip    <= {MBT_HEAT_RECIP_W{1'b0}};
+    end else if (mbt_chk_load) begin
+      mbt_chk_act_up       <= mbt_reg_shd_slew_up;
+      mbt_chk_act_down     <= mbt_reg_shd_slew_down;
+      mbt_chk_act_power    <= mbt_reg_shd_power_cap;
+      mbt_chk_act_limit    <= mbt_reg_shd_heat_limit;
+      mbt_chk_act_budget   <= mbt_reg_shd_budget;
+      mbt_chk_act_fallback <= mbt_reg_shd_fallback;
+      mbt_chk_act_recip    <= mbt_reg_drv_heat_recip;
+    end
+  end
+
+  // kV x k_heat from the static fields
+  reg [MBT_LIM_K_W-1:0] mbt_chk_heat_k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_heat_k <= {MBT_LIM_K_W{1'b0}};
+    end else begin
+      mbt_chk_heat_k <= {8'd0, mbt_reg_cfg_kv} * mbt_reg_cfg_heat_kheat;
+    end
+  end
+
+  // ==========================================================================
+  // History
+  // ==========================================================================
+  wire [    MBT_MA_W-1:0] mbt_chk_ref;
+  wire [MBT_BUDGET_W-1:0] mbt_chk_sum;
+  wire [  MBT_HEAT_W-1:0] mbt_chk_decayed;
+  wire [  MBT_HEAT_W-1:0] mbt_chk_snap;
+  wire [    MBT_MA_W-1:0] mbt_chk_fsnap;
+
+  mbt_chk_hist #(
+      .RING_DEPTH(RING_DEPTH),
+      .RING_AW   (RING_AW)
+  ) u_hist (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (mbt_reg_enable),
+      .hist_clear     (mbt_reg_hist_clear),
+      .heat_init      (mbt_reg_heat_init),
+      .cfg_load       (mbt_reg_cfg_load),
+      .cfg_nviews     (mbt_reg_cfg_nviews),
+      .cfg_view_period(mbt_reg_cfg_view_period),
+      .cfg_kv         (mbt_reg_cfg_kv),
+      .cfg_ma_min     (mbt_reg_cfg_ma_min),
+      .cfg_kcool      (mbt_reg_cfg_heat_kcool),
+      .cfg_kheat      (mbt_reg_cfg_heat_kheat),
+      .cfg_shift      (mbt_reg_cfg_heat_shift),
+      .cfg_heat_init  (mbt_reg_cfg_heat_init),
+      .fallback       (mbt_chk_act_fallback),
+      .safe           (mbt_chk_safe),
+      .rec_seen       (mbt_lim_rec_valid),
+      .fin_valid      (mbt_chk_fin_valid),
+      .fin_ma         (mbt_chk_fin_ma),
+      .slew_ref       (mbt_chk_ref),
+      .window_sum     (mbt_chk_sum),
+      .heat           (mbt_chk_heat),
+      .heat_decayed   (mbt_chk_decayed),
+      .heat_snap      (mbt_chk_snap),
+      .fin_snap       (mbt_chk_fsnap)
+  );
+
+  // Slew reference as the limiter saw it in its loop stage
+  reg [MBT_MA_W-1:0] mbt_chk_ref_d1;
+  reg [MBT_MA_W-1:0] mbt_chk_ref_d2;
+  reg [MBT_MA_W-1:0] mbt_chk_ref_d3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_ref_d1 <= {MBT_MA_W{1'b0}};
+      mbt_chk_ref_d2 <= {MBT_MA_W{1'b0}};
+      mbt_chk_ref_d3 <= {MBT_MA_W{1'b0}};
+    end else begin
+      mbt_chk_ref_d1 <= mbt_chk_ref;
+      mbt_chk_ref_d2 <= mbt_chk_ref_d1;
+      mbt_chk_ref_d3 <= mbt_chk_ref_d2;
+    end
+  end
+
+  // ==========================================================================
+  // c0: products and differences of the command
+  // ==========================================================================
+  wire [MBT_MA_W-1:0] mbt_chk_cmd = mbt_lim_rec[MBT_REC_MALIM_LSB+:MBT_MA_W];
+  wire [  MBT_HEAT_W-1:0] mbt_chk_limit_use =
+      mbt_chk_commit ? mbt_reg_shd_heat_limit : mbt_chk_act_limit;
+  wire [  MBT_HEAT_W-1:0] mbt_chk_headroom =
+      (mbt_chk_limit_use > mbt_chk_snap) ? mbt_chk_limit_use - mbt_chk_snap : {MBT_HEAT_W{1'b0}};
+
+  reg [LAT-2:0] mbt_chk_valid_s;
+  reg [MBT_REC_W-1:0] mbt_chk_rec_s1;
+  reg [MBT_MA_W-1:0] mbt_chk_cmd_s1;
+  reg [MBT_MA_W-1:0] mbt_chk_ref_s1;
+  reg [MBT_LIM_K_W-1:0] mbt_chk_power_s1;
+  reg [27:0] mbt_chk_heat_hi_s1;
+  reg [27:0] mbt_chk_heat_lo_s1;
+  reg [MBT_MA_W:0] mbt_chk_rise_s1;
+  reg [MBT_MA_W:0] mbt_chk_fall_s1;
+  reg [MBT_HEAT_W-1:0] mbt_chk_headroom_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_valid_s     <= {(LAT - 1) {1'b0}};
+      mbt_chk_cmd_s1      <= {MBT_MA_W{1'b0}};
+      mbt_chk_ref_s1      <= {MBT_MA_W{1'b0}};
+      mbt_chk_power_s1    <= {MBT_LIM_K_W{1'b0}};
+      mbt_chk_heat_hi_s1  <= 28'd0;
+      mbt_chk_heat_lo_s1  <= 28'd0;
+      mbt_chk_rise_s1     <= {(MBT_MA_W + 1) {1'b0}};
+      mbt_chk_fall_s1     <= {(MBT_MA_W + 1) {1'b0}};
+      mbt_chk_headroom_s1 <= {MBT_HEAT_W{1'b0}};
+    end else begin
+      mbt_chk_valid_s <= {mbt_chk_valid_s[LAT-3:0], mbt_lim_rec_valid};
+      if (mbt_lim_rec_valid) begin
+        mbt_chk_cmd_s1      <= mbt_chk_cmd;
+        mbt_chk_ref_s1      <= mbt_chk_ref_d3;
+        mbt_chk_power_s1    <= {8'd0, mbt_reg_cfg_kv} * mbt_chk_cmd;
+        mbt_chk_heat_hi_s1  <= {4'd0, mbt_chk_heat_k[23:12]} * mbt_chk_cmd;
+        mbt_chk_heat_lo_s1  <= {4'd0, mbt_chk_heat_k[11:0]} * mbt_chk_cmd;
+        mbt_chk_rise_s1     <= {1'b0, mbt_chk_cmd} - {1'b0, mbt_chk_ref_d3};
+        mbt_chk_fall_s1     <= {1'b0, mbt_chk_ref_d3} - {1'b0, mbt_chk_cmd};
+        mbt_chk_headroom_s1 <= mbt_chk_headroom;
+      end
+    end
+  end
+
+  // One record at most is in flight, so the record waits in one register
+  always @(posedge clk) begin
+    if (mbt_lim_rec_valid) begin
+      mbt_chk_rec_s1 <= mbt_lim_rec;
+    end
+  end
+
+  wire mbt_chk_cut_s1 = mbt_chk_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT];
+
+  // ==========================================================================
+  // c1: heat of the command, the single-term tests
+  // ==========================================================================
+  wire [MBT_LIM_AHEAT_W-1:0] mbt_chk_heat_prod =
+      {mbt_chk_heat_hi_s1, 12'd0} + {12'd0, mbt_chk_heat_lo_s1};
+
+  reg [MBT_LIM_AHEAT_W-1:0] mbt_chk_cmd_heat_s2;
+  reg [MBT_BUDGET_W:0] mbt_chk_window_s2;
+  reg [MBT_CHK_FAIL_W-1:0] mbt_chk_fail_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_cmd_heat_s2 <= {MBT_LIM_AHEAT_W{1'b0}};
+      mbt_chk_window_s2   <= {(MBT_BUDGET_W + 1) {1'b0}};
+      mbt_chk_fail_s2     <= {MBT_CHK_FAIL_W{1'b0}};
+    end else if (mbt_chk_valid_s[0]) begin
+      mbt_chk_cmd_heat_s2 <= mbt_chk_heat_prod >> mbt_reg_cfg_heat_shift;
+      mbt_chk_window_s2 <= {1'b0, mbt_chk_sum} + {{(MBT_BUDGET_W - MBT_MA_W + 1) {1'b0}}, mbt_chk_cmd_s1};
+      mbt_chk_fail_s2 <= {MBT_CHK_FAIL_W{1'b0}};
+      mbt_chk_fail_s2[MBT_CHK_FAIL_MIN] <= mbt_chk_cmd_s1 < mbt_reg_cfg_ma_min;
+      mbt_chk_fail_s2[MBT_CHK_FAIL_MAX] <= mbt_chk_cmd_s1 > mbt_reg_cfg_ma_max;
+      mbt_chk_fail_s2[MBT_CHK_FAIL_POWER] <=
+          {{(MBT_POWER_W - MBT_LIM_K_W) {1'b0}}, mbt_chk_power_s1} > mbt_chk_act_power;
+      mbt_chk_fail_s2[MBT_CHK_FAIL_SLEW_UP] <=
+          !mbt_chk_rise_s1[MBT_MA_W] && (mbt_chk_rise_s1[MBT_MA_W-1:0] > mbt_chk_act_up);
+      mbt_chk_fail_s2[MBT_CHK_FAIL_SLEW_DOWN] <= !mbt_chk_cut_s1 &&
+          !mbt_chk_fall_s1[MBT_MA_W] && (mbt_chk_fall_s1[MBT_MA_W-1:0] > mbt_chk_act_down);
+    end
+  end
+
+  // Heat bound for the safe setpoint, c1 to c5
+  wire [MBT_LIM_BOUND_W-1:0] mbt_chk_bound_s5;
+
+  mbt_lim_bound u_bound (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .headroom(mbt_chk_headroom_s1),
+      .recip   (mbt_chk_act_recip),
+      .shift   (mbt_reg_cfg_heat_shift),
+      .bound   (mbt_chk_bound_s5)
+  );
+
+  // ==========================================================================
+  // c2: heat after the command, budget test
+  // ==========================================================================
+  reg [ MBT_LIM_AHEAT_W:0] mbt_chk_heat_after_s3;
+  reg [MBT_CHK_FAIL_W-1:0] mbt_chk_fail_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_heat_after_s3 <= {(MBT_LIM_AHEAT_W + 1) {1'b0}};
+      mbt_chk_fail_s3       <= {MBT_CHK_FAIL_W{1'b0}};
+    end else if (mbt_chk_valid_s[1]) begin
+      mbt_chk_heat_after_s3 <= {9'd0, mbt_chk_decayed} + {1'b0, mbt_chk_cmd_heat_s2};
+      mbt_chk_fail_s3 <= mbt_chk_fail_s2;
+      mbt_chk_fail_s3[MBT_CHK_FAIL_BUDGET] <= mbt_chk_window_s2 > {1'b0, mbt_chk_act_budget};
+    end
+  end
+
+  // ==========================================================================
+  // c3: heat test, safe setpoint without the heat bound
+  // ==========================================================================
+  wire [MBT_MA_W:0] mbt_chk_safe_rise = {1'b0, mbt_chk_ref_s1} + {1'b0, mbt_chk_act_up};
+  wire [MBT_MA_W-1:0] mbt_chk_safe_slew = mbt_chk_safe_rise[MBT_MA_W] ? MA_FULL :
+      mbt_chk_safe_rise[MBT_MA_W-1:0];
+  wire [MBT_BUDGET_W-1:0] mbt_chk_budget_room =
+      (mbt_chk_act_budget > mbt_chk_sum) ? mbt_chk_act_budget - mbt_chk_sum : {MBT_BUDGET_W{1'b0}};
+  wire [MBT_MA_W-1:0] mbt_chk_budget_cap = (|mbt_chk_budget_room[MBT_BUDGET_W-1:MBT_MA_W]) ?
+      MA_FULL : mbt_chk_budget_room[MBT_MA_W-1:0];
+  wire [MBT_MA_W-1:0] mbt_chk_slew_budget =
+      (mbt_chk_safe_slew < mbt_chk_budget_cap) ? mbt_chk_safe_slew : mbt_chk_budget_cap;
+
+  reg [MBT_CHK_FAIL_W-1:0] mbt_chk_fail_s4;
+  reg [MBT_MA_W-1:0] mbt_chk_partial_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_fail_s4    <= {MBT_CHK_FAIL_W{1'b0}};
+      mbt_chk_partial_s4 <= {MBT_MA_W{1'b0}};
+    end else if (mbt_chk_valid_s[2]) begin
+      mbt_chk_fail_s4 <= mbt_chk_fail_s3;
+      mbt_chk_fail_s4[MBT_CHK_FAIL_HEAT] <= mbt_chk_heat_after_s3 > {9'd0, mbt_chk_act_limit};
+      mbt_chk_partial_s4 <= (mbt_chk_act_fallback < mbt_chk_slew_budget) ? mbt_chk_act_fallback :
+          mbt_chk_slew_budget;
+    end
+  end
+
+  // ==========================================================================
+  // c4: hold for the heat bound
+  // ==========================================================================
+  reg [MBT_CHK_FAIL_W-1:0] mbt_chk_fail_s5;
+  reg [      MBT_MA_W-1:0] mbt_chk_partial_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_fail_s5    <= {MBT_CHK_FAIL_W{1'b0}};
+      mbt_chk_partial_s5 <= {MBT_MA_W{1'b0}};
+    end else if (mbt_chk_valid_s[3]) begin
+      mbt_chk_fail_s5    <= mbt_chk_fail_s4;
+      mbt_chk_partial_s5 <= mbt_chk_partial_s4;
+    end
+  end
+
+  // ==========================================================================
+  // c5: safe setpoint, verdict and safe state
+  // ==========================================================================
+  wire [MBT_LIM_BOUND_W-1:0] mbt_chk_heat_rest =
+      (mbt_chk_bound_s5 > {1'b0, mbt_chk_fsnap}) ? mbt_chk_bound_s5 - {1'b0, mbt_chk_fsnap} :
+      {MBT_LIM_BOUND_W{1'b0}};
+  wire [MBT_MA_W-1:0] mbt_chk_heat_cap = mbt_chk_heat_rest[MBT_LIM_BOUND_W-1] ? MA_FULL :
+      mbt_chk_heat_rest[MBT_MA_W-1:0];
+  wire [MBT_MA_W-1:0] mbt_chk_safe_top =
+      (mbt_chk_partial_s5 < mbt_chk_heat_cap) ? mbt_chk_partial_s5 : mbt_chk_heat_cap;
+  wire [MBT_MA_W-1:0] mbt_chk_safe_ma =
+      (mbt_chk_safe_top < mbt_reg_cfg_ma_min) ? mbt_reg_cfg_ma_min : mbt_chk_safe_top;
+
+  wire mbt_chk_verdict_valid = mbt_chk_valid_s[4];
+  wire mbt_chk_failed = mbt_chk_verdict_valid && (mbt_chk_fail_s5 != 0);
+
+  wire mbt_chk_safe_next;
+  wire mbt_chk_entry_valid;
+  wire [MBT_CAUSE_W-1:0] mbt_chk_entry_bits;
+  wire mbt_chk_clear_valid;
+  wire [MBT_CAUSE_W-1:0] mbt_chk_clear_bits;
+
+  mbt_chk_safe u_safe (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_enable         (mbt_reg_enable),
+      .mbt_reg_cfg_load       (mbt_reg_cfg_load),
+      .mbt_reg_safe_clear     (mbt_reg_safe_clear),
+      .mbt_reg_cfg_view_period(mbt_reg_cfg_view_period),
+      .mbt_ing_rec_valid      (mbt_ing_rec_valid),
+      .mbt_ing_rec            (mbt_ing_rec),
+      .mbt_ing_skip_end       (mbt_ing_skip_end),
+      .mbt_glk_cause          (mbt_glk_cause),
+      .cap_fail               (mbt_chk_failed),
+      .safe                   (mbt_chk_safe),
+      .safe_next              (mbt_chk_safe_next),
+      .cause                  (mbt_chk_cause),
+      .view_timeout           (mbt_chk_view_timeout),
+      .entry_valid            (mbt_chk_entry_valid),
+      .entry_bits             (mbt_chk_entry_bits),
+      .clear_valid            (mbt_chk_clear_valid),
+      .clear_bits             (mbt_chk_clear_bits)
+  );
+
+  wire [MBT_MA_W-1:0] mbt_chk_final = mbt_chk_safe_next ? mbt_chk_safe_ma : mbt_chk_cmd_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_rec_valid <= 1'b0;
+      mbt_chk_rec       <= {MBT_REC_W{1'b0}};
+      mbt_chk_fin_valid <= 1'b0;
+      mbt_chk_fin_ma    <= {MBT_MA_W{1'b0}};
+    end else begin
+      mbt_chk_rec_valid <= mbt_chk_verdict_valid;
+      mbt_chk_fin_valid <= mbt_chk_verdict_valid;
+      if (mbt_chk_verdict_valid) begin
+        mbt_chk_fin_ma <= mbt_chk_final;
+        mbt_chk_rec <= mbt_chk_rec_s1;
+        mbt_chk_rec[MBT_REC_MAFIN_LSB+:MBT_MA_W] <= mbt_chk_final;
+        mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE] <= mbt_chk_safe_next ||
+            mbt_chk_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE];
+        mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE_REDUCED] <=
+            (mbt_chk_safe_next && (mbt_chk_safe_ma < mbt_chk_act_fallback)) ||
+            mbt_chk_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE_REDUCED];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  reg [MBT_SEQ_W-1:0] mbt_chk_last_seq;
+  reg mbt_chk_clear_pend;
+  reg [MBT_CAUSE_W-1:0] mbt_chk_clear_data;
+  reg mbt_chk_fail_pend;
+  reg [MBT_EVT_DATA_W-1:0] mbt_chk_fail_data;
+  reg [MBT_SEQ_W-1:0] mbt_chk_fail_seq;
+  reg mbt_chk_entry_pend;
+  reg [MBT_CAUSE_W-1:0] mbt_chk_entry_data;
+
+  wire mbt_chk_send_clear = mbt_chk_clear_pend;
+  wire mbt_chk_send_fail = mbt_chk_fail_pend && !mbt_chk_clear_pend;
+  wire mbt_chk_send_entry = mbt_chk_entry_pend && !mbt_chk_clear_pend && !mbt_chk_fail_pend;
+
+  wire [MBT_SEQ_W-1:0] mbt_chk_seq_s1 = mbt_chk_rec_s1[MBT_REC_SEQ_LSB+:MBT_SEQ_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_last_seq   <= {MBT_SEQ_W{1'b0}};
+      mbt_chk_clear_pend <= 1'b0;
+      mbt_chk_clear_data <= {MBT_CAUSE_W{1'b0}};
+      mbt_chk_fail_pend  <= 1'b0;
+      mbt_chk_fail_data  <= {MBT_EVT_DATA_W{1'b0}};
+      mbt_chk_fail_seq   <= {MBT_SEQ_W{1'b0}};
+      mbt_chk_entry_pend <= 1'b0;
+      mbt_chk_entry_data <= {MBT_CAUSE_W{1'b0}};
+      mbt_chk_evt_valid  <= 1'b0;
+      mbt_chk_evt_code   <= MBT_EVT_NONE;
+      mbt_chk_evt_seq    <= {MBT_SEQ_W{1'b0}};
+      mbt_chk_evt_data   <= {MBT_EVT_DATA_W{1'b0}};
+    end else begin
+      if (mbt_chk_verdict_valid) begin
+        mbt_chk_last_seq <= mbt_chk_seq_s1;
+      end
+
+      // Waiting events, a new one merges into one of its code
+      if (mbt_chk_clear_valid) begin
+        mbt_chk_clear_pend <= 1'b1;
+        mbt_chk_clear_data <= (mbt_chk_clear_pend && !mbt_chk_send_clear) ?
+            (mbt_chk_clear_data | mbt_chk_clear_bits) : mbt_chk_clear_bits;
+      end else if (mbt_chk_send_clear) begin
+        mbt_chk_clear_pend <= 1'b0;
+      end
+
+      if (mbt_chk_failed) begin
+        mbt_chk_fail_pend <= 1'b1;
+        mbt_chk_fail_seq  <= mbt_chk_seq_s1;
+        mbt_chk_fail_data <= {{(16 - MBT_CHK_FAIL_W) {1'b0}}, mbt_chk_fail_s5, mbt_chk_cmd_s1};
+      end else if (mbt_chk_send_fail) begin
+        mbt_chk_fail_pend <= 1'b0;
+      end
+
+      if (mbt_chk_entry_valid) begin
+        mbt_chk_entry_pend <= 1'b1;
+        mbt_chk_entry_data <= (mbt_chk_entry_pend && !mbt_chk_send_entry) ?
+            (mbt_chk_entry_data | mbt_chk_entry_bits) : mbt_chk_entry_bits;
+      end else if (mbt_chk_send_entry) begin
+        mbt_chk_entry_pend <= 1'b0;
+      end
+
+      mbt_chk_evt_valid <= mbt_chk_send_clear || mbt_chk_send_fail || mbt_chk_send_entry;
+      if (mbt_chk_send_clear) begin
+        mbt_chk_evt_code <= MBT_EVT_SAFE_CLEAR;
+        mbt_chk_evt_seq  <= mbt_chk_last_seq;
+        mbt_chk_evt_data <= {{(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_clear_data};
+      end else if (mbt_chk_send_fail) begin
+        mbt_chk_evt_code <= MBT_EVT_CHK_FAIL;
+        mbt_chk_evt_seq  <= mbt_chk_fail_seq;
+        mbt_chk_evt_data <= mbt_chk_fail_data;
+      end else if (mbt_chk_send_entry) begin
+        mbt_chk_evt_code <= MBT_EVT_SAFE_ENTRY;
+        mbt_chk_evt_seq  <= mbt_chk_last_seq;
+        mbt_chk_evt_data <= {{(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_entry_data};
+      end
+    end
+  end
+
+endmodule
