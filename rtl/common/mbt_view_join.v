@@ -13,7 +13,10 @@ module mbt_view_join (
     mbt_join_rec
 );
 
+// The includes hold every format of the block, most unused here
+/* verilator lint_off UNUSEDPARAM */
 `include "mbt_defs.vh"
+/* verilator lint_on UNUSEDPARAM */
 
   input  wire                 clk;
   input  wire                 rst_n;
@@ -37,7 +40,12 @@ module mbt_view_join (
   wire                 met_empty;
   wire                 met_full;
   wire [  MBT_P_W-1:0] met_head;
+  wire [          2:0] rec_count;
+  wire [          2:0] met_count;
   wire                 join_fire;
+
+  // Fill levels are for the bound checker only
+  wire                 unused_fill = &{1'b0, rec_full, met_full, rec_count, met_count};
 
   assign join_fire = !rec_empty && !met_empty;
 
@@ -54,7 +62,7 @@ module mbt_view_join (
       .pop_data (rec_head),
       .empty    (rec_empty),
       .full     (rec_full),
-      .count    ()
+      .count    (rec_count)
   );
 
   mbt_fifo #(
@@ -70,7 +78,7 @@ module mbt_view_join (
       .pop_data (met_head),
       .empty    (met_empty),
       .full     (met_full),
-      .count    ()
+      .count    (met_count)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -19,8 +19,11 @@ module mbt_ing_corr (
     mbt_ing_cor_rg_s4
 );
 
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
   `include "mbt_ing_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

@@ -29,8 +29,11 @@ module mbt_ing_frame (
     mbt_ing_evt_data
 );
 
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
   `include "mbt_ing_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

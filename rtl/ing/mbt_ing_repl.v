@@ -18,8 +18,11 @@ module mbt_ing_repl (
     mbt_ing_smp_rg
 );
 
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
   `include "mbt_ing_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

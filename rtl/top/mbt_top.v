@@ -46,7 +46,10 @@ module mbt_top #(
     output wire        mbt_safe_state
 );
 
+// The includes hold every format of the block, most unused here
+/* verilator lint_off UNUSEDPARAM */
 `include "mbt_defs.vh"
+/* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
   // Reset

@@ -36,3 +36,17 @@ test-ing_$(1): $(ING_TB)
 	  $$(PYTHON) $$(ING_DIR)/run_ing.py --case $(1) --work $$(ING_BUILD)/$(1) -- $$(ING_TB) $$(VL_RUN)
 endef
 $(foreach c,$(ING_CASES),$(eval $(call ING_CASE_RULE,$(c))))
+
+# Outputs cleared by reset, without a reference model
+ING_CLRTB := $(ING_BUILD)/obj_clear/Vtb_ing_clear
+TESTS     += ing_clear
+
+$(ING_CLRTB): $(ING_RTL) $(ING_SVA) $(ING_DIR)/tb_ing_clear.sv rtl/include/mbt_defs.vh rtl/include/mbt_ing_defs.vh
+	@mkdir -p $(ING_BUILD)
+	$(VERILATOR) $(VL_SIM) --top-module tb_ing_clear -Mdir $(ING_BUILD)/obj_clear -o Vtb_ing_clear \
+	  $(ING_RTL) $(ING_SVA) $(ING_DIR)/tb_ing_clear.sv >$(ING_BUILD)/build_clear.log 2>&1 || \
+	  (cat $(ING_BUILD)/build_clear.log; false)
+
+.PHONY: test-ing_clear
+test-ing_clear: $(ING_CLRTB)
+	@$(RUN_TEST) ing_clear $(RESULTS) $(TEST_TIMEOUT) $(ING_CLRTB) $(VL_RUN)
