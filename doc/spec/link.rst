@@ -27,7 +27,8 @@ sequence arithmetic is modulo 2^16.
 ~~~~~~~~~~~~~
 
 The following table lists the ports of ``mbt_glk`` beyond ``clk`` and
-``rst_n``. Every output is driven from a register.
+``rst_n``. Every output is driven from a register, ``mbt_rb_tready`` by the
+reset synchronizer.
 
 ============================  ====  =====  ==============================================
 Port                          Dir   Width  Description
@@ -102,13 +103,15 @@ which the link is free, chosen in this order:
 1. the record at the head of the queue, as a new frame,
 2. otherwise the oldest frame whose resend is pending (10.10.5).
 
-The oldest pending frame is the first one found from the table entry of the
-next new sequence number upward, modulo 16, among the entries that were
-pending in the previous cycle and still are. A frame already on the link is
-never cut. The first byte of a frame that starts in cycle t is offered in
-cycle t+1, and ``mbt_cmd_tvalid`` stays high until its last byte has been
-transferred. The contents of ``mbt_cmd_tdata`` and ``mbt_cmd_tlast`` hold
-while ``mbt_cmd_tready`` is low.
+The oldest pending frame of cycle t is the first entry found in state PEND
+at the start of t, searched from the table entry of the next new sequence
+number upward, modulo 16. An entry that turns PEND in cycle c is thus a
+candidate from cycle c + 1 on. If the ack that takes effect in t is for the
+oldest pending frame, the ack cancels the resend and no frame starts in t
+(10.10.5). A frame already on the link is never cut. The first byte of a
+frame that starts in cycle t is offered in cycle t+1, and ``mbt_cmd_tvalid``
+stays high until its last byte has been transferred. The contents of
+``mbt_cmd_tdata`` and ``mbt_cmd_tlast`` hold while ``mbt_cmd_tready`` is low.
 
 The following table gives the latency figures, in cycles from the record's
 arrival cycle to the cycle its first byte is offered.
@@ -153,17 +156,18 @@ already on the link when the safe state is entered is finished as it started.
 
 A new frame with sequence number S takes table entry S mod 16 in the cycle it
 starts. If that entry still holds an outstanding frame (state WAIT1, PEND or
-WAIT2 after the expiry and ack of that cycle), the table overflows. The old
+WAIT2 after the ack and expiry of that cycle), the table overflows. The old
 frame is evicted, the new one takes the entry and ``MBT_CAUSE_OVERFLOW`` is
 pulsed in the next cycle. An entry in any other state is reused silently.
 
 An ack taken on the readback port in cycle t_A takes effect in cycle t_A + 1.
 The deadline of a copy whose last byte is transferred in cycle t_L expires in
-cycle t_L + D + 2. An ack taken up to and including cycle t_L + D, the exact
-deadline cycle, is therefore on time. An ack taken in cycle t_L + D + 1 takes
-effect together with the expiry and counts as arriving after it. A state
-change made in cycle c holds from cycle c + 1. Each table entry has one of
-the states in the following table.
+cycle t_L + D + 1, the cycle after the exact deadline cycle t_L + D. An ack
+taken up to and including cycle t_L + D takes effect at the latest together
+with the expiry, is applied first and is on time. An ack taken in cycle
+t_L + D + 1 or later arrives after the expiry. A state change made in cycle c
+holds from cycle c + 1. Each table entry has one of the states in the
+following table.
 
 =========  ==============================================================
 State      Meaning
@@ -177,15 +181,15 @@ GONE       second deadline expired, frame given up
 =========  ==============================================================
 
 The first deadline expiring moves WAIT1 to PEND. The second moves WAIT2 to
-GONE and pulses ``MBT_CAUSE_ACK`` in the next cycle, t_L + D + 3. The expiry
+GONE and pulses ``MBT_CAUSE_ACK`` in the next cycle, t_L + D + 2. The expiry
 cycle is the detection cycle of the ack cause. A resend that starts moves PEND
 to WAIT2. The timers of the other states do not run.
 
 An ack for sequence number S looks at entry S mod 16. It matches when the
-entry is not FREE and holds exactly S. When an expiry, the start of a resend
-and an ack meet on one entry in one cycle, they are applied in that order. The
-outcome of an ack, given the state after the expiry and the resend start of
-its cycle, is shown in the following table.
+entry is not FREE and holds exactly S. When an ack, an expiry and the start of
+a resend meet on one entry in one cycle, they are applied in that order. The
+outcome of an ack, given the state at the start of the cycle in which it takes
+effect, is shown in the following table.
 
 =================  ===============  ==============  =============================
 Entry              Next state       Compared (rb)   Event
@@ -197,12 +201,23 @@ GONE               GONE             no              ``MBT_EVT_ACK_LATE``
 no match           unchanged        no              ``MBT_EVT_ACK_UNKNOWN``
 =================  ===============  ==============  =============================
 
-An ack in PEND cancels the resend. A first copy acked in the cycle t_L + D + 1
-is thus still complete without a resend, because the resend of an entry that
-turns PEND in cycle c can start in cycle c + 2 at the earliest. An ack
-taking effect in the cycle in which the resend starts finds WAIT2, so the
-resend is still sent and the entry goes to ACKRS. A second copy acked in
-t_L + D + 1 is late, and the block is put in safe state.
+An ack in PEND cancels the resend. The first copy's deadline expires in
+t_L + D + 1, and on an idle link with an empty queue the resend starts in
+t_L + D + 2 and offers its first byte in t_L + D + 3. The following table
+gives the outcome of the first copy's ack by the cycle in which it is taken.
+
+=======================  =====================================================
+Ack taken                Outcome
+=======================  =====================================================
+up to t_L + D            on time, no resend
+t_L + D + 1              PEND, the ack cancels the resend in its start cycle
+t_L + D + 2              the resend has started, it is still sent and the
+                         entry goes to ACKRS
+=======================  =====================================================
+
+An ack for the resend taken up to t_L + D after the resend's last byte is on
+time. One taken in t_L + D + 1 is late, ``MBT_CAUSE_ACK`` is high in
+t_L + D + 2 and the block is put in safe state.
 
 The events are listed in the following table. ``evt_seq`` is the sequence
 number concerned and the data word is {16'h0000, S}.
@@ -224,11 +239,20 @@ of a frame, which only a faulty generator can send.
 10.10.6 Readback monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The monitor keeps the setpoint of every frame in a 512 x 16 history
-(``mbt_ram_sp``) at address S mod 512. It writes the setpoint that frame S
+The monitor keeps the setpoint of every frame in a 1,024 x 16 history
+(``mbt_ram_sp``) at address S mod 1,024. It writes the setpoint that frame S
 carries when it starts as a new frame, and for a record dropped on queue
 overflow the setpoint it would have carried. It reads the history at address
-(S − L) mod 512 once for each ack that is compared.
+(S − L) mod 1,024 once for each ack that is compared.
+
+At 16,384 bits the history is above the 4,096-bit limit up to which the RAM
+wrapper keeps an array in flops, so it is placed in one ASAP7
+``fakeram7_2048x39`` macro, of which it uses 1,024 words and 16 bits. The
+architecture describes the history as small enough for flops. That is not
+followed, because a 512-entry history cannot hold frame S − L for L above
+492 while up to 20 later records are held by the link, and 1,024 entries in
+flops would cost far more area than the macro. The depth is a power of two,
+so the addresses stay a plain modulo.
 
 The ack of frame S is compared only when all of the following hold:
 
@@ -236,24 +260,26 @@ The ack of frame S is compared only when all of the following hold:
 * ``READBACK_ON`` is 1 and the active count is not 0,
 * at least L records arrived between the last ``mbt_reg_cfg_load`` and record
   S (so frame S − L exists and was written since the load),
-* fewer than 512 − L records arrived after record S by the time its ack is
+* fewer than 1,024 − L records arrived after record S by the time its ack is
   taken (so the entry of S − L has not been overwritten).
 
 Before frame S − L exists the word is therefore not compared, and it leaves
-the count unchanged. With L at most 492 the last condition always holds
-while the ack table does not overflow, because at most 16 frames are
-outstanding and 4 records queued. L may be set up to 511, but above 492 some
-words go uncompared, because a 512-entry history cannot hold frame S − L
-once more than 511 − L later records have been written. A word is never
-compared with the wrong entry.
+the count unchanged. For every L from 0 to 511 the last condition holds
+while neither the queue nor the ack table overflows, because at most 16
+frames are outstanding and 4 records queued, so every word is compared. Only
+records dropped on queue overflow, which puts the block in safe state, can
+push an entry out early, and such a word is skipped rather than compared with
+the wrong entry. The check uses the 16-bit sequence difference, so it holds
+while fewer than 65,536 records arrive during the wait for one ack, which
+takes a command link stalled for over a million cycles.
 
-A compared word is out of tolerance when |measured − reference| > tolerance,
-with the 17-bit exact difference of the unsigned 16-bit values. An
-out-of-tolerance word increments the count of consecutive bad words, and a
-compared word within tolerance resets it to 0. Words not compared leave it
-unchanged. When the count reaches the active count, ``MBT_CAUSE_READBACK`` is
-pulsed and the count restarts at 0. The count is cleared by reset and by
-``mbt_reg_cfg_load``.
+A compared word is out of tolerance when the magnitude of measured minus
+reference exceeds the tolerance, with the 17-bit exact difference of the
+unsigned 16-bit values. An out-of-tolerance word increments the count of
+consecutive bad words, and a compared word within tolerance resets it to 0.
+Words not compared leave it unchanged. When the count reaches the active
+count, ``MBT_CAUSE_READBACK`` is pulsed and the count restarts at 0. The
+count is cleared by reset and by ``mbt_reg_cfg_load``.
 
 The history has one port. When a write and a read fall in the same cycle the
 write is done and the read waits. Reads that wait are kept in order in a
@@ -294,8 +320,9 @@ holds ``mbt_cmd_tvalid`` and ``mbt_rb_tready`` low, and clears the active
 copies, the count and ``mbt_glk_seq_next``. The history contents are not
 reset and are never read for a frame not written since the last load.
 A record in the first cycle after reset is taken normally.
-``mbt_rb_tready`` rises at the first clock edge after reset, so a readback
-word offered in the first cycle after reset is taken one cycle later.
+``mbt_rb_tready`` is the synchronized reset itself, which comes from a flop,
+so it is high from the first cycle after reset and a readback word offered
+in that cycle is taken in it.
 
 10.10.9 Protocol model
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -349,34 +376,36 @@ cycle, except that events are compared in order and readback trips within
 their window. Every frame sent is written to a file and its CRC is checked
 with zlib. The bound checker ``mbt_glk_sva`` runs in every test. Each test
 ends with a reset in mid-traffic followed by a record and an ack in the first
-cycle after it. The tests are listed in the following table.
+cycle after it, and checks that the readback word of that cycle is taken.
+The tests are listed in the following table.
 
-==================  ==========================================================
-Test                Content
-==================  ==========================================================
-``glk_deadline``    acks in the exact deadline cycle and one cycle after it,
-                    for the first copy and the resend, an ack lost at the
-                    resend deadline, an ack while the resend is pending, and
-                    the second ack of a resent frame
-``glk_late``        acks of a given-up frame
-``glk_unknown``     acks for no frame, for an acked frame and a free entry
-``glk_overflow``    queue overflow under a stalled link, table overflow with
-                    no acks, and the ack of the evicted frame
-``glk_backpressure`` random ready, ack delays and lost acks and resends
-``glk_safe``        safe entry with records queued, the clear during the
-                    next frame, a resend after a clear, and records entering
-                    in safe state
-``glk_readback``    tolerance edges, words before frame S − L exists, and
-                    d = 64 and 256 on a generator with a first-order lag and
-                    2 views of delay, with L = d + 1 (no trip) and L = 31
-                    (trips)
-``glk_crc``         300 frames of random fields
-``glk_latency``     record to first byte with ready high, idle and behind
-                    resends
-``glk_commit``      active copies loaded by a commit record, also one
-                    dropped on overflow
-``glk_minimal``     ``glk_backpressure`` with ``READBACK_ON`` = 0
-==================  ==========================================================
+====================  ==========================================================
+Test                  Content
+====================  ==========================================================
+``glk_deadline``      acks in the exact deadline cycle and one and two cycles
+                      after it, for the first copy and the resend, an ack lost
+                      at the resend deadline, an ack while the resend waits
+                      behind a new frame, the second ack of a resent frame,
+                      and the resend start and ack cause cycles
+``glk_late``          acks of a given-up frame
+``glk_unknown``       acks for no frame, for an acked frame and a free entry
+``glk_overflow``      queue overflow under a stalled link, table overflow with
+                      no acks, and the ack of the evicted frame
+``glk_backpressure``  random ready, ack delays and lost acks and resends
+``glk_safe``          safe entry with records queued, the clear during the
+                      next frame, a resend after a clear, and records entering
+                      in safe state
+``glk_readback``      tolerance edges, words before frame S − L exists,
+                      d = 64 and 256 on a generator with a first-order lag and
+                      2 views of delay, with L = d + 1 (no trip) and L = 31
+                      (trips), and every word compared at L = 300 and 511
+``glk_crc``           300 frames of random fields
+``glk_latency``       record to first byte with ready high, idle and behind
+                      resends
+``glk_commit``        active copies loaded by a commit record, also one
+                      dropped on overflow
+``glk_minimal``       ``glk_backpressure`` with ``READBACK_ON`` = 0
+====================  ==========================================================
 
 The latency measured in ``glk_latency`` is 2 cycles on an idle link and 17
 cycles at most behind a resend.

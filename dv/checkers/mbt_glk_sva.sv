@@ -48,7 +48,7 @@ module mbt_glk_sva (
   a_last_valid :
   assert property (mbt_cmd_tlast |-> mbt_cmd_tvalid);
   a_rb_ready :
-  assert property ($past(rst_n) |-> mbt_rb_tready);
+  assert property (@(posedge clk) disable iff (1'b0) mbt_rb_tready == rst_n);
 
   // sixteen bytes per frame, TLAST on the last
   int bytes_in_frame;
@@ -158,5 +158,33 @@ module mbt_glk_rbmon_sva (
 
 endmodule
 
+// ============================================================================
+// Ack table
+// ============================================================================
+module mbt_glk_acktab_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       mbt_glk_rs_start,
+    input logic [2:0] rs_state
+);
+
+  localparam logic [2:0] ST_PEND = 3'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a resend only starts for an entry that is pending
+  a_pick_pending :
+  assert property (mbt_glk_rs_start |-> rs_state == ST_PEND);
+
+endmodule
+
 bind mbt_glk mbt_glk_sva u_mbt_glk_sva (.*);
+bind mbt_glk_acktab mbt_glk_acktab_sva u_mbt_glk_acktab_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .mbt_glk_rs_start(mbt_glk_rs_start),
+    .rs_state        (state[rs_slot_q])
+);
 bind mbt_glk_rbmon mbt_glk_rbmon_sva u_mbt_glk_rbmon_sva (.*);

@@ -41,6 +41,7 @@ module mbt_ram_sp #(
       localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
       wire [  ROW_W-1:0] row_sel;
+      wire [MACRO_AW-1:0] macro_addr;
       reg  [  ROW_W-1:0] row_sel_q;
       wire [ROWS*COLS*MACRO_WIDTH-1:0] tile_rdata;
       wire [COLS*MACRO_WIDTH-1:0] wdata_wide;
@@ -51,6 +52,13 @@ module mbt_ram_sp #(
         assign row_sel = addr[ADDR_W-1:MACRO_AW];
       end else begin : g_one_row
         assign row_sel = 1'b0;
+      end
+
+      // A RAM shallower than one macro leaves the upper address bits at zero
+      if (ADDR_W < MACRO_AW) begin : g_addr_pad
+        assign macro_addr = {{(MACRO_AW - ADDR_W) {1'b0}}, addr};
+      end else begin : g_addr_full
+        assign macro_addr = addr[MACRO_AW-1:0];
       end
 
       assign wdata_wide = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
@@ -68,7 +76,7 @@ module mbt_ram_sp #(
               .clk    (clk),
               .ce_in  (en && (row_sel == row)),
               .we_in  (we),
-              .addr_in(addr[MACRO_AW-1:0]),
+              .addr_in(macro_addr),
               .wd_in  (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (tile_rdata[(row*COLS+col)*MACRO_WIDTH+:MACRO_WIDTH])
           );

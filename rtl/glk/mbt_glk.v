@@ -58,7 +58,7 @@ module mbt_glk #(
   output wire [7:0] mbt_cmd_tdata;
   output wire mbt_cmd_tlast;
   input wire mbt_rb_tvalid;
-  output reg mbt_rb_tready;
+  output wire mbt_rb_tready;
   input wire [MBT_MA_W-1:0] mbt_rb_tdata;
   input wire [MBT_SEQ_W-1:0] mbt_rb_tuser;
   output reg [MBT_CAUSE_W-1:0] mbt_glk_cause;
@@ -282,15 +282,17 @@ module mbt_glk #(
   reg [MBT_SEQ_W-1:0] ack_seq_s1;
   reg [ MBT_MA_W-1:0] ack_meas_s1;
 
+  // Ready follows the synchronized reset, which is a flop, so a word offered
+  // in the first cycle after reset is taken in that cycle.
+  assign mbt_rb_tready = rst_n;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_rb_tready <= 1'b0;
-      ack_valid_s1  <= 1'b0;
-      ack_seq_s1    <= {MBT_SEQ_W{1'b0}};
-      ack_meas_s1   <= {MBT_MA_W{1'b0}};
+      ack_valid_s1 <= 1'b0;
+      ack_seq_s1   <= {MBT_SEQ_W{1'b0}};
+      ack_meas_s1  <= {MBT_MA_W{1'b0}};
     end else begin
-      mbt_rb_tready <= 1'b1;
-      ack_valid_s1  <= mbt_rb_tvalid && mbt_rb_tready;
+      ack_valid_s1 <= mbt_rb_tvalid && mbt_rb_tready;
       if (mbt_rb_tvalid && mbt_rb_tready) begin
         ack_seq_s1  <= mbt_rb_tuser;
         ack_meas_s1 <= mbt_rb_tdata;

@@ -75,50 +75,40 @@ module mbt_glk_acktab (
   // ==========================================================================
   // Entries
   // ==========================================================================
-  reg  [   MBT_GLK_ST_W-1:0] state             [0:MBT_GLK_SLOTS-1];
-  reg  [      MBT_SEQ_W-1:0] entry_seq         [0:MBT_GLK_SLOTS-1];
-  reg  [     MBT_VIEW_W-1:0] entry_target      [0:MBT_GLK_SLOTS-1];
-  reg  [    MBT_FLAGS_W-1:0] entry_flags       [0:MBT_GLK_SLOTS-1];
-  reg  [       MBT_MA_W-1:0] entry_sp          [0:MBT_GLK_SLOTS-1];
-  reg                        entry_ref_ok      [0:MBT_GLK_SLOTS-1];
-  reg                        armed             [0:MBT_GLK_SLOTS-1];
-  reg  [MBT_GLK_TIMER_W-1:0] timer             [0:MBT_GLK_SLOTS-1];
+  reg  [   MBT_GLK_ST_W-1:0] state        [0:MBT_GLK_SLOTS-1];
+  reg  [      MBT_SEQ_W-1:0] entry_seq    [0:MBT_GLK_SLOTS-1];
+  reg  [     MBT_VIEW_W-1:0] entry_target [0:MBT_GLK_SLOTS-1];
+  reg  [    MBT_FLAGS_W-1:0] entry_flags  [0:MBT_GLK_SLOTS-1];
+  reg  [       MBT_MA_W-1:0] entry_sp     [0:MBT_GLK_SLOTS-1];
+  reg                        entry_ref_ok [0:MBT_GLK_SLOTS-1];
+  reg                        armed        [0:MBT_GLK_SLOTS-1];
+  reg  [MBT_GLK_TIMER_W-1:0] timer        [0:MBT_GLK_SLOTS-1];
 
-  wire [MBT_GLK_TIMER_W-1:0] deadline_plus_one;
   wire [ MBT_GLK_SLOT_W-1:0] ack_slot;
   wire [ MBT_GLK_SLOT_W-1:0] alloc_slot;
   wire [   MBT_GLK_ST_W-1:0] ack_state;
   wire                       ack_hit;
-  wire                       ack_expire;
   wire [  MBT_GLK_SLOTS-1:0] expire;
-  wire [  MBT_GLK_SLOTS-1:0] pending;
+  wire [  MBT_GLK_SLOTS-1:0] pending_next;
   wire [  MBT_GLK_SLOTS-1:0] give_up_vec;
   reg  [ MBT_GLK_SLOT_W-1:0] rs_slot_q;
   reg                        rs_valid_q;
-  reg  [ MBT_GLK_SLOT_W-1:0] pick_offset;
-  reg                        pick_found;
-  wire [ MBT_GLK_SLOT_W-1:0] rot_base;
 
-  // The timer is loaded with D + 1 at the last byte, so that an ack taken on
-  // the port in cycle t_L + D, seen here one cycle later, still beats the
-  // expiry.
-  assign deadline_plus_one = {1'b0, mbt_reg_cfg_ack_deadline} + 1'b1;
   assign ack_slot = mbt_glk_ack_seq_s1[MBT_GLK_SLOT_W-1:0];
   assign alloc_slot = mbt_glk_alloc_seq[MBT_GLK_SLOT_W-1:0];
 
   // --------------------------------------------------------------------------
   // Ack lookup
   // --------------------------------------------------------------------------
+  // An ack is applied ahead of the expiry and the resend start of its cycle.
   assign ack_state = state[ack_slot];
   assign ack_hit = mbt_glk_ack_valid_s1 && (ack_state != MBT_GLK_ST_FREE) &&
       (entry_seq[ack_slot] == mbt_glk_ack_seq_s1);
-  assign ack_expire = expire[ack_slot];
 
   assign mbt_glk_ack_first_s1 = ack_hit && ((ack_state == MBT_GLK_ST_WAIT1) ||
                                             (ack_state == MBT_GLK_ST_PEND) ||
-                                            ((ack_state == MBT_GLK_ST_WAIT2) && !ack_expire));
-  assign mbt_glk_ack_late_s1 = ack_hit && ((ack_state == MBT_GLK_ST_GONE) ||
-                                           ((ack_state == MBT_GLK_ST_WAIT2) && ack_expire));
+                                            (ack_state == MBT_GLK_ST_WAIT2));
+  assign mbt_glk_ack_late_s1 = ack_hit && (ack_state == MBT_GLK_ST_GONE);
   assign mbt_glk_ack_unknown_s1 = mbt_glk_ack_valid_s1 && !ack_hit;
   assign mbt_glk_ack_ref_ok_s1 = entry_ref_ok[ack_slot];
 
@@ -149,8 +139,9 @@ module mbt_glk_acktab (
           (mbt_glk_tx_resend ? (state[i] == MBT_GLK_ST_WAIT2) : (state[i] == MBT_GLK_ST_WAIT1));
 
       assign expire[i] = armed[i] && (timer[i] == {MBT_GLK_TIMER_W{1'b0}});
-      assign pending[i] = (state[i] == MBT_GLK_ST_PEND);
-      assign give_up_vec[i] = expire[i] && (state[i] == MBT_GLK_ST_WAIT2);
+      assign give_up_vec[i] = expire[i] && !hit_here && (state[i] == MBT_GLK_ST_WAIT2);
+      assign pending_next[i] = !hit_here &&
+          (((state[i] == MBT_GLK_ST_WAIT1) && expire[i]) || (state[i] == MBT_GLK_ST_PEND));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -170,17 +161,17 @@ module mbt_glk_acktab (
               end
             end
             MBT_GLK_ST_PEND: begin
-              if (resend_here) begin
-                state[i] <= hit_here ? MBT_GLK_ST_ACKRS : MBT_GLK_ST_WAIT2;
-              end else if (hit_here) begin
+              if (hit_here) begin
                 state[i] <= MBT_GLK_ST_FREE;
+              end else if (resend_here) begin
+                state[i] <= MBT_GLK_ST_WAIT2;
               end
             end
             MBT_GLK_ST_WAIT2: begin
-              if (expire[i]) begin
-                state[i] <= MBT_GLK_ST_GONE;
-              end else if (hit_here) begin
+              if (hit_here) begin
                 state[i] <= MBT_GLK_ST_ACKRS;
+              end else if (expire[i]) begin
+                state[i] <= MBT_GLK_ST_GONE;
               end
             end
             MBT_GLK_ST_ACKRS: begin
@@ -192,9 +183,12 @@ module mbt_glk_acktab (
             end
           endcase
 
+          // The timer is loaded with D in the cycle of the last byte and
+          // expires D + 1 cycles later, so an ack taken on the port in the
+          // deadline cycle reaches the table together with the expiry.
           if (arm_here) begin
             armed[i] <= 1'b1;
-            timer[i] <= deadline_plus_one;
+            timer[i] <= mbt_reg_cfg_ack_deadline;
           end else if (expire[i] || hit_here) begin
             armed[i] <= 1'b0;
           end else if (armed[i]) begin
@@ -235,22 +229,31 @@ module mbt_glk_acktab (
   // ==========================================================================
   // Resend pick
   // ==========================================================================
-  // The oldest pending entry is searched from the entry of the next new
-  // sequence number upward. The pick is registered to keep the rotate and
-  // priority encoder off the start path, and it is checked again at use.
-  wire [2*MBT_GLK_SLOTS-1:0] pending_rot;
+  // The oldest entry that is pending in the next cycle is found from the
+  // entry of the next new sequence number upward and registered, to keep the
+  // priority encoders off the start path. An ack for the picked frame in the
+  // start cycle cancels it. A frame that starts in this cycle is left out of
+  // the search, which keeps the command ready off this path. That is safe
+  // because the link is then busy in the next cycle and the pick is unused.
+  wire [MBT_GLK_SLOTS-1:0] from_base;
+  wire [MBT_GLK_SLOTS-1:0] pending_from_base;
+  reg [MBT_GLK_SLOT_W-1:0] pick_from_base;
+  reg [MBT_GLK_SLOT_W-1:0] pick_any;
   integer k;
 
-  assign rot_base    = mbt_glk_next_slot;
-  assign pending_rot = {pending, pending} >> rot_base;
+  assign from_base = {MBT_GLK_SLOTS{1'b1}} << mbt_glk_next_slot;
+
+  assign pending_from_base = pending_next & from_base;
 
   always @(*) begin
-    pick_offset = {MBT_GLK_SLOT_W{1'b0}};
-    pick_found  = 1'b0;
+    pick_from_base = {MBT_GLK_SLOT_W{1'b0}};
+    pick_any = {MBT_GLK_SLOT_W{1'b0}};
     for (k = MBT_GLK_SLOTS - 1; k >= 0; k = k - 1) begin
-      if (pending_rot[k]) begin
-        pick_offset = k[MBT_GLK_SLOT_W-1:0];
-        pick_found  = 1'b1;
+      if (pending_from_base[k]) begin
+        pick_from_base = k[MBT_GLK_SLOT_W-1:0];
+      end
+      if (pending_next[k]) begin
+        pick_any = k[MBT_GLK_SLOT_W-1:0];
       end
     end
   end
@@ -260,12 +263,12 @@ module mbt_glk_acktab (
       rs_slot_q  <= {MBT_GLK_SLOT_W{1'b0}};
       rs_valid_q <= 1'b0;
     end else begin
-      rs_slot_q  <= rot_base + pick_offset;
-      rs_valid_q <= pick_found;
+      rs_slot_q  <= (|pending_from_base) ? pick_from_base : pick_any;
+      rs_valid_q <= |pending_next;
     end
   end
 
-  assign mbt_glk_rs_ready  = rs_valid_q && (state[rs_slot_q] == MBT_GLK_ST_PEND);
+  assign mbt_glk_rs_ready  = rs_valid_q && !(ack_hit && (ack_slot == rs_slot_q));
   assign mbt_glk_rs_seq    = entry_seq[rs_slot_q];
   assign mbt_glk_rs_target = entry_target[rs_slot_q];
   assign mbt_glk_rs_flags  = entry_flags[rs_slot_q];

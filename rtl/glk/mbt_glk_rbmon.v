@@ -47,22 +47,24 @@ module mbt_glk_rbmon (
   // ==========================================================================
   // Which words are compared
   // ==========================================================================
-  // The entry of S - L is still intact while fewer than 512 - L records have
-  // arrived after S. Records still queued count as arrived, which errs on the
-  // side of skipping the word.
+  // The entry of S - L is still intact while fewer than 1,024 - L records
+  // have arrived after S. Records still queued count as arrived, which errs
+  // on the side of skipping the word.
+  wire [MBT_GLK_HIST_AW-1:0] latency;
   wire [      MBT_SEQ_W-1:0] ahead_s1;
   wire [  MBT_GLK_HIST_AW:0] reach_s1;
   wire                       fresh_s1;
   wire                       compare_s1;
   wire [MBT_GLK_HIST_AW-1:0] ref_addr_s1;
 
+  assign latency = {{(MBT_GLK_HIST_AW - MBT_LOOP_LAT_W) {1'b0}}, mbt_reg_cfg_loop_latency};
   assign ahead_s1 = mbt_glk_newest_seq - mbt_glk_word_seq_s1;
-  assign reach_s1 = {1'b0, ahead_s1[MBT_GLK_HIST_AW-1:0]} + {1'b0, mbt_reg_cfg_loop_latency};
+  assign reach_s1 = {1'b0, ahead_s1[MBT_GLK_HIST_AW-1:0]} + {1'b0, latency};
   assign fresh_s1 = (ahead_s1[MBT_SEQ_W-1:MBT_GLK_HIST_AW] == {(MBT_SEQ_W - MBT_GLK_HIST_AW) {1'b0}}) &&
       !reach_s1[MBT_GLK_HIST_AW];
   assign compare_s1 = mbt_glk_word_valid_s1 && mbt_glk_word_ref_ok_s1 && fresh_s1 &&
       (mbt_glk_rb_count != {MBT_GLK_RB_CNT_W{1'b0}});
-  assign ref_addr_s1 = mbt_glk_word_seq_s1[MBT_GLK_HIST_AW-1:0] - mbt_reg_cfg_loop_latency;
+  assign ref_addr_s1 = mbt_glk_word_seq_s1[MBT_GLK_HIST_AW-1:0] - latency;
 
   // ==========================================================================
   // History port, writes first

@@ -15,7 +15,7 @@ localparam MBT_GLK_QCOUNT_W   = 3;
 // ----------------------------------------------------------------------------
 localparam MBT_GLK_SLOTS      = 16;
 localparam MBT_GLK_SLOT_W     = 4;
-localparam MBT_GLK_TIMER_W    = 17;  // deadline plus one
+localparam MBT_GLK_TIMER_W    = 16;
 localparam MBT_GLK_ST_W       = 3;
 localparam MBT_GLK_ST_FREE    = 3'd0;  // empty or acknowledged
 localparam MBT_GLK_ST_WAIT1   = 3'd1;  // sent once, first deadline
@@ -34,8 +34,8 @@ localparam MBT_GLK_CRC_INIT   = 32'hFFFF_FFFF;
 // ----------------------------------------------------------------------------
 // Readback history and monitor
 // ----------------------------------------------------------------------------
-localparam MBT_GLK_HIST_DEPTH = 512;
-localparam MBT_GLK_HIST_AW    = 9;
+localparam MBT_GLK_HIST_DEPTH = 1024;
+localparam MBT_GLK_HIST_AW    = 10;
 localparam MBT_GLK_RX_W       = 10;  // records since load, saturating
 localparam MBT_GLK_RX_SAT     = 10'd512;
 localparam MBT_GLK_RB_WAIT    = 4;   // reads waiting for the history port

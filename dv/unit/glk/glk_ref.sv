@@ -67,19 +67,20 @@ module glk_ref #(
   } event_t;
 
   // events and readback trips, read by the testbench
-  event_t        evq        [  $];
-  longint        tripq      [  $];
+  event_t        evq        [   $];
+  longint        tripq      [   $];
   int            n_resend;
   int            n_first;
+  int            n_compared;
 
   // ==========================================================================
   // State
   // ==========================================================================
-  rec_t          queue      [  $];
-  entry_t        tab        [ 16];
-  logic   [15:0] hist       [512];
+  rec_t          queue      [   $];
+  entry_t        tab        [  16];
+  logic   [15:0] hist       [1024];
   bit            busy;
-  logic   [ 7:0] bytes      [ 16];
+  logic   [ 7:0] bytes      [  16];
   int            byte_idx;
   int            tx_slot;
   bit            tx_resend;
@@ -135,7 +136,6 @@ module glk_ref #(
     exp_tvalid = 0;
     exp_tdata = 0;
     exp_tlast = 0;
-    exp_rb_tready = 0;
     exp_cause_ack = 0;
     exp_cause_ovf = 0;
     exp_commit_done = 0;
@@ -147,8 +147,12 @@ module glk_ref #(
   initial begin
     n_resend = 0;
     n_first = 0;
+    n_compared = 0;
     cycle = 0;
   end
+
+  // ready in every cycle outside reset
+  assign exp_rb_tready = rst_n;
 
   // ==========================================================================
   // One cycle
@@ -166,11 +170,9 @@ module glk_ref #(
       logic [15:0] fb_in;
       logic [31:0] w0, w1, w2, crc;
       int new_pick;
-      int slot_vis;
       bit tready_vis;
 
       cycle++;
-      slot_vis = next_slot;
       tready_vis = exp_rb_tready;
       pre = tab;
       give_up = 0;
@@ -181,27 +183,8 @@ module glk_ref #(
       done = exp_tvalid && tready && exp_tlast;
       free = !exp_tvalid || done;
       start_new = free && queue.size() > 0;
-      start_rs = free && queue.size() == 0 && pick_valid && pre[pick_slot].st == PEND;
 
-      // ---- expiry, resend start, ack, in that order ----------------------
-      foreach (tab[i]) begin
-        expire[i] = pre[i].armed &&
-            (cycle == pre[i].t_last + longint'(cfg_deadline) + 2) &&
-            (pre[i].st == WAIT1 || pre[i].st == WAIT2);
-        if (expire[i]) begin
-          tab[i].armed = 0;
-          if (pre[i].st == WAIT1) tab[i].st = PEND;
-          else begin
-            tab[i].st = GONE;
-            give_up   = 1;
-          end
-        end
-      end
-      if (start_rs) begin
-        tab[pick_slot].st = WAIT2;
-        tab[pick_slot].armed = 0;
-      end
-
+      // ---- ack first, then expiry, then resend start -----------------------
       if (ack_v) begin
         slot = ack_seq[3:0];
         hit  = tab[slot].st != FREE && tab[slot].frame.seq == ack_seq;
@@ -224,6 +207,28 @@ module glk_ref #(
             default: ;
           endcase
         end
+      end
+
+      foreach (tab[i]) begin
+        expire[i] = tab[i].armed &&
+            (cycle == tab[i].t_last + longint'(cfg_deadline) + 1) &&
+            (tab[i].st == WAIT1 || tab[i].st == WAIT2);
+        if (expire[i]) begin
+          tab[i].armed = 0;
+          if (tab[i].st == WAIT1) tab[i].st = PEND;
+          else begin
+            tab[i].st = GONE;
+            give_up   = 1;
+          end
+        end
+      end
+
+      // the oldest frame pending at the start of the cycle, unless its ack
+      // came in this cycle
+      start_rs = free && queue.size() == 0 && pick_valid && tab[pick_slot].st == PEND;
+      if (start_rs) begin
+        tab[pick_slot].st = WAIT2;
+        tab[pick_slot].armed = 0;
       end
 
       // ---- the copy that ended arms its deadline --------------------------
@@ -266,7 +271,7 @@ module glk_ref #(
           tab[slot].armed = 0;
           tab[slot].frame = sent;
           next_slot = (slot + 1) % 16;
-          hist[src.seq[8:0]] = sent.sp;
+          hist[src.seq[9:0]] = sent.sp;
         end
       end
 
@@ -316,7 +321,7 @@ module glk_ref #(
         if (queue.size() < 4) queue.push_back(r);
         else begin
           drop = 1;
-          hist[rec_seq[8:0]] = r.sp;
+          hist[rec_seq[9:0]] = r.sp;
         end
         newest = rec_seq;
         exp_seq_next = rec_seq + 16'd1;
@@ -346,16 +351,15 @@ module glk_ref #(
       exp_cause_ack = give_up;
       exp_cause_ovf = drop || table_ovf;
 
-      // ---- resend pick for the next cycle, from this cycle's states ----------
+      // ---- oldest pending frame for the next cycle ---------------------------
       new_pick = -1;
       for (int k = 0; k < 16; k++) begin
-        if (new_pick < 0 && pre[(slot_vis+k)%16].st == PEND) new_pick = (slot_vis + k) % 16;
+        if (new_pick < 0 && tab[(next_slot+k)%16].st == PEND) new_pick = (next_slot + k) % 16;
       end
       pick_valid = new_pick >= 0;
       pick_slot = (new_pick >= 0) ? new_pick : 0;
 
       // ---- readback input register ------------------------------------------
-      exp_rb_tready = 1;
       ack_v = rb_valid && tready_vis;
       ack_seq = rb_seq;
       ack_meas = rb_meas;
@@ -370,9 +374,10 @@ module glk_ref #(
     int diff;
     if (count == 0 || !f.ref_ok) return;
     ahead = newest - f.seq;
-    if (int'(ahead) + int'(cfg_latency) >= 512) return;
-    ref_sp = hist[(f.seq-cfg_latency)%512];
-    diff   = int'(ack_meas) - int'(ref_sp);
+    if (int'(ahead) + int'(cfg_latency) >= 1024) return;
+    ref_sp = hist[(f.seq-cfg_latency)%1024];
+    n_compared++;
+    diff = int'(ack_meas) - int'(ref_sp);
     if (diff < 0) diff = -diff;
     if (diff > int'(tol)) begin
       bad_run++;

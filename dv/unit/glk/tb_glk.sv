@@ -246,8 +246,18 @@ module tb_glk;
 
   int            meas_offset           [int];
 
+  // echo mode: the generator reports the setpoint of frame S - echo_latency
+  bit            echo_on = 0;
+  int            echo_latency = 0;
+  int            echo_offset = 0;
+
   function automatic logic [15:0] measured(logic [15:0] seq, logic [15:0] sp);
     if (meas_offset.exists(int'(seq))) return 16'(int'(sp) + meas_offset[int'(seq)]);
+    if (echo_on) begin
+      int source = int'(seq) - echo_latency;
+      if (source < 0 || !sp_sent.exists(source)) return sp;
+      return 16'(int'(sp_sent[source]) + echo_offset);
+    end
     if (!lag_on) return sp;
     begin
       int view = int'(seq) + 1 - lag_views;
@@ -259,6 +269,14 @@ module tb_glk;
 
   bit safe_q, frame_safe;
   always @(posedge clk) safe_q <= safe;
+
+  // cycle of the last byte, and of the first byte offered for a resend
+  longint last_byte   [int];
+  longint resend_offer[int];
+  longint resend_last [int];
+  longint ack_cause_at[$];
+
+  always @(negedge clk) if (rst_n && cause[CAUSE_ACK]) ack_cause_at.push_back(cyc);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -298,9 +316,12 @@ module tb_glk;
     $fdisplay(frame_fd, "%s", line);
     if (frame_safe && (sp > shd_fallback || !flags[FLG_SAFE])) safe_high_sends++;
     if (flags[FLG_RESEND]) begin
+      resend_offer[seq] = frame_start_cycle - 1;
+      resend_last[seq] = cyc;
       resend_seen[seq] = resend_seen.exists(seq) ? resend_seen[seq] + 1 : 1;
       delay = delay_resend.exists(seq) ? delay_resend[seq] : gen_delay;
     end else begin
+      last_byte[seq] = cyc;
       first_seen[seq] = first_seen.exists(seq) ? first_seen[seq] + 1 : 1;
       delay = delay_first.exists(seq) ? delay_first[seq] : gen_delay;
       if (rec_cycle.exists(seq)) begin
@@ -418,9 +439,16 @@ module tb_glk;
     rec_valid = 1;
     inject_ack(16'd0, 16'd2000);
     next_seq = 1;
-    @(negedge clk);
+    // the word offered in the first cycle is taken there, and its unknown-ack
+    // event leaves two cycles later
+    @(posedge clk);
+    if (rb_valid !== 1'b1 || rb_tready !== 1'b1)
+      fail("readback word in the first cycle after reset not taken");
     @(negedge clk);
     rec_valid = 0;
+    @(negedge clk);
+    if (evt_valid !== 1'b1 || evt_code !== 8'(EVT_UNKNOWN) || evt_seq !== 16'd0)
+      fail("ack taken in the first cycle after reset gave no event two cycles later");
     load();
     for (int i = 0; i < 4; i++) begin
       send_rec(16'd2400);
@@ -441,6 +469,9 @@ module tb_glk;
   // ==========================================================================
   task automatic test_deadline();
     int d;
+    int acked_first[] = '{0, 2, 6, 7};
+    int resent[] = '{1, 3, 4, 5, 8, 9};
+    int given_up[] = '{3, 4, 9};
     d = 40;
     cfg_deadline = 16'(d);
     // seq 0: first ack in the exact deadline cycle, no resend
@@ -448,7 +479,7 @@ module tb_glk;
     // seq 1: first ack lost, resend acked in its exact deadline cycle
     delay_first[1] = -1;
     delay_resend[1] = d;
-    // seq 2: first ack one cycle late, takes effect with the expiry
+    // seq 2: first ack one cycle late, in PEND before the resend can start
     delay_first[2] = d + 1;
     // seq 3: first ack lost, resend ack one cycle late
     delay_first[3] = -1;
@@ -459,19 +490,47 @@ module tb_glk;
     // seq 5: first ack arrives after the resend started, then the resend's
     delay_first[5] = d + 8;
     delay_resend[5] = 3;
-    // seq 6: first ack arrives while the resend is pending
-    delay_first[6] = d + 2;
-    for (int i = 0; i < 7; i++) begin
+    // seq 6: first ack while the resend waits behind frame 7 on the link
+    delay_first[6] = d + 8;
+    // seq 8: first ack taken in the cycle the resend starts
+    delay_first[8] = d + 2;
+    // seq 9: both acks lost
+    delay_first[9] = -1;
+    delay_resend[9] = -1;
+    for (int i = 0; i < 10; i++) begin
       send_rec(16'd3000 + 16'(i));
-      idle(150);
+      // record 7 arrives 53 cycles after record 6, so its frame is on the
+      // link from before the deadline of frame 6 until after that ack
+      idle((i == 6) ? 51 : 150);
     end
     idle(400);
-    if (resend_seen.exists(0) || resend_seen.exists(2) || resend_seen.exists(6))
-      fail("resend of a frame acked within the deadline window");
-    for (int s = 1; s <= 5; s += 1)
-      if (s != 2 && (!resend_seen.exists(s) || resend_seen[s] != 1))
+    foreach (acked_first[i])
+      if (resend_seen.exists(acked_first[i]))
+        fail($sformatf("seq %0d resent after its ack", acked_first[i]));
+    foreach (resent[i]) begin
+      int s = resent[i];
+      if (!resend_seen.exists(s) || resend_seen[s] != 1)
         fail($sformatf("seq %0d not resent once", s));
-    check_events('{EVT_RESEND, EVT_RESEND, EVT_LATE, EVT_RESEND, EVT_RESEND}, '{1, 3, 3, 4, 5});
+      else if (resend_offer[s] != last_byte[s] + d + 3)
+        fail($sformatf(
+             "resend of seq %0d offered %0d cycles after the last byte, expected D + 3",
+             s,
+             resend_offer[s] - last_byte[s]
+             ));
+    end
+    // the ack cause follows the resend deadline of seq 3, 4 and 9
+    foreach (given_up[i]) begin
+      int s = given_up[i];
+      bit found = 0;
+      foreach (ack_cause_at[j])
+      if (resend_last.exists(s) && ack_cause_at[j] == resend_last[s] + d + 2) found = 1;
+      if (!found) fail($sformatf("ack cause of seq %0d not in the cycle last byte + D + 2", s));
+    end
+    if (ack_cause_at.size() != 3)
+      fail($sformatf("%0d ack causes, expected 3", ack_cause_at.size()));
+    check_events(
+        '{EVT_RESEND, EVT_RESEND, EVT_LATE, EVT_RESEND, EVT_RESEND, EVT_RESEND, EVT_RESEND},
+        '{1, 3, 3, 4, 5, 8, 9});
   endtask
 
   task automatic test_late();
@@ -666,11 +725,54 @@ module tb_glk;
     meas_offset.delete();
   endtask
 
-  // History reads that wait for a frame write
+  // History reads that wait for a frame write, and words compared
   int n_wait = 0;
+  int n_compared = 0;
   if (READBACK_ON != 0) begin : g_wait_count
-    always @(posedge clk) if (rst_n && dut.g_rbmon.u_rbmon.wait_push) n_wait <= n_wait + 1;
+    always @(posedge clk) begin
+      if (rst_n && dut.g_rbmon.u_rbmon.wait_push) n_wait <= n_wait + 1;
+      if (rst_n && dut.g_rbmon.u_rbmon.valid_s3) n_compared <= n_compared + 1;
+    end
   end
+
+  // Every word from frame L on is compared, up to L = 511
+  task automatic test_readback_deep(int latency, bit good);
+    int trips_before, compared_before, ref_before, n;
+    trips_before = n_trips;
+    compared_before = n_compared;
+    ref_before = ref_model.n_compared;
+    cfg_latency = 9'(latency);
+    shd_tol = 16'd100;
+    shd_count = 8'd4;
+    load();
+    echo_on = 1;
+    echo_latency = latency;
+    echo_offset = good ? 60 : 200;
+    n = latency + 40;
+    for (int i = 0; i < n; i++) begin
+      send_rec(16'(4000 + (i * 37) % 3000));
+      idle(19);
+    end
+    idle(100);
+    echo_on = 0;
+    if (n_compared - compared_before != n - latency || ref_model.n_compared - ref_before != n - latency)
+      fail($sformatf(
+           "L = %0d: %0d words compared, reference %0d, expected %0d",
+           latency,
+           n_compared - compared_before,
+           ref_model.n_compared - ref_before,
+           n - latency
+           ));
+    if (n_trips - trips_before != (good ? 0 : (n - latency) / 4))
+      fail($sformatf(
+           "L = %0d: %0d trips, expected %0d",
+           latency,
+           n_trips - trips_before,
+           good ? 0 : (n - latency) / 4
+           ));
+    $display("readback L = %0d: %0d words compared, %0d trips", latency,
+             n_compared - compared_before, n_trips - trips_before);
+  endtask
 
   task automatic test_readback();
     // With records 21 cycles apart an ack 4 cycles after the last byte takes
@@ -686,6 +788,13 @@ module tb_glk;
     do_reset();
     test_readback_phase(256, 2, 0);
     lag_on = 0;
+    lookahead = 1;
+    do_reset();
+    test_readback_deep(511, 1);
+    do_reset();
+    test_readback_deep(511, 0);
+    do_reset();
+    test_readback_deep(300, 0);
     lookahead = 1;
     if (n_wait == 0) fail("no history read waited for a write");
     $display("history reads that waited: %0d", n_wait);
