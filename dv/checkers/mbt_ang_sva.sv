@@ -140,6 +140,19 @@ module mbt_ang_sva (
       mbt_ang_rec[MBT_REC_FLAGS_LSB+MBT_FLG_ROT_START])
   else $error("commit flag on a view that is not a rotation start");
 
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_rot_start :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_ang_rec_valid && mbt_ang_rec[288]);
+  c_lookahead_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_ang_rec_valid && mbt_ang_rec[100+:20] < mbt_ang_rec[80+:20]);
+  c_bad_view_predicted :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_ang_rec_valid && mbt_ang_rec[280]);
+  c_commit_attached :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_ang_commit_attached);
+
 endmodule
 
 bind mbt_ang mbt_ang_sva u_mbt_ang_sva (

@@ -144,6 +144,33 @@ module mbt_chk_sva (
   a_no_timeout_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !mbt_reg_enable |-> ##1 !mbt_chk_view_timeout);
 
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_cause_cap :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_cause[0]));
+  c_cause_watchdog :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_cause[1]));
+  c_cause_backward :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_cause[2]));
+  c_cause_readback :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_cause[3]));
+  c_cause_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_cause[4]));
+  c_cause_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_cause[5]));
+  c_clear_with_cause :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_safe_clear && (cap_fail || backward || mbt_chk_view_timeout || |mbt_glk_cause));
+  c_cap_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) cap_fail);
+  c_safe_reduced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_rec_valid && mbt_chk_rec[FLAGS_LSB+4]);
+  c_cap_cut_passed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_rec_valid && mbt_chk_rec[FLAGS_LSB+3] && !mbt_chk_safe);
+
 endmodule
 
 bind mbt_chk mbt_chk_sva u_mbt_chk_sva (

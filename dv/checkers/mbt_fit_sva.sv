@@ -269,6 +269,23 @@ module mbt_fit_sva #(
       (trig_in_tag == {shadow_valid[leave_slot], 1'b1, shadow_metric[leave_slot]}))
   else $error("fit: leaving entry differs from the entry stored");
 
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_ref_only :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_fit_rec_valid && mbt_fit_rec[281]);
+  c_fit_only :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_fit_rec_valid && mbt_fit_rec[291] && !mbt_fit_rec[290]);
+  c_opposite_only :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_fit_rec_valid && mbt_fit_rec[290] && !mbt_fit_rec[291]);
+  c_blend :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_fit_rec_valid && mbt_fit_rec[290] && mbt_fit_rec[291]);
+  c_bad_view :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_fit_rec_valid && mbt_fit_rec[280]);
+
 endmodule
 
 bind mbt_fit mbt_fit_sva #(
@@ -316,4 +333,36 @@ bind mbt_fit mbt_fit_sva #(
     .trig_in_valid     (u_sums.mbt_fit_trig_in_valid),
     .trig_in_angle     (u_sums.mbt_fit_trig_in_angle),
     .trig_in_tag       (u_sums.mbt_fit_trig_in_tag)
+);
+
+// ----------------------------------------------------------------------------
+// Ring coverage
+// ----------------------------------------------------------------------------
+module mbt_fit_sums_cov #(
+    parameter RING_AW = 12
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               valid_s3,
+    input logic               opp_allowed_s3,
+    input logic [RING_AW-1:0] opp_addr,
+    input logic               opp_entry_valid
+);
+
+  c_bad_opposite_at_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid_s3 && opp_allowed_s3 && !opp_entry_valid &&
+      (opp_addr == {RING_AW{1'b0}} || opp_addr == {RING_AW{1'b1}}));
+
+endmodule
+
+bind mbt_fit_sums mbt_fit_sums_cov #(
+    .RING_AW(RING_AW)
+) u_mbt_fit_sums_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .valid_s3       (mbt_fit_valid_s3),
+    .opp_allowed_s3 (mbt_fit_opp_allowed_s3),
+    .opp_addr       (mbt_fit_addr_opp_s2),
+    .opp_entry_valid(mbt_fit_ram_rdata[MBT_FIT_ENT_VALID])
 );

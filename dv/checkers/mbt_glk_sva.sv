@@ -134,6 +134,40 @@ module mbt_glk_sva (
   a_latency :
   assert property (start_new && !void_bound[shadow_rd%8] |-> age[shadow_rd%8] < LAT_BUSY);
 
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_flag_pred_only :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[0]);
+  c_flag_ref_only :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[1]);
+  c_flag_safe :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[2]);
+  c_flag_cap_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[3]);
+  c_flag_safe_reduced :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[4]);
+  c_flag_resend :
+  cover property (@(posedge clk) disable iff (!rst_n) start_resend && start_flags[5]);
+  c_flag_crc_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[6]);
+  c_flag_frame_err :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[7]);
+  c_flag_rot_start :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[8]);
+  c_flag_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[9]);
+  c_flag_opp_used :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[10]);
+  c_flag_fit_used :
+  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[11]);
+  c_queue_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) q_drop);
+  c_safe_entry_mid_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_safe) && !tx_free);
+  c_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_cmd_tvalid && !mbt_cmd_tready);
+
 endmodule
 
 // ============================================================================
@@ -188,3 +222,67 @@ bind mbt_glk_acktab mbt_glk_acktab_sva u_mbt_glk_acktab_sva (
     .rs_state        (state[rs_slot_q])
 );
 bind mbt_glk_rbmon mbt_glk_rbmon_sva u_mbt_glk_rbmon_sva (.*);
+
+// ----------------------------------------------------------------------------
+// Ack table coverage
+// ----------------------------------------------------------------------------
+module mbt_glk_acktab_cov (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ack_hit,
+    input logic        ack_expire,
+    input logic [ 2:0] ack_state,
+    input logic        ack_armed,
+    input logic [16:0] ack_timer,
+    input logic        ack_at_resend,
+    input logic        overflow,
+    input logic        give_up,
+    input logic        ack_late,
+    input logic        ack_unknown
+);
+
+  localparam logic [2:0] WAIT1 = 3'd1;
+  localparam logic [2:0] PEND = 3'd2;
+  localparam logic [2:0] WAIT2 = 3'd3;
+
+  // The ack reaches the table one cycle after the port, when the timer of
+  // its entry reads 1 for an ack in the deadline cycle itself.
+  c_ack_at_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ack_hit && ack_state == WAIT1 && ack_armed && ack_timer == 17'd1);
+  c_ack_after_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == WAIT1 && ack_expire);
+  c_ack_cancels_resend :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == PEND && !ack_at_resend);
+  c_ack_at_resend_start :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == PEND && ack_at_resend);
+  c_ack_at_resend_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ack_hit && ack_state == WAIT2 && ack_armed && ack_timer == 17'd1);
+  c_ack_at_resend_expiry :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == WAIT2 && ack_expire);
+  c_given_up :
+  cover property (@(posedge clk) disable iff (!rst_n) give_up);
+  c_table_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) overflow);
+  c_ack_late :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_late);
+  c_ack_unknown :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_unknown);
+
+endmodule
+
+bind mbt_glk_acktab mbt_glk_acktab_cov u_mbt_glk_acktab_cov (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ack_hit      (ack_hit),
+    .ack_expire   (ack_expire),
+    .ack_state    (ack_state),
+    .ack_armed    (armed[ack_slot]),
+    .ack_timer    (timer[ack_slot]),
+    .ack_at_resend(mbt_glk_rs_start && (rs_slot_q == ack_slot)),
+    .overflow     (mbt_glk_overflow),
+    .give_up      (mbt_glk_give_up),
+    .ack_late     (mbt_glk_ack_late_s1),
+    .ack_unknown  (mbt_glk_ack_unknown_s1)
+);

@@ -138,3 +138,69 @@ bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
     .tick                  (u_hist.tick),
     .in_flight             (u_hist.in_flight)
 );
+
+// ----------------------------------------------------------------------------
+// Cap coverage
+// ----------------------------------------------------------------------------
+module mbt_lim_cov (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        valid_s7,
+    input logic        commit,
+    input logic [15:0] request,
+    input logic [15:0] slewed,
+    input logic [15:0] upper,
+    input logic [15:0] result,
+    input logic [15:0] hi,
+    input logic [15:0] lo,
+    input logic [15:0] heat_cap,
+    input logic [15:0] budget_cap,
+    input logic [15:0] power_cap,
+    input logic [15:0] ma_min,
+    input logic [15:0] ma_max,
+    input logic        cut
+);
+
+  wire capped = valid_s7 && slewed > upper && upper >= ma_min;
+
+  c_max_binds :
+  cover property (@(posedge clk) disable iff (!rst_n) capped && upper == ma_max);
+  c_power_binds :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      capped && upper == power_cap && power_cap < ma_max);
+  c_heat_binds :
+  cover property (@(posedge clk) disable iff (!rst_n) capped && upper == heat_cap);
+  c_budget_binds :
+  cover property (@(posedge clk) disable iff (!rst_n) capped && upper == budget_cap);
+  c_commit_budget_binds :
+  cover property (@(posedge clk) disable iff (!rst_n) capped && upper == budget_cap && commit);
+  c_slew_up_binds :
+  cover property (@(posedge clk) disable iff (!rst_n) valid_s7 && request > hi && result == hi);
+  c_slew_down_binds :
+  cover property (@(posedge clk) disable iff (!rst_n) valid_s7 && request < lo && result == lo);
+  c_min_floor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid_s7 && result == ma_min && request < ma_min);
+  c_cap_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) valid_s7 && cut);
+
+endmodule
+
+bind mbt_lim mbt_lim_cov u_mbt_lim_cov (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .valid_s7  (mbt_lim_valid_s[6]),
+    .commit    (mbt_lim_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_COMMIT]),
+    .request   (mbt_lim_request),
+    .slewed    (mbt_lim_slewed_s7),
+    .upper     (mbt_lim_upper_s7),
+    .result    (mbt_lim_result),
+    .hi        (mbt_lim_hi_s6),
+    .lo        (mbt_lim_lo_s7),
+    .heat_cap  (mbt_lim_heat_cap_s6),
+    .budget_cap(mbt_lim_budget_cap_s6),
+    .power_cap (mbt_lim_act_pcap),
+    .ma_min    (mbt_reg_cfg_ma_min),
+    .ma_max    (mbt_reg_cfg_ma_max),
+    .cut       (mbt_lim_cut)
+);

@@ -109,6 +109,15 @@ module mbt_mod_sva (
   ))
   else $error("a field other than MAREQ changed");
 
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_mod_rec_valid && mbt_mod_rec[232+:16] == 16'hFFFF);
+  c_window_inside :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_mod_weight < 16'h8000);
+
 endmodule
 
 bind mbt_mod mbt_mod_sva u_mbt_mod_sva (

@@ -158,6 +158,24 @@ module mbt_reg_sva #(
       (int_status & int_enable) != 6'd0
   ));
 
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_access_after_reset :
+  cover property (@(posedge clk) $past(!rst_n) && rst_n && mbt_psel && mbt_penable);
+  c_first_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_reg_cfg_load && mbt_reg_heat_init);
+  c_enable_clears_history :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_cfg_load && mbt_reg_hist_clear && !mbt_reg_heat_init);
+  c_commit_done :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_commit_done);
+  c_disable_at_attach :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $fell(mbt_reg_enable) && $past(mbt_ang_commit_attached));
+  c_event_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(int_status[1]));
+
 endmodule
 
 bind mbt_reg mbt_reg_sva #(
@@ -237,4 +255,77 @@ bind mbt_reg mbt_reg_sva #(
     .src_pop(u_evt.src_pop),
     .evt_pop(evt_pop),
     .evt_empty(evt_empty)
+);
+
+// ----------------------------------------------------------------------------
+// Refusal coverage
+// ----------------------------------------------------------------------------
+module mbt_reg_valid_cov (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        val_done,
+    input logic [15:0] val_reasons
+);
+
+  c_min_max :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[0]);
+  c_min_power :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[1]);
+  c_min_heat :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[2]);
+  c_min_budget :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[3]);
+  c_fb_range :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[4]);
+  c_fb_power :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[5]);
+  c_fb_heat :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[6]);
+  c_fb_budget :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[7]);
+  c_budget_lowered :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[9]);
+  c_static_range :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[10]);
+  c_heat_below :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[11]);
+  c_not_drained :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[12]);
+
+endmodule
+
+bind mbt_reg mbt_reg_valid_cov u_mbt_reg_valid_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .val_done   (val_done),
+    .val_reasons(val_reasons)
+);
+
+module mbt_reg_apb_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       refused,
+    input logic [2:0] code
+);
+
+  c_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && code == 3'd0);
+  c_read_only :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && code == 3'd1);
+  c_strobe :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && code == 3'd2);
+  c_static_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && code == 3'd3);
+  c_shadow_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && code == 3'd4);
+  c_command :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && code == 3'd5);
+
+endmodule
+
+bind mbt_reg_apb mbt_reg_apb_cov u_mbt_reg_apb_cov (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .refused(mbt_reg_apb_evt_push),
+    .code   (refuse_code)
 );
