@@ -21,24 +21,33 @@ reference (``mbt_zrf``) work on that record while log and reduce still process
 the samples, and ``mbt_view_join`` pairs each record with its metric. Fit,
 modulation, limiter, checker and link then follow in series.
 
-The following table lists the units and the latency that each may use, as
-budgeted from the last sample beat to the first byte of the frame.
+The following table lists the units, the latency that each may use from the
+budget of the last sample beat to the first byte of the frame, and the fixed
+latency of the design. Each unit's section of the specification defines the
+point its latency is counted from.
 
-=============  ==========================  ================
-Unit           Module                      Latency budget
-=============  ==========================  ================
-ingest         ``mbt_ing``                 8
-log            ``mbt_log``                 16
-reduce         ``mbt_red``                 16
-angle          ``mbt_ang``                 parallel to log and reduce
-z reference    ``mbt_zrf``                 parallel to log and reduce
-join           ``mbt_view_join``           1
-fit            ``mbt_fit``                 56
-modulation     ``mbt_mod``                 24
-limiter        ``mbt_lim``                 12
-checker        ``mbt_chk``                 12
-link           ``mbt_glk``                 8, plus 16 for a frame already on the link
-=============  ==========================  ================
+=============  ==================  ======  =====================================
+Unit           Module              Budget  Design
+=============  ==================  ======  =====================================
+ingest         ``mbt_ing``         8       6, sample beat to log input
+log            ``mbt_log``         16      12
+reduce         ``mbt_red``         16      6 after CLOSE
+angle          ``mbt_ang``         --      10, parallel to log and reduce
+z reference    ``mbt_zrf``         --      17, parallel to log and reduce
+join           ``mbt_view_join``   --      1
+fit            ``mbt_fit``         56      26
+modulation     ``mbt_mod``         24      17
+limiter        ``mbt_lim``         12      8
+checker        ``mbt_chk``         12      6
+link           ``mbt_glk``         8       2 with the link idle
+frame on link  ``mbt_glk``         16      17 at most from the record
+margin                             24
+total                              192
+=============  ==================  ======  =====================================
+
+The sum on the main path is 85 cycles with the link idle and at most 100
+with a frame or a resend already on the link. The top-level tests measure the
+largest latency seen over every test (``make test``, test ``top_latency``).
 
 Angle runs on the record that ingest emits with the last beat, not on the
 header words as they arrive. The CRC verdict that decides whether the header
@@ -122,7 +131,9 @@ The shadow set (``mbt_reg_shd_*``) and the derived constants
 are free to change otherwise. A unit that uses them keeps its own active copy,
 loaded on ``mbt_reg_cfg_load`` (the cycle an enable succeeds, with nothing in
 flight) and when a record with ``MBT_FLG_COMMIT`` set enters the unit. The
-record that carries the flag is processed with the new values.
+record that carries the flag is processed with the new values. The limiter
+loads its copy of the fallback when that record leaves it instead, so that
+limiter and checker change their slew reference rule at the same view.
 
 Angle sets the commit flag on the first view of a rotation while
 ``mbt_reg_commit_armed`` is high and pulses ``mbt_ang_commit_attached``. The

@@ -1,0 +1,154 @@
+=====================================
+Maybole-ATCM design review findings
+=====================================
+
+.. ===========================================================================
+.. design_review.rst : review findings, fixes and covering tests
+.. ===========================================================================
+
+1 Findings
+==========
+
+The plan of the block was reviewed against the requirements before any RTL
+was written, by working concrete cases through it. The following table keeps
+each fault that was shown with a failing case, its severity, the fix now in
+the design, and the tests that cover it. Test names are those of
+``make test``. Top-level tests run in both builds, and the name is given
+without the build suffix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Budget in the first rotation. N = 1,200, min 20 mA, B = 120,000 mA
+       views, reference 200 mA. At view 600 the cap B − S reaches 0, the min
+       floor forces 20 mA and the window sum exceeds B, so the checker trips
+       in an ordinary scan.
+     - Invariant broken
+     - A history clear sets S = (N − 1)·min in limiter and checker and counts
+       every slot not written since the clear as min when it leaves the
+       window, so min is feasible from the first view.
+     - ``top_dr1_budget``, limiter and checker unit tests
+   * - DR-2
+     - Disable and enable in mid-scan with the budget binding and the last
+       setpoint at 50 mA. Empty rings and an unslewed first command let the
+       next window sum to nearly 2B.
+     - Slew and budget broken
+     - Limiter and checker history survives disable and enable and is
+       cleared only by reset, a clear command, or an enable that changes N
+       or the active kV entry. A clear sets the slew reference to min. No
+       command is exempt from slew. Lowering the budget over a kept history
+       is refused.
+     - ``top_enable_disable``, ``reg_valid``
+   * - DR-3
+     - Safe state entered with frames outstanding or queued. Resends went out
+       byte for byte and queued frames kept their normal setpoints.
+     - Fallback rule broken
+     - Each frame is formed as it starts. Frames that start in safe state,
+       and records queued at entry, carry the lower of their setpoint and
+       the fallback with SAFE set. The slew reference drops to the lower of
+       its value and the fallback on entry.
+     - ``top_safe_queue``, ``top_safe_backward``, link unit tests
+   * - DR-4
+     - A commit armed late in a rotation, then disable. The carrying record
+       never reached the link, the shadow set stayed locked and a changed
+       kV made the old fallback invalid.
+     - Deadlock until reset
+     - Disable cancels an armed commit, software can cancel it before it is
+       attached, and a commit completes when its record enters the link
+       queue.
+     - ``top_commit``, ``top_commit_budget``, ``reg_commit``
+   * - DR-5
+     - A view ends one beat early. The watchdog restarted only on accepted
+       views and tripped although framing errors must not cause safe state.
+     - False safe state
+     - Packets of 21 beats or more are accepted, a wrong length is flagged
+       like a CRC failure, runts are dropped and logged, and the watchdog
+       restarts at the end of every accepted view.
+     - ``top_errors``, ``ing_framing``
+   * - DR-6
+     - Readback monitor with d = 64 or 256 and a loop latency of at most 31
+       frames compared the current with a setpoint far from the one in the
+       tube and tripped every quarter rotation.
+     - False safe state
+     - L ranges from 0 to 511 frames, set to d − 1 plus the generator lag,
+       with a 1,024-entry history of final setpoints in one RAM macro, so every L
+       up to 511 is compared.
+     - ``top_dr6_readback``, ``top_safe_readback``, link unit tests
+   * - DR-7
+     - Cooling as (H·k_cool) >> 16 cannot express anode time constants of
+       minutes at 19,200 views per second.
+     - Heat limit on paper only
+     - k_cool is a 32-bit fraction applied as (H·k_cool) >> 32 in limiter,
+       checker and validation.
+     - ``top_dr7_heat``, ``top_heat_cooling``
+   * - DR-8
+     - 21-beat views back to back. With 12 + 12 cycles of latency the final
+       setpoint of one view was not back before the next view needed it.
+     - False safe state
+     - Every term that does not depend on the previous final setpoint is
+       precomputed, and the loop from one final setpoint to the next is at
+       most 14 cycles.
+     - ``top_dr8_slew``, limiter and checker unit tests
+   * - DR-9
+     - Cramer's rule on sums scaled by one common shift turns the count to 0
+       or needs 40-bit operands.
+     - Fit never usable
+     - The sums are brought to one binary point, then scaled by one power of
+       two chosen from the count, so 18-bit operands suffice.
+     - ``top_axial``, ``top_prediction``, fit unit tests
+   * - R-1
+     - A history clear after a kV change reloaded the initial heat, so a hot
+       anode was modelled as cold in both limiter and checker.
+     - Heat limit broken
+     - Heat is loaded from the initial-heat register only at the first
+       enable after reset and carries over every clear. While disabled it
+       keeps cooling once per view period. A heat limit below the present
+       heat is refused.
+     - ``top_dr7_heat``, ``top_heat_cooling``, ``reg_valid``, ``reg_commit``
+   * - R-2
+     - A commit cancelled after angle had attached it let limiter and
+       checker load an unvalidated budget, or split the units between two
+       sets.
+     - Commit rule broken
+     - A cancel is accepted only before attachment. After it the shadow set
+       and derived constants stay locked until the record enters the link
+       queue, also while disabled.
+     - ``top_commit_budget``, ``reg_commit``, ``ang_unit``
+   * - R-3
+     - Disable in the middle of an accepted view, then a quick reconfigure
+       and enable. The view finished under the new settings and gain-table
+       writes met ingest's reads.
+     - Wrong frame, RAM collision
+     - Static and table writes, history clear and enable wait until the
+       block has drained. The watchdog ends an unfinished view as a framing
+       error.
+     - ``top_disable_drain``, ``reg_apb``, ``ing_framing``
+   * - R-4
+     - After a safe-state clear with the DAS still stopped, the watchdog was
+       past its threshold and never fired again.
+     - Silent loss of a safety cause
+     - The watchdog runs whenever enabled and restarts at enable, at the end
+       of a packet already in progress at enable, and at every clear.
+     - ``top_safe_watchdog``, ``top_watchdog_idle``, ``top_halt_timeout``
+   * - R-5
+     - Safe state entered with three 800 mA records queued, then cleared
+       while the first lowered frame was sent. The next frame jumped back to
+       800 mA.
+     - Slew broken
+     - On entry every queued record is lowered for good to the lower of its
+       setpoint and the fallback, with SAFE set.
+     - ``top_safe_queue``, link unit tests
+   * - R-6
+     - One CRC-bad view between two good ones doubled the couch step, so the
+       z reference was read 12.8 mm too far along the patient.
+     - Wrong current, no flag
+     - The couch step is updated only from two good views that are
+       consecutive accepted views.
+     - ``top_zref_bad_view``, ``zrf_unit``
