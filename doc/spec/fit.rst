@@ -195,7 +195,7 @@ The steps are exact integer arithmetic in the order below.
 6. Reciprocal of D' when D' > 0. E is the position of the leading one of D'
    (bitlength(D') - 1). The mantissa M is D' >> (E - 17) for E >= 17 and
    D' << (17 - E) otherwise, so 2^17 <= M < 2^18. The seed is
-   Y0 = ROM[M[16:9]] from a 256-entry table with
+   Y0 = ROM[M[16:9]] from a 256-entry table with::
 
        ROM[i] = round(2^34 / (2^17 + 512*i + 256))
 
@@ -302,13 +302,13 @@ receives, and ingest sends none while the block is disabled.
 The following table gives the timing constants, which are defined in
 ``mbt_fit_defs.vh``.
 
-==================  =====  ==================================================
-Constant            Value  Meaning
-==================  =====  ==================================================
-``MBT_FIT_LAT``     26     input record valid to output record valid
-``MBT_FIT_II``      8      smallest spacing of input records
-``MBT_FIT_SUM_LAT`` 7      input record valid to the sums of that record
-==================  =====  ==================================================
+===================  =====  ==================================================
+Constant             Value  Meaning
+===================  =====  ==================================================
+``MBT_FIT_LAT``      26     input record valid to output record valid
+``MBT_FIT_II``       8      smallest spacing of input records
+``MBT_FIT_SUM_LAT``  7      input record valid to the sums of that record
+===================  =====  ==================================================
 
 Records arrive at least 21 cycles apart, so the interval is met with margin.
 The ring accesses and the two angles through ``mbt_sincos`` take three
@@ -323,7 +323,7 @@ The arithmetic above is exact as specified, so the reference model reproduces
 P_fit and ``PPRED`` bit for bit. Against the least-squares fit in float64 of
 the same window (numpy.linalg.lstsq on the terms 1, c/2^14 and s/2^14 of the
 valid entries, with the metrics in Q4.12 units, evaluated at ``PCOS`` and
-``PSIN``) the error of P_fit, in LSB of Q4.12, is bounded by
+``PSIN``) the error of P_fit, in LSB of Q4.12, is bounded by::
 
     |P_fit - P_ls| <= (1 + P_ls / 8192) * max(6, 1.5 / rho)
 

@@ -426,7 +426,7 @@ first frame. The same properties are the assertions ``a_in_order``,
 ``a_no_loss`` and ``a_latency`` of the bound checker, which run in every unit
 test. The proofs are run as follows.
 
-.. code-block:: none
+::
 
    cd formal/glk
    sby -f --prefix ../../build/glk/formal/glk_frames glk_frames.sby order
