@@ -207,7 +207,7 @@ The steps are exact integer arithmetic in the order below.
        Y1 = Y0 + ((Y0*R') >> 25)        (arithmetic)
        Y  = min(Y1, 2^17 - 1)
 
-7. Fit value in Q4.12. With G = N'*Y (35 bits signed) and
+7. Fit value in Q4.12. With G = N' x Y (35 bits signed) and
    k = E + 15 - q2 - q3::
 
        P_fit = 0                               when G <= 0
