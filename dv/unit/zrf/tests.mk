@@ -29,3 +29,14 @@ test-zrf_off: $(ZRF_BUILD)/off/Vtb_zrf
 	$(RUN_TEST) zrf_off $(RESULTS) $(TEST_TIMEOUT) \
 	  $(ZRF_BUILD)/off/Vtb_zrf $(VL_RUN) +stim=$(ZRF_BUILD)/off/stim.hex \
 	  +exp=$(ZRF_BUILD)/off/exp.hex +rd=$(ZRF_BUILD)/off/rd.hex +counts=$(ZRF_BUILD)/off/counts.txt
+
+# Table read data cleared by reset, without a reference model
+TESTS += zrf_clear
+
+$(ZRF_BUILD)/clear/Vtb_zrf_clear: $(ZRF_RTL) $(ZRF_SVA) dv/unit/zrf/tb_zrf_clear.sv
+	mkdir -p $(ZRF_BUILD)/clear
+	$(VERILATOR) $(VL_SIM) --Mdir $(ZRF_BUILD)/clear --top-module tb_zrf_clear \
+	  $(ZRF_RTL) $(ZRF_SVA) dv/unit/zrf/tb_zrf_clear.sv -o Vtb_zrf_clear >$(ZRF_BUILD)/clear/build.log 2>&1
+
+test-zrf_clear: $(ZRF_BUILD)/clear/Vtb_zrf_clear
+	$(RUN_TEST) zrf_clear $(RESULTS) $(TEST_TIMEOUT) $(ZRF_BUILD)/clear/Vtb_zrf_clear $(VL_RUN)
