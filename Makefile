@@ -37,9 +37,18 @@ include dv/mutants/mutants.mk
 include model/model.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test elab formal coverage mutants model synth pnr clean
+.PHONY: all ci lint test elab formal formal-long coverage mutants model synth pnr clean
 
 all: lint test elab
+
+# Everything CI runs, in order
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) -j $(JOBS) formal
+	$(MAKE) mutants
+	$(MAKE) coverage
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -75,14 +84,19 @@ elab:
 # Each entry is unit:file:task. sby resolves its [files] from the folder of
 # the .sby file, so every run starts there. Tasks that did not finish within
 # the run limit are listed as known issues and are not run here.
+# formal-long holds the runs that take about half an hour of one core each,
+# which is too long for every landing. They run before a release.
 FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
-               chk:chk:safe chk:chk:caps2_short chk:chk:caps16_short \
-               lim:lim_bound:fixed
+               chk:chk:safe chk:chk:caps2_short lim:lim_bound:fixed
+FORMAL_LONG_RUNS := chk:chk:caps16_short
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
 	@echo "formal: $(words $(FORMAL_RUNS)) runs passed"
+
+formal-long: $(addprefix formal-,$(subst :,.,$(FORMAL_LONG_RUNS)))
+	@echo "formal-long: $(words $(FORMAL_LONG_RUNS)) runs passed"
 
 formal-%:
 	@mkdir -p $(FORMAL_OUT)

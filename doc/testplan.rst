@@ -503,9 +503,10 @@ CP-GLK-15  ``mbt_glk_sva.c_stall``                          command byte held by
 CP-GLK-16  ``mbt_glk_acktab_cov.c_ack_at_deadline``         first ack in the exact deadline cycle
 CP-GLK-17  ``mbt_glk_acktab_cov.c_ack_after_deadline``      first ack one cycle after the deadline
 CP-GLK-18  ``mbt_glk_acktab_cov.c_ack_cancels_resend``      ack while the resend is pending
-CP-GLK-19  ``mbt_glk_acktab_cov.c_ack_at_resend_start``     ack in the cycle the resend starts
-CP-GLK-20  ``mbt_glk_acktab_cov.c_ack_at_resend_deadline``  resend ack in the exact deadline cycle
-CP-GLK-21  ``mbt_glk_acktab_cov.c_ack_at_resend_expiry``    ack lost exactly at the resend deadline
+CP-GLK-19  ``mbt_glk_acktab_cov.c_ack_at_resend_start``     ack in the cycle its resend would start, which
+                                                            cancels the start
+CP-GLK-20  ``mbt_glk_acktab_cov.c_ack_at_resend_deadline``  resend ack in its exact deadline cycle, on time
+CP-GLK-21  ``mbt_glk_acktab_cov.c_ack_at_resend_expiry``    resend ack one cycle after its deadline, lost
 CP-GLK-22  ``mbt_glk_acktab_cov.c_given_up``                resend deadline expired without ack
 CP-GLK-23  ``mbt_glk_acktab_cov.c_table_overflow``          ack table overflow
 CP-GLK-24  ``mbt_glk_acktab_cov.c_ack_late``                ack after the frame was given up

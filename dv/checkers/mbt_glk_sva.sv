@@ -230,11 +230,15 @@ module mbt_glk_acktab_cov (
     input logic        clk,
     input logic        rst_n,
     input logic        ack_hit,
-    input logic        ack_expire,
+    input logic [ 3:0] ack_slot,
     input logic [ 2:0] ack_state,
     input logic        ack_armed,
-    input logic [16:0] ack_timer,
-    input logic        ack_at_resend,
+    input logic [15:0] ack_timer,
+    input logic [15:0] expire,
+    input logic        rs_valid,
+    input logic [ 3:0] rs_slot,
+    input logic        tx_free,
+    input logic        q_empty,
     input logic        overflow,
     input logic        give_up,
     input logic        ack_late,
@@ -244,23 +248,39 @@ module mbt_glk_acktab_cov (
   localparam logic [2:0] WAIT1 = 3'd1;
   localparam logic [2:0] PEND = 3'd2;
   localparam logic [2:0] WAIT2 = 3'd3;
+  localparam logic [2:0] GONE = 3'd5;
 
-  // The ack reaches the table one cycle after the port, when the timer of
-  // its entry reads 1 for an ack in the deadline cycle itself.
+  // expiries of the previous cycle
+  logic [15:0] expire_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) expire_q <= '0;
+    else expire_q <= expire;
+  end
+
+  // An ack reaches the table one cycle after the port. One taken in the
+  // deadline cycle therefore meets the expiry, with the timer at 0, and one
+  // taken a cycle later meets the first cycle of PEND or GONE.
+  logic on_deadline, after_deadline;
+  assign on_deadline    = ack_armed && ack_timer == 16'd0;
+  assign after_deadline = expire_q[ack_slot];
+
+  // The cancelled start leaves the start signal low, so the resend that
+  // would have started is found from the link state instead.
+  logic ack_at_resend;
+  assign ack_at_resend = rs_valid && rs_slot == ack_slot && tx_free && q_empty;
+
   c_ack_at_deadline :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ack_hit && ack_state == WAIT1 && ack_armed && ack_timer == 17'd1);
+  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == WAIT1 && on_deadline);
   c_ack_after_deadline :
-  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == WAIT1 && ack_expire);
+  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == PEND && after_deadline);
   c_ack_cancels_resend :
   cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == PEND && !ack_at_resend);
   c_ack_at_resend_start :
   cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == PEND && ack_at_resend);
   c_ack_at_resend_deadline :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ack_hit && ack_state == WAIT2 && ack_armed && ack_timer == 17'd1);
+  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == WAIT2 && on_deadline);
   c_ack_at_resend_expiry :
-  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == WAIT2 && ack_expire);
+  cover property (@(posedge clk) disable iff (!rst_n) ack_hit && ack_state == GONE && after_deadline);
   c_given_up :
   cover property (@(posedge clk) disable iff (!rst_n) give_up);
   c_table_overflow :
@@ -272,17 +292,22 @@ module mbt_glk_acktab_cov (
 
 endmodule
 
-bind mbt_glk_acktab mbt_glk_acktab_cov u_mbt_glk_acktab_cov (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ack_hit      (ack_hit),
-    .ack_expire   (ack_expire),
-    .ack_state    (ack_state),
-    .ack_armed    (armed[ack_slot]),
-    .ack_timer    (timer[ack_slot]),
-    .ack_at_resend(mbt_glk_rs_start && (rs_slot_q == ack_slot)),
-    .overflow     (mbt_glk_overflow),
-    .give_up      (mbt_glk_give_up),
-    .ack_late     (mbt_glk_ack_late_s1),
-    .ack_unknown  (mbt_glk_ack_unknown_s1)
+// Bound on the link, whose free and queue state decide the resend start
+bind mbt_glk mbt_glk_acktab_cov u_mbt_glk_acktab_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ack_hit    (u_acktab.ack_hit),
+    .ack_slot   (u_acktab.ack_slot),
+    .ack_state  (u_acktab.ack_state),
+    .ack_armed  (u_acktab.armed[u_acktab.ack_slot]),
+    .ack_timer  (u_acktab.timer[u_acktab.ack_slot]),
+    .expire     (u_acktab.expire),
+    .rs_valid   (u_acktab.rs_valid_q),
+    .rs_slot    (u_acktab.rs_slot_q),
+    .tx_free    (tx_free),
+    .q_empty    (q_count == 3'd0),
+    .overflow   (table_overflow),
+    .give_up    (give_up),
+    .ack_late   (ack_late_s1),
+    .ack_unknown(ack_unknown_s1)
 );

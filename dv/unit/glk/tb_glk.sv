@@ -363,6 +363,16 @@ module tb_glk;
   bit rb_tready_seen;
   always @(posedge clk) rb_tready_seen <= rb_tready;
 
+  // cycles in which each sequence number was taken on the readback port
+  longint ack_taken[int][$];
+  always @(posedge clk) if (rst_n && rb_valid && rb_tready) ack_taken[int'(rb_user)].push_back(cyc);
+
+  function automatic bit taken_at(int seq, longint at);
+    if (!ack_taken.exists(seq)) return 0;
+    foreach (ack_taken[seq][i]) if (ack_taken[seq][i] == at) return 1;
+    return 0;
+  endfunction
+
   // ==========================================================================
   // Stimulus helpers
   // ==========================================================================
@@ -469,7 +479,7 @@ module tb_glk;
   // ==========================================================================
   task automatic test_deadline();
     int d;
-    int acked_first[] = '{0, 2, 6, 7};
+    int acked_first[] = '{0, 2, 6, 7, 10, 11};
     int resent[] = '{1, 3, 4, 5, 8, 9};
     int given_up[] = '{3, 4, 9};
     d = 40;
@@ -479,7 +489,7 @@ module tb_glk;
     // seq 1: first ack lost, resend acked in its exact deadline cycle
     delay_first[1] = -1;
     delay_resend[1] = d;
-    // seq 2: first ack one cycle late, in PEND before the resend can start
+    // seq 2: first ack one cycle late, cancels the resend in its start cycle
     delay_first[2] = d + 1;
     // seq 3: first ack lost, resend ack one cycle late
     delay_first[3] = -1;
@@ -497,13 +507,28 @@ module tb_glk;
     // seq 9: both acks lost
     delay_first[9] = -1;
     delay_resend[9] = -1;
-    for (int i = 0; i < 10; i++) begin
+    // seq 10: first ack takes effect as frame 11 leaves the link, which is
+    // the cycle the pending resend would start
+    delay_first[10] = d + 12;
+    for (int i = 0; i < 12; i++) begin
       send_rec(16'd3000 + 16'(i));
-      // record 7 arrives 53 cycles after record 6, so its frame is on the
-      // link from before the deadline of frame 6 until after that ack
-      idle((i == 6) ? 51 : 150);
+      // records 7 and 11 arrive 53 cycles after the one before, so their
+      // frames are on the link from before the deadline of frames 6 and 10
+      idle((i == 6 || i == 10) ? 51 : 150);
     end
     idle(400);
+
+    // acks taken in the intended cycles
+    if (!taken_at(0, last_byte[0] + d)) fail("ack of seq 0 not taken in its deadline cycle");
+    if (!resend_last.exists(1) || !taken_at(1, resend_last[1] + d))
+      fail("ack of the resend of seq 1 not taken in its deadline cycle");
+    if (!taken_at(2, last_byte[2] + d + 1)) fail("ack of seq 2 not taken a cycle after its deadline");
+    if (!resend_last.exists(3) || !taken_at(3, resend_last[3] + d + 1))
+      fail("ack of the resend of seq 3 not taken a cycle after its deadline");
+    if (!resend_offer.exists(8) || !taken_at(8, resend_offer[8] - 1))
+      fail("ack of seq 8 not taken in the start cycle of its resend");
+    if (!last_byte.exists(11) || !taken_at(10, last_byte[11] - 1))
+      fail("ack of seq 10 does not take effect in the last byte cycle of frame 11");
     foreach (acked_first[i])
       if (resend_seen.exists(acked_first[i]))
         fail($sformatf("seq %0d resent after its ack", acked_first[i]));
