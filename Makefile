@@ -36,6 +36,7 @@ include dv/top/tests.mk
 include dv/mutants/mutants.mk
 include model/model.mk
 include dv/coverage/coverage.mk
+include syn/syn.mk
 
 .PHONY: all ci lint test elab formal formal-long coverage mutants model synth pnr clean
 

@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# ============================================================================
+# check_layout.sh : verdict on one routed unit
+# ============================================================================
+# Usage: check_layout.sh <top> <flow work folder>
+
+top=$1
+work=$2
+logs=${work}/logs/asap7/${top}/base
+dir=${work}/signoff
+
+fail() {
+  echo "FAIL pnr ${top}: $*"
+  exit 1
+}
+
+for report in summary worst_setup worst_hold slack_WC_max slack_WC_min slack_BC_max slack_BC_min; do
+  [[ -s ${dir}/${report}.rpt ]] || fail "${report}.rpt missing or empty"
+done
+[[ -s ${logs}/5_2_route.log ]] || fail "detailed route log missing"
+
+# Router DRC count from the last detailed route iteration
+drc=$(grep -o 'Number of violations = [0-9]\+' "${logs}/5_2_route.log" | tail -1 | grep -o '[0-9]\+$')
+routed=$(sed -n 's/^design routed \([01]\)$/\1/p' "${dir}/summary.rpt")
+cells=$(sed -n 's/^cell count \([0-9]\+\)$/\1/p' "${dir}/summary.rpt")
+setup=$(sed -n 's/^worst slack max \(-\?[0-9.]\+\)$/\1/p' "${dir}/worst_setup.rpt")
+hold=$(sed -n 's/^worst slack min \(-\?[0-9.]\+\)$/\1/p' "${dir}/worst_hold.rpt")
+
+[[ -n ${drc} ]] || fail "router violation count not found"
+[[ -n ${routed} ]] || fail "routing state not found"
+[[ -n ${cells} ]] || fail "cell count not found"
+[[ -n ${setup} && -n ${hold} ]] || fail "worst slack not found"
+
+# Worst slack of each corner and check
+declare -A corner_slack
+for corner in WC BC; do
+  for check in max min; do
+    value=$(grep -o -- '-\?[0-9]\+\.[0-9]' "${dir}/slack_${corner}_${check}.rpt" | sort -g | head -1)
+    [[ -n ${value} ]] || fail "no slack in slack_${corner}_${check}.rpt"
+    corner_slack[${corner}_${check}]=${value}
+  done
+done
+
+printf '%-10s %s\n' "top" "${top}" "cells" "${cells}" "routed" "${routed}" \
+  "drc" "${drc}" "setup_WC" "${corner_slack[WC_max]}" "setup_BC" "${corner_slack[BC_max]}" \
+  "hold_WC" "${corner_slack[WC_min]}" "hold_BC" "${corner_slack[BC_min]}" | tee "${dir}/verdict.txt"
+
+[[ ${routed} == 1 ]] || fail "unrouted nets"
+[[ ${drc} == 0 ]] || fail "${drc} router DRC violations"
+for key in "${!corner_slack[@]}"; do
+  [[ ${corner_slack[${key}]} != -* ]] || fail "negative slack ${corner_slack[${key}]} ps (${key})"
+done
+[[ ${setup} != -* && ${hold} != -* ]] || fail "negative slack over all corners"
+echo "PASS pnr ${top}: routed, no router DRC violation, setup and hold met at WC and BC"

@@ -1,0 +1,69 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for ASAP7
+# ============================================================================
+# One configuration serves the full design and every unit. MBT_TOP selects
+# the top module and defaults to mbt_top. MBT_PARTIAL lets a unit build
+# while the file lists of other units are still missing.
+
+MBT_TOP     ?= mbt_top
+MBT_PARTIAL ?=
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(MBT_TOP)
+export DESIGN_NICKNAME = $(MBT_TOP)
+
+export MBT_SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export MBT_ROOT     := $(abspath $(MBT_SYN_DIR)/..)
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+export VERILOG_FILES := $(shell $(MBT_SYN_DIR)/filelist.py \
+                          $(MBT_ROOT)/rtl/mbt_default.f --top $(MBT_TOP) \
+                          $(if $(MBT_PARTIAL),--partial))
+export VERILOG_INCLUDE_DIRS = $(MBT_ROOT)/rtl/include
+export VERILOG_DEFINES      = -DMBT_ASAP7_MACROS
+export SDC_FILE             = $(MBT_SYN_DIR)/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# The fit's reciprocal seed ROM (256 x 17 bits) is inferred as a read-only
+# memory above the default 4,096-bit limit and is mapped to logic. The limit
+# is raised for it, and check_memories.py still refuses any RAM array in
+# logic over 4,096 bits, because those must go to the macros.
+export SYNTH_MEMORY_MAX_BITS = 12288
+
+# ----------------------------------------------------------------------------
+# RAM macros
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 2 2
+
+# Hold is repaired on estimated parasitics before detailed routing, and the
+# extracted parasitics of the routed layout cost a few picoseconds of hold
+# slack at BC. The repair therefore aims 10 ps past zero. A larger margin
+# runs into the hold buffer limit of the repair (20 % of the cells) in
+# mbt_red, whose boxcar window is one long shift register.
+export HOLD_SLACK_MARGIN = 10

@@ -1,0 +1,113 @@
+# ============================================================================
+# syn.mk : synthesis, timing and layout targets
+# ============================================================================
+# Included from the root Makefile. Every flow result goes to build/syn/.
+
+BUILD       ?= build
+SYN_BUILD   ?= $(BUILD)/syn
+SYN_CORES   ?= 2
+PYTHON      ?= python3
+SYN_CONFIG  := $(abspath syn/config.mk)
+SYN_UNITS   := mbt_ing mbt_log mbt_red mbt_ang mbt_zrf mbt_fit mbt_mod \
+               mbt_lim mbt_chk mbt_glk mbt_reg
+PNR_UNITS   ?= $(SYN_UNITS)
+
+export TMPDIR := /tmp
+
+# Flow call for one top: $(1) top module, then extra make arguments
+syn_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+             DESIGN_CONFIG=$(SYN_CONFIG) \
+             WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) \
+             MBT_TOP=$(1) NUM_CORES=$(SYN_CORES)
+
+# ----------------------------------------------------------------------------
+# Synthesis and slow-corner timing before placement
+# ----------------------------------------------------------------------------
+# $(1) top module, $(2) set to allow units that have not landed yet
+define syn_run
+	@test -n "$(FLOW_HOME)" || { echo "FAIL synth $(1): FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SYN_BUILD)/$(1)
+	mkdir -p $(SYN_BUILD)/$(1)
+	$(call syn_flow,$(1)) MBT_PARTIAL=$(2) synth \
+	  > $(SYN_BUILD)/$(1)/synth.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/$(1)/synth.log; echo "FAIL synth $(1): synthesis failed"; exit 1; }
+	$(PYTHON) syn/check_memories.py \
+	  $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/mem.json
+	$(call syn_flow,$(1)) MBT_PARTIAL=$(2) run \
+	  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta \
+	  MBT_STA_DIR=$(abspath $(SYN_BUILD)/$(1)/sta) CORNERS= \
+	  > $(SYN_BUILD)/$(1)/sta.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/$(1)/sta.log; echo "FAIL synth $(1): timing run failed"; exit 1; }
+	@bash syn/check_timing.sh $(1) $(SYN_BUILD)/$(1)/sta
+endef
+
+.PHONY: synth synth-unit pnr gl-reset gl-red
+
+synth:
+	$(call syn_run,mbt_top,)
+
+synth-unit:
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL synth-unit: UNIT must be one of $(SYN_UNITS)"; exit 1; }
+	$(call syn_run,$(UNIT),1)
+
+# ----------------------------------------------------------------------------
+# Layout, unit by unit
+# ----------------------------------------------------------------------------
+# Outside CI only. Each unit runs the stock flow to the final report and is
+# then checked for routing, DRC and setup and hold slack at both corners.
+pnr: gl-reset $(addprefix pnr-,$(PNR_UNITS)) $(if $(filter mbt_red,$(PNR_UNITS)),gl-red)
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr $*: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(filter $*,$(SYN_UNITS))" || { echo "FAIL pnr $*: not one of $(SYN_UNITS)"; exit 1; }
+	rm -rf $(SYN_BUILD)/pnr_$*
+	mkdir -p $(SYN_BUILD)/pnr_$*
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
+	  WORK_HOME=$(abspath $(SYN_BUILD)/pnr_$*) MBT_TOP=$* NUM_CORES=$(SYN_CORES) \
+	  finish > $(SYN_BUILD)/pnr_$*/flow.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/pnr_$*/flow.log; echo "FAIL pnr $*: flow failed"; exit 1; }
+	$(PYTHON) syn/check_memories.py $(SYN_BUILD)/pnr_$*/results/asap7/$*/base/mem.json
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
+	  WORK_HOME=$(abspath $(SYN_BUILD)/pnr_$*) MBT_TOP=$* NUM_CORES=$(SYN_CORES) \
+	  run RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=signoff \
+	  MBT_SIGNOFF_DIR=$(abspath $(SYN_BUILD)/pnr_$*/signoff) \
+	  > $(SYN_BUILD)/pnr_$*/signoff.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/pnr_$*/signoff.log; echo "FAIL pnr $*: timing run failed"; exit 1; }
+	@bash syn/check_layout.sh $* $(abspath $(SYN_BUILD)/pnr_$*)
+
+# ----------------------------------------------------------------------------
+# Gate-level reset check
+# ----------------------------------------------------------------------------
+# The netlist of make synth, and the routed netlist of mbt_red, are
+# simulated from X in Icarus with the PDK's cell models and the project's
+# own model of the RAM macro.
+IVERILOG    ?= iverilog
+VVP         ?= vvp
+GL_NETLIST  ?= $(SYN_BUILD)/mbt_top/results/asap7/mbt_top/base/1_2_yosys.v
+GL_RED      ?= $(SYN_BUILD)/pnr_mbt_red/results/asap7/mbt_red/base/6_final.v
+GL_MODELS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v) \
+               syn/gl/fakeram7_2048x39.v
+
+gl-reset:
+	@test -s $(GL_NETLIST) || { echo "FAIL gl reset: $(GL_NETLIST) missing, run make synth first"; exit 1; }
+	mkdir -p $(SYN_BUILD)/gl
+	$(IVERILOG) -g2005 -o $(SYN_BUILD)/gl/mbt_top_gl.vvp -s mbt_top_gl_tb \
+	  syn/gl/mbt_top_gl_tb.v $(GL_NETLIST) $(GL_MODELS) \
+	  > $(SYN_BUILD)/gl/compile.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gl/compile.log; echo "FAIL gl reset: compile failed"; exit 1; }
+	$(VVP) -n $(SYN_BUILD)/gl/mbt_top_gl.vvp > $(SYN_BUILD)/gl/sim.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gl/sim.log; echo "FAIL gl reset: simulation failed"; exit 1; }
+	@grep '^ERROR\|^PASS\|^FAIL' $(SYN_BUILD)/gl/sim.log
+	@grep -q '^PASS gl reset' $(SYN_BUILD)/gl/sim.log
+
+gl-red:
+	@test -s $(GL_RED) || { echo "FAIL gl reset mbt_red: $(GL_RED) missing, run make pnr-mbt_red first"; exit 1; }
+	mkdir -p $(SYN_BUILD)/gl
+	$(IVERILOG) -g2005 -o $(SYN_BUILD)/gl/mbt_red_gl.vvp -s mbt_red_gl_tb \
+	  syn/gl/mbt_red_gl_tb.v $(GL_RED) $(GL_MODELS) \
+	  > $(SYN_BUILD)/gl/compile_red.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gl/compile_red.log; echo "FAIL gl reset mbt_red: compile failed"; exit 1; }
+	$(VVP) -n $(SYN_BUILD)/gl/mbt_red_gl.vvp > $(SYN_BUILD)/gl/sim_red.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gl/sim_red.log; echo "FAIL gl reset mbt_red: simulation failed"; exit 1; }
+	@grep '^ERROR\|^PASS\|^FAIL' $(SYN_BUILD)/gl/sim_red.log
+	@grep -q '^PASS gl reset mbt_red' $(SYN_BUILD)/gl/sim_red.log
