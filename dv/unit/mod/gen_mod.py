@@ -125,6 +125,17 @@ def build(seed):
         b.record(16, 4096, 0x4000, start, commit=True)
         b.window_edges(cfg)
 
+    # exact binary fractions of an even ramp
+    # Each distance makes one divider step land exactly on the ramp width, where
+    # the quotient bit must be set and the remainder cleared.
+    cfg = dict(ma_ref=0xFFFF, gamma=0x4000, p_ref=0x2000, start=5000, width=100000,
+               ramp=24000, floor=0)
+    b.shadow(5, **cfg)
+    b.record(16, cfg["p_ref"], 0x4000, cfg["start"], commit=True)
+    for edge in (12000, 6000, 18000, 3000, 15000, 375):
+        for offset in (edge, cfg["width"] - edge):
+            b.record(16, cfg["p_ref"], 0x4000, cfg["start"] + offset)
+
     # reset with records in flight, then a record in the first cycle
     b.random_records(20)
     b.ops.append(dict(op=OP_RESET, gap=6))
