@@ -3,7 +3,7 @@
 # ============================================================================
 
 MUTANT_JOBS    ?= 2
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants
 
