@@ -145,11 +145,10 @@ misses, which are listed by seq and error in the test log.
   (`fit_sums.sby metric`). The cap proofs fix N and use power-of-two heat
   coefficients. The link proofs are bounded (depth 40 and 45) with the
   command link always ready.
-- Mutants: the rows of angle, limiter and checker are not in `make mutants`
-  yet. M09 (angle) and M19 (limiter) survive their tests; both are reset
-  values of pipeline registers that are reloaded before use, but their eqy
-  proofs did not finish. The checker's M21 proof passed when run alone and
-  has not yet been confirmed through the mutant runner.
+- Mutants: the rows of angle and limiter are not in `make mutants` yet.
+  M09 (angle) and M19 (limiter) survive their tests; both are reset values
+  of pipeline registers that are reloaded before use, but their eqy proofs
+  did not finish.
 - The checker's safe setpoint uses the limiter's heat-bound module, so a
   fault in that module is not caught by diversity. The checker's heat test
   itself is separate and exact.
