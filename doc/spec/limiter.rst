@@ -176,6 +176,14 @@ setpoint of the previous view has been applied:
 7. Cap cut. ``FLAGS.CAP_CUT`` is set when MALIM < lo, which happens only when
    an upper cap cuts below the downward slew limit. The flag is never cleared
    by the limiter.
+8. Bound code. FLAGS bits 14:12 are overwritten with the code of the limit
+   that decided MALIM. It is ``MBT_BOUND_FLOOR`` (5) when min(v, u) < min.
+   Otherwise, when u < v, it is the code of the first of max
+   (``MBT_BOUND_MAX``, 1), P_m (``MBT_BOUND_POWER``, 2), h
+   (``MBT_BOUND_HEAT``, 3) and b (``MBT_BOUND_BUDGET``, 4) that equals u.
+   Otherwise it is ``MBT_BOUND_NONE`` (0). The code is used by the
+   per-rotation statistics (section 11.13) and is cleared by the link, so it
+   never appears in a frame.
 
 The heat cap needs no division. The anode heat after the view would be
 δ(H) + a(m), and H = δ(H') + a(fsnap) where H' is the heat before the last

@@ -82,9 +82,11 @@ The CRC equals ``zlib.crc32`` of the 12 payload bytes. The link forms it with
 step(step(step(32'hFFFFFFFF, word0), word1), word2), one step per cycle in the
 three cycles after the frame starts, which is long before byte 12 is due.
 
-The flags of a new frame are the record's FLAGS with ``MBT_FLG_RESEND``
-cleared. Apart from ``MBT_FLG_COMMIT`` the link acts on no flag, so the
-record of a CRC-bad view is sent like any other. A resend carries the words
+The flags of a new frame are the record's FLAGS with ``MBT_FLG_RESEND`` and
+bits 15:12 cleared. Bits 14:12 of a record carry the limiter's bound code
+(section 10.8.5), which is used inside the block only. Apart from
+``MBT_FLG_COMMIT`` the link acts on no flag, so the record of a CRC-bad view
+is sent like any other. A resend carries the words
 of the frame as sent, with ``MBT_FLG_RESEND`` set and the CRC formed again.
 The safe-state rules of 10.10.4 apply to both.
 

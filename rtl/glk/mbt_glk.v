@@ -116,7 +116,7 @@ module mbt_glk #(
   wire                    ref_ok_in;
 
   assign sp_in = (mbt_chk_safe && (rec_sp > fallback_in)) ? fallback_in : rec_sp;
-  assign flags_in = (rec_flags & ~RESEND_MASK) | (mbt_chk_safe ? SAFE_MASK : {MBT_FLAGS_W{1'b0}});
+  assign flags_in = (rec_flags & MBT_FLG_SENT_MASK & ~RESEND_MASK) | (mbt_chk_safe ? SAFE_MASK : {MBT_FLAGS_W{1'b0}});
   assign ref_ok_in = (rx_count >= {1'b0, mbt_reg_cfg_loop_latency});
 
   always @(posedge clk or negedge rst_n) begin

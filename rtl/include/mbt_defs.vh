@@ -105,6 +105,19 @@ localparam MBT_FLG_ROT_START    = 8;   // first view of a rotation
 localparam MBT_FLG_COMMIT       = 9;   // carries a committed register set
 localparam MBT_FLG_OPP_USED     = 10;  // opposite view entered the prediction
 localparam MBT_FLG_FIT_USED     = 11;  // harmonic fit entered the prediction
+localparam MBT_FLG_BOUND_LSB    = 12;  // limiter bound code, internal, never sent
+localparam MBT_FLG_BOUND_W      = 3;
+localparam MBT_FLG_SENT_MASK    = 16'h0FFF;  // flag bits a frame may carry
+
+// ----------------------------------------------------------------------------
+// Limiter bound codes (FLAGS bits 14:12 of a record)
+// ----------------------------------------------------------------------------
+localparam MBT_BOUND_NONE     = 3'd0;  // request or slew window decided
+localparam MBT_BOUND_MAX      = 3'd1;
+localparam MBT_BOUND_POWER    = 3'd2;
+localparam MBT_BOUND_HEAT     = 3'd3;
+localparam MBT_BOUND_BUDGET   = 3'd4;
+localparam MBT_BOUND_FLOOR    = 3'd5;  // min of the active kV raised the value
 
 // ----------------------------------------------------------------------------
 // Safe-state causes
@@ -139,6 +152,7 @@ localparam MBT_EVT_ENABLE_REF   = 8'h0C;  // data: refusal reasons
 localparam MBT_EVT_SAFE_CLEAR   = 8'h0D;  // data: cause bits cleared
 localparam MBT_EVT_SAFE_REDUCED = 8'h0E;  // data: {fallback, sent}
 localparam MBT_EVT_CHK_FAIL     = 8'h0F;  // data: {failed checks, command}
+localparam MBT_EVT_ROT_CLOSE    = 8'h10;  // data: {partial, rotation count}
 
 // ----------------------------------------------------------------------------
 // Validation refusal reasons

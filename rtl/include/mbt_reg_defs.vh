@@ -71,11 +71,30 @@ localparam MBT_RA_BUDGET           = 10'h08E;
 localparam MBT_RA_FALLBACK         = 10'h08F;
 localparam MBT_RA_RB_TOL           = 10'h090;
 localparam MBT_RA_RB_COUNT         = 10'h091;
+localparam MBT_RA_OPP_WEIGHT       = 10'h092;
 localparam MBT_RA_DRV_PCAP_MA      = 10'h0C0;
 localparam MBT_RA_DRV_HEAT_RECIP_LO = 10'h0C1;
 localparam MBT_RA_DRV_HEAT_RECIP_HI = 10'h0C2;
 localparam MBT_RA_DRV_NOM_INCR     = 10'h0C3;
 localparam MBT_RA_DRV_WINDOW       = 10'h0C4;
+localparam MBT_RA_STAT_ROTATIONS   = 10'h100;
+localparam MBT_RA_STAT_INFO        = 10'h101;
+localparam MBT_RA_STAT_VIEWS       = 10'h102;
+localparam MBT_RA_STAT_ERRORS      = 10'h103;
+localparam MBT_RA_STAT_FRAMES      = 10'h104;
+localparam MBT_RA_STAT_ACKS        = 10'h105;
+localparam MBT_RA_STAT_MONITOR     = 10'h106;
+localparam MBT_RA_STAT_PRED        = 10'h107;
+localparam MBT_RA_STAT_USED        = 10'h108;
+localparam MBT_RA_STAT_CUTS        = 10'h109;
+localparam MBT_RA_STAT_BOUND_PH    = 10'h10A;
+localparam MBT_RA_STAT_BOUND_BF    = 10'h10B;
+localparam MBT_RA_STAT_MA_RANGE    = 10'h10C;
+localparam MBT_RA_STAT_MA_SUM      = 10'h10D;
+localparam MBT_RA_STAT_HEAT_LIM    = 10'h10E;
+localparam MBT_RA_STAT_HEAT_CHK    = 10'h10F;
+localparam MBT_RA_STAT_METRIC_MAX  = 10'h110;
+localparam MBT_RA_STAT_METRIC_SUM  = 10'h111;
 
 // ----------------------------------------------------------------------------
 // Register fields

@@ -310,7 +310,7 @@ module glk_ref #(
         rec_t r;
         r.seq = rec_seq;
         r.target = rec_target;
-        r.flags = rec_flags;
+        r.flags = rec_flags & 16'h0FFF;
         r.flags[FLG_RESEND] = 0;
         r.sp = rec_sp;
         if (safe) begin
