@@ -41,7 +41,7 @@ define syn_run
 	@bash syn/check_timing.sh $(1) $(SYN_BUILD)/$(1)/sta
 endef
 
-.PHONY: synth synth-unit pnr gl-reset gl-red
+.PHONY: synth synth-unit pnr gl-reset gl-red gl-top
 
 synth:
 	$(call syn_run,mbt_top,)
@@ -49,6 +49,27 @@ synth:
 synth-unit:
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL synth-unit: UNIT must be one of $(SYN_UNITS)"; exit 1; }
 	$(call syn_run,$(UNIT),1)
+	$(call syn_hier,$(UNIT),1)
+
+# ----------------------------------------------------------------------------
+# Cells per submodule
+# ----------------------------------------------------------------------------
+# A second synthesis keeps every module as its own level, because the flat
+# run above leaves no hierarchy to count. Its totals run a few percent over
+# the flat count, which loses the optimization across module boundaries.
+# $(1) top module, $(2) set to allow units that have not landed yet
+define syn_hier
+	rm -rf $(SYN_BUILD)/$(1)_hier
+	mkdir -p $(SYN_BUILD)/$(1)_hier
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
+	  WORK_HOME=$(abspath $(SYN_BUILD)/$(1)_hier) MBT_TOP=$(1) NUM_CORES=$(SYN_CORES) \
+	  MBT_PARTIAL=$(2) SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth \
+	  > $(SYN_BUILD)/$(1)_hier/synth.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/$(1)_hier/synth.log; echo "FAIL synth $(1): hierarchical synthesis failed"; exit 1; }
+	$(PYTHON) syn/hier_cells.py $(1) \
+	  $(SYN_BUILD)/$(1)_hier/reports/asap7/$(1)/base/synth_stat.txt \
+	  | tee $(SYN_BUILD)/$(1)/hier_cells.txt
+endef
 
 # ----------------------------------------------------------------------------
 # Layout, unit by unit
@@ -111,3 +132,35 @@ gl-red:
 	  || { tail -20 $(SYN_BUILD)/gl/sim_red.log; echo "FAIL gl reset mbt_red: simulation failed"; exit 1; }
 	@grep '^ERROR\|^PASS\|^FAIL' $(SYN_BUILD)/gl/sim_red.log
 	@grep -q '^PASS gl reset mbt_red' $(SYN_BUILD)/gl/sim_red.log
+
+# ----------------------------------------------------------------------------
+# Gate-level top-level test
+# ----------------------------------------------------------------------------
+# One short case of the top-level testbench on the netlist of make synth, in
+# Verilator with the PDK's cell models, which are timing-free. The netlist
+# is the default build and has no parameters, so the testbench's parameter
+# overrides, all at their defaults, are dropped (PINNOTFOUND). The bound
+# checkers are left out because the netlist has no module to bind them to.
+# Outside CI only.
+GL_TOP_CASE    ?= short
+GL_TOP_TIMEOUT ?= 14400
+GL_TOP_DIR      = $(SYN_BUILD)/gl_top
+
+gl-top:
+	@test -s $(GL_NETLIST) || { echo "FAIL gl top: $(GL_NETLIST) missing, run make synth first"; exit 1; }
+	rm -rf $(GL_TOP_DIR)
+	mkdir -p $(GL_TOP_DIR)/run
+	$(VERILATOR) --binary --timing --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+	  -Wno-style -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Irtl/include -j 2 \
+	  $(GL_NETLIST) $(GL_MODELS) $(TOP_TB) --top-module tb_top -Mdir $(GL_TOP_DIR)/obj \
+	  > $(GL_TOP_DIR)/build.log 2>&1 \
+	  || { tail -30 $(GL_TOP_DIR)/build.log; echo "FAIL gl top: Verilator build failed"; exit 1; }
+	@$(RUN_TEST) gl_top $(RESULTS) $(GL_TOP_TIMEOUT) /bin/sh -c \
+	    '$(PYTHON) dv/model/cases.py $(GL_TOP_CASE) default $(GL_TOP_DIR)/run && { \
+	     $(GL_TOP_DIR)/obj/Vtb_top +case=$(GL_TOP_DIR)/run $(VL_RUN); sim=$$?; \
+	     $(PYTHON) dv/model/check.py $(GL_TOP_DIR)/run; frames=$$?; \
+	     test $$sim -eq 0 -a $$frames -eq 0; }'
+	@tail -5 $(RESULTS)/gl_top.log
+	@test "$$(cat $(RESULTS)/gl_top.rc)" = 0 \
+	  || { echo "FAIL gl top: case $(GL_TOP_CASE), see $(RESULTS)/gl_top.log"; exit 1; }
+	@echo "PASS gl top: case $(GL_TOP_CASE) on the synthesized netlist"
