@@ -862,6 +862,18 @@ def case_apb_map(t):
     t.finish()
 
 
+def case_short(t):
+    """Sixteen channels, one row group and 48 views, small enough for the
+    synthesized netlist."""
+    ph = axis_ratio_phantom(1.8, off_centre=(20.0, -15.0), phi=0.3)
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=ph, seed=16, jitter=3)
+    values = wide_limits(NVIEWS=600, LOOKAHEAD=8, MA_REF=3200, GAMMA=0x6000, P_REF=0x3000,
+                         BLEND=0x5000, FIT_DET_FLOOR=0)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 48), bubble=5))
+    t.finish()
+
+
 CASES = {
     "axial": case_axial,
     "helical": case_helical,
@@ -894,6 +906,7 @@ CASES = {
     "random2": lambda t: case_random_regs(t, 202),
     "random3": lambda t: case_random_regs(t, 303),
     "prediction": case_prediction,
+    "short": case_short,
 }
 
 
