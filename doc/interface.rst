@@ -316,3 +316,4 @@ latency and initiation interval.
 ============
 
 .. include:: spec/registers.rst
+.. include:: spec/statistics.rst

@@ -92,7 +92,7 @@ reported as the refusal code in the event data.
 Code  Name                    Access refused
 ====  ======================  ====================================================
 0     unmapped                an address outside the map of section 11.3, the
-                              reserved statistics range, 0x1000 to 0x3FFF, or the
+                              statistics range past 0x0444, 0x1000 to 0x3FFF, or the
                               z reference window when ``ZREF_ON`` is 0
 1     read-only               a write to a read-only register
 2     strobe                  a write with ``PSTRB`` other than 4'b1111
@@ -195,7 +195,7 @@ Address     Name                    Access  Class  Feature             Fields
 0x0308      ``DRV_HEAT_RECIP_HI``   RO                                 15:0 heat reciprocal, bits 47:32
 0x030C      ``DRV_NOM_INCR``        RO                                 31:0 nominal increment
 0x0310      ``DRV_WINDOW``          RO                                 11:0 window length
-0x0400      statistics              none                               0x0400 to 0x04FF reserved, unmapped
+0x0400      ``STAT_*``              RO                                 statistics snapshot, section 11.13
 ==========  ======================  ======  =====  ==================  ==================================
 
 The beam-hardening coefficient formats are those of the log section. The
@@ -464,13 +464,16 @@ Own event                   Data
 ``MBT_EVT_ENABLE_REF``      15:0 refusal reasons
 ``MBT_EVT_COMMIT_REF``      15:0 refusal reasons
 ``MBT_EVT_COMMIT_DONE``     ``COMMIT_COUNT`` after the increment
+``MBT_EVT_ROT_CLOSE``       ``STAT_ROTATIONS`` after the increment, section 11.13.5
 ==========================  ============================================================
 
 Each of the four unit sources has its own 4-entry queue. The own events wait
-in three one-entry slots (APB refusal, validation refusal, commit done). One
+in four one-entry slots (APB refusal, validation refusal, commit done,
+rotation close). One
 event per cycle moves from a queue or slot into the 32-entry event FIFO. The
 four unit queues are served round robin and take precedence over the slots,
-which are served in the order commit done, validation refusal, APB refusal.
+which are served in the order commit done, rotation close, validation
+refusal, APB refusal.
 With four events in 21 cycles per source, every unit queue is served at least
 every fourth cycle and never overflows. An APB access whose refusal slot is
 still occupied waits in its access phase, and a validation result that
@@ -521,6 +524,7 @@ Bit  Cause              Kind    Set by
 3    ``COMMIT_DONE``    sticky  a commit completed
 4    ``COMMIT_REF``     sticky  a commit validation refused
 5    ``ENABLE_REF``     sticky  an enable validation refused
+6    ``ROT_CLOSE``      sticky  a rotation of the statistics closed, section 11.13
 ===  =================  ======  =========================================================
 
 11.10 Reset
