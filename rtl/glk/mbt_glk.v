@@ -27,6 +27,11 @@ module mbt_glk #(
     mbt_glk_cause,
     mbt_glk_commit_done,
     mbt_glk_seq_next,
+    mbt_glk_frame_new,
+    mbt_glk_frame_resend,
+    mbt_glk_ack_late,
+    mbt_glk_ack_unknown,
+    mbt_glk_rb_mismatch,
     mbt_glk_evt_valid,
     mbt_glk_evt_code,
     mbt_glk_evt_seq,
@@ -64,6 +69,11 @@ module mbt_glk #(
   output reg [MBT_CAUSE_W-1:0] mbt_glk_cause;
   output reg mbt_glk_commit_done;
   output reg [MBT_SEQ_W-1:0] mbt_glk_seq_next;
+  output wire mbt_glk_frame_new;
+  output wire mbt_glk_frame_resend;
+  output reg mbt_glk_ack_late;
+  output reg mbt_glk_ack_unknown;
+  output reg mbt_glk_rb_mismatch;
   output reg mbt_glk_evt_valid;
   output reg [MBT_EVT_CODE_W-1:0] mbt_glk_evt_code;
   output reg [MBT_SEQ_W-1:0] mbt_glk_evt_seq;
@@ -225,6 +235,7 @@ module mbt_glk #(
   reg  [MBT_GLK_SLOT_W-1:0] tx_slot;
   reg                       tx_resend;
   wire                      tx_done;
+  wire                      tx_first;
   wire [     MBT_SEQ_W-1:0] start_seq;
   wire [    MBT_VIEW_W-1:0] start_target;
   wire [   MBT_FLAGS_W-1:0] start_flags_src;
@@ -269,6 +280,7 @@ module mbt_glk #(
       .mbt_glk_tx_word2({16'h0000, start_sp}),
       .mbt_glk_tx_free (tx_free),
       .mbt_glk_tx_done (tx_done),
+      .mbt_glk_tx_first(tx_first),
       .mbt_cmd_tvalid  (mbt_cmd_tvalid),
       .mbt_cmd_tready  (mbt_cmd_tready),
       .mbt_cmd_tdata   (mbt_cmd_tdata),
@@ -347,6 +359,7 @@ module mbt_glk #(
   // Readback monitor
   // ==========================================================================
   wire rb_trip_s3;
+  wire rb_bad_s3;
 
   generate
     if (READBACK_ON != 0) begin : g_rbmon
@@ -369,6 +382,7 @@ module mbt_glk #(
           .mbt_glk_word_seq_s1     (ack_seq_s1),
           .mbt_glk_word_meas_s1    (ack_meas_s1),
           .mbt_glk_word_ref_ok_s1  (ack_ref_ok_s1),
+          .mbt_glk_rb_bad_s3       (rb_bad_s3),
           .mbt_glk_rb_trip_s3      (rb_trip_s3)
       );
     end else begin : g_no_rbmon
@@ -376,6 +390,7 @@ module mbt_glk #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_rb = |{rb_tol, rb_count, newest_seq, ack_meas_s1, ack_ref_ok_s1, ack_first_s1};
       /* verilator lint_on UNUSEDSIGNAL */
+      assign rb_bad_s3  = 1'b0;
       assign rb_trip_s3 = 1'b0;
     end
   endgenerate
@@ -434,6 +449,26 @@ module mbt_glk #(
         mbt_glk_evt_seq  <= rs_evt_seq;
         mbt_glk_evt_data <= {16'h0000, rs_evt_seq};
       end
+    end
+  end
+
+  // ==========================================================================
+  // Statistics facts
+  // ==========================================================================
+  // A frame counts when its first byte is transferred. The ack and readback
+  // strobes are registered like the events and the cause they go with.
+  assign mbt_glk_frame_new    = tx_first && !tx_resend;
+  assign mbt_glk_frame_resend = tx_first && tx_resend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_glk_ack_late    <= 1'b0;
+      mbt_glk_ack_unknown <= 1'b0;
+      mbt_glk_rb_mismatch <= 1'b0;
+    end else begin
+      mbt_glk_ack_late    <= ack_late_s1;
+      mbt_glk_ack_unknown <= ack_unknown_s1;
+      mbt_glk_rb_mismatch <= rb_bad_s3;
     end
   end
 

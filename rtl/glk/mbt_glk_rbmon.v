@@ -17,6 +17,7 @@ module mbt_glk_rbmon (
     mbt_glk_word_seq_s1,
     mbt_glk_word_meas_s1,
     mbt_glk_word_ref_ok_s1,
+    mbt_glk_rb_bad_s3,
     mbt_glk_rb_trip_s3
 );
 
@@ -40,6 +41,7 @@ module mbt_glk_rbmon (
   input wire [MBT_SEQ_W-1:0] mbt_glk_word_seq_s1;
   input wire [MBT_MA_W-1:0] mbt_glk_word_meas_s1;
   input wire mbt_glk_word_ref_ok_s1;
+  output wire mbt_glk_rb_bad_s3;
   output wire mbt_glk_rb_trip_s3;
 
   localparam WAIT_W = MBT_GLK_HIST_AW + MBT_MA_W;
@@ -160,6 +162,7 @@ module mbt_glk_rbmon (
 
   assign bad_s3 = valid_s3 && (abs_diff_s3 > mbt_glk_rb_tol);
   assign bad_run_next = {1'b0, bad_run} + 1'b1;
+  assign mbt_glk_rb_bad_s3 = bad_s3;
   assign mbt_glk_rb_trip_s3 = bad_s3 && (bad_run_next >= {1'b0, mbt_glk_rb_count}) &&
       (mbt_glk_rb_count != {MBT_GLK_RB_CNT_W{1'b0}});
 

@@ -11,6 +11,7 @@ module mbt_glk_tx (
     mbt_glk_tx_word2,
     mbt_glk_tx_free,
     mbt_glk_tx_done,
+    mbt_glk_tx_first,
     mbt_cmd_tvalid,
     mbt_cmd_tready,
     mbt_cmd_tdata,
@@ -31,6 +32,7 @@ module mbt_glk_tx (
   input wire [31:0] mbt_glk_tx_word2;
   output wire mbt_glk_tx_free;
   output wire mbt_glk_tx_done;
+  output wire mbt_glk_tx_first;
   output reg mbt_cmd_tvalid;
   input wire mbt_cmd_tready;
   output reg [7:0] mbt_cmd_tdata;
@@ -48,11 +50,12 @@ module mbt_glk_tx (
   wire [MBT_GLK_BYTE_IDX_W-1:0] byte_next;
   wire [                 127:0] frame;
 
-  assign transfer        = mbt_cmd_tvalid && mbt_cmd_tready;
-  assign mbt_glk_tx_done = transfer && mbt_cmd_tlast;
-  assign mbt_glk_tx_free = !mbt_cmd_tvalid || mbt_glk_tx_done;
-  assign byte_next       = byte_idx + 1'b1;
-  assign frame           = {~crc, payload};
+  assign transfer         = mbt_cmd_tvalid && mbt_cmd_tready;
+  assign mbt_glk_tx_done  = transfer && mbt_cmd_tlast;
+  assign mbt_glk_tx_first = transfer && (byte_idx == {MBT_GLK_BYTE_IDX_W{1'b0}});
+  assign mbt_glk_tx_free  = !mbt_cmd_tvalid || mbt_glk_tx_done;
+  assign byte_next        = byte_idx + 1'b1;
+  assign frame            = {~crc, payload};
 
   // --------------------------------------------------------------------------
   // CRC, one payload word per cycle after the load
