@@ -17,7 +17,7 @@
 #define MBT_ZTAB_ADDR(i)           (MBT_ZTAB_BASE + 4u * (unsigned)(i))
 #define MBT_GTAB_ADDR(i)           (MBT_GTAB_BASE + 4u * (unsigned)(i))
 #define MBT_STATS_BASE             0x0400u
-#define MBT_STATS_END              0x04FFu
+#define MBT_STATS_END              0x04FFu  /* 0x0448 and above unmapped */
 
 /* ----------------------------------------------------------------------------
  * Register addresses
@@ -88,6 +88,25 @@
 #define MBT_DRV_HEAT_RECIP_HI      0x0308u
 #define MBT_DRV_NOM_INCR           0x030Cu
 #define MBT_DRV_WINDOW             0x0310u
+
+#define MBT_STAT_ROTATIONS         0x0400u
+#define MBT_STAT_INFO              0x0404u
+#define MBT_STAT_VIEWS             0x0408u
+#define MBT_STAT_ERRORS            0x040Cu
+#define MBT_STAT_FRAMES            0x0410u
+#define MBT_STAT_ACKS              0x0414u
+#define MBT_STAT_MONITOR           0x0418u
+#define MBT_STAT_PRED              0x041Cu
+#define MBT_STAT_USED              0x0420u
+#define MBT_STAT_CUTS              0x0424u
+#define MBT_STAT_BOUND_PH          0x0428u
+#define MBT_STAT_BOUND_BF          0x042Cu
+#define MBT_STAT_MA_RANGE          0x0430u
+#define MBT_STAT_MA_SUM            0x0434u
+#define MBT_STAT_HEAT_LIM          0x0438u
+#define MBT_STAT_HEAT_CHK          0x043Cu
+#define MBT_STAT_METRIC_MAX        0x0440u
+#define MBT_STAT_METRIC_SUM        0x0444u
 
 /* ----------------------------------------------------------------------------
  * FEATURE
@@ -161,7 +180,8 @@
 #define MBT_INT_COMMIT_DONE        (1u << 3)
 #define MBT_INT_COMMIT_REF         (1u << 4)
 #define MBT_INT_ENABLE_REF         (1u << 5)
-#define MBT_INT_ALL                0x3Fu
+#define MBT_INT_ROT_CLOSE          (1u << 6)
+#define MBT_INT_ALL                0x7Fu
 
 /* ----------------------------------------------------------------------------
  * SEQ
@@ -198,6 +218,12 @@
 #define MBT_EVT_SAFE_CLEAR         0x0Du
 #define MBT_EVT_SAFE_REDUCED       0x0Eu
 #define MBT_EVT_CHK_FAIL           0x0Fu
+#define MBT_EVT_ROT_CLOSE          0x10u
+
+/* MBT_EVT_ROT_CLOSE data */
+#define MBT_ROTEVT_COUNT_MASK      0x3FFFFFFFu  /* STAT_ROTATIONS after the close */
+#define MBT_ROTEVT_HEAD            (1u << 30)
+#define MBT_ROTEVT_TAIL            (1u << 31)
 
 /* MBT_EVT_APB_REF data */
 #define MBT_APBREF_ADDR_MASK       0x0000FFFFu
@@ -250,6 +276,47 @@
 #define MBT_DRV_PCAP_MA_MASK       0x0000FFFFu
 #define MBT_DRV_HEAT_RECIP_HI_MASK 0x0000FFFFu
 #define MBT_DRV_WINDOW_MASK        0x00000FFFu
+
+/* ----------------------------------------------------------------------------
+ * Statistics snapshot
+ * ---------------------------------------------------------------------------- */
+/* Every register except ROTATIONS, INFO and the 32-bit sums holds two 16-bit
+ * counters, the first named field in bits 15:0 and the second in bits 31:16. */
+#define MBT_STAT_INFO_HEAD         (1u << 0)
+#define MBT_STAT_INFO_TAIL         (1u << 1)
+#define MBT_STAT_LO_SHIFT          0u
+#define MBT_STAT_LO_MASK           0x0000FFFFu
+#define MBT_STAT_HI_SHIFT          16u
+#define MBT_STAT_HI_MASK           0xFFFF0000u
+#define MBT_STAT_LO(v)             ((unsigned)(v) & MBT_STAT_LO_MASK)
+#define MBT_STAT_HI(v)             (((unsigned)(v) & MBT_STAT_HI_MASK) >> MBT_STAT_HI_SHIFT)
+#define MBT_STAT_COUNT_MAX         0xFFFFu
+#define MBT_STAT_SUM_MAX           0xFFFFFFFFu
+
+/* field positions: register, then LO or HI */
+#define MBT_STAT_VIEWS_VIEWS       MBT_STAT_LO_SHIFT
+#define MBT_STAT_VIEWS_CRC_BAD     MBT_STAT_HI_SHIFT
+#define MBT_STAT_ERRORS_FRAME_ERR  MBT_STAT_LO_SHIFT
+#define MBT_STAT_ERRORS_RUNTS      MBT_STAT_HI_SHIFT
+#define MBT_STAT_FRAMES_NEW        MBT_STAT_LO_SHIFT
+#define MBT_STAT_FRAMES_RESENDS    MBT_STAT_HI_SHIFT
+#define MBT_STAT_ACKS_LATE         MBT_STAT_LO_SHIFT
+#define MBT_STAT_ACKS_UNKNOWN      MBT_STAT_HI_SHIFT
+#define MBT_STAT_MONITOR_RB_MISMATCH  MBT_STAT_LO_SHIFT
+#define MBT_STAT_MONITOR_SAFE_ENTRIES MBT_STAT_HI_SHIFT
+#define MBT_STAT_PRED_PRED_ONLY    MBT_STAT_LO_SHIFT
+#define MBT_STAT_PRED_REF_ONLY     MBT_STAT_HI_SHIFT
+#define MBT_STAT_USED_OPP          MBT_STAT_LO_SHIFT
+#define MBT_STAT_USED_FIT          MBT_STAT_HI_SHIFT
+#define MBT_STAT_CUTS_CAP_CUTS     MBT_STAT_LO_SHIFT
+#define MBT_STAT_CUTS_BOUND_MAX    MBT_STAT_HI_SHIFT
+#define MBT_STAT_BOUND_PH_POWER    MBT_STAT_LO_SHIFT
+#define MBT_STAT_BOUND_PH_HEAT     MBT_STAT_HI_SHIFT
+#define MBT_STAT_BOUND_BF_BUDGET   MBT_STAT_LO_SHIFT
+#define MBT_STAT_BOUND_BF_FLOOR    MBT_STAT_HI_SHIFT
+#define MBT_STAT_MA_RANGE_MIN      MBT_STAT_LO_SHIFT
+#define MBT_STAT_MA_RANGE_MAX      MBT_STAT_HI_SHIFT
+#define MBT_STAT_METRIC_MAX_MASK   0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Static ranges checked at enable

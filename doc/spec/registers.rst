@@ -23,6 +23,7 @@ Module              Function
 ``mbt_reg_mul``     32-step shift-add multiplier
 ``mbt_reg_div``     48-step shift-subtract divider
 ``mbt_reg_evt``     source queues, arbiter, event FIFO, drop count
+``mbt_reg_stats``   per-rotation live set, snapshot and rotation close
 ==================  ==========================================================
 
 APB4 is 32 bits wide with a 16-bit byte address. The following table gives

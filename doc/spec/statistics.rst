@@ -37,18 +37,38 @@ A record with ``ROT_START`` that reaches the link while the live set holds no
 record does not close anything. It is counted as the first record of the live
 set.
 
+The close can be located at the ports. When the link is idle and
+``mbt_cmd_tready`` is high, the first byte of the closing record's frame is
+offered in cycle r + 2 (section 10.10.3), so the close takes place at the
+edge at which ``mbt_cmd_tvalid`` rises for that frame. A read decided in the
+last cycle before that frame's first byte is offered returns the old
+snapshot, and a read decided in the cycle in which it is first offered
+returns the new one. When the record waits behind another frame, the close
+still takes place at the edge that ends cycle r + 1, earlier than the frame.
+
 A scan that ends inside a rotation closes it as a partial rotation. This
 partial close takes place at the edge that ends the first cycle in which all
 of the following hold: ``mbt_reg_enable`` is low, the drain condition of
 section 11.2.3 holds, at least 16 cycles have passed since the last record
-reached the link, and the live set holds at least one record. It has the same
-effects as a close, with ``STAT_INFO.TAIL`` set in the new snapshot. The
-16 cycles let the heat update of the last record finish (section 11.13.2).
+reached the link (the cycle is r + 16 or later for the last record in cycle
+r), and the live set holds at least one record. It has the same effects as a
+close, with ``STAT_INFO.TAIL`` set in the new snapshot. The 16 cycles let the
+heat update of the last record finish (section 11.13.2).
+
+Seen at the ports with the link idle and ``mbt_cmd_tready`` high, the first
+byte of the last record's frame is offered in cycle r + 2. A ``DISABLE``
+decided earlier than cycle r + 15 therefore brings the partial close at the
+edge that ends cycle r + 16, 14 cycles after the first byte is offered,
+provided ingest holds no further view. A ``DISABLE`` decided in cycle d >=
+r + 15 on a drained block brings it at the edge that ends cycle d + 1, the
+first cycle in which ``mbt_reg_enable`` is low.
 
 At the edge that raises ``mbt_reg_enable`` after a passing enable
 validation, the live set is cleared, including every per-cycle fact counted
-since the last close. The snapshot set and ``STAT_ROTATIONS`` are kept. Two
-scans therefore never share a snapshot. A history clear, a commit, a refused
+since the last close. A per-cycle fact of the cycle that ends with this edge
+is cleared too, so the live set holds exactly the cleared values after it.
+The snapshot set and ``STAT_ROTATIONS`` are kept. Two scans therefore never
+share a snapshot. A history clear, a commit, a refused
 validation and a safe-state clear do not change the statistics.
 
 A snapshot has ``STAT_INFO.HEAD`` set when the first record of its rotation
@@ -98,13 +118,19 @@ Field                  Counted per record
 
 The heat after the update by a final setpoint is the value that ``mbt_lim_heat``
 (``mbt_chk_heat``) takes when the unit applies that final setpoint to its
-heat state (section 10.8.4, step 1). The update of a record is done before
-the next record reaches the link and before a partial close, so the heat of
-every record is counted with its record. Cooling steps while disabled and
-the heat load at the first enable are not counted.
+heat state (section 10.8.4, step 1). The final setpoint of a record is
+returned in cycle r, the cycle in which the record reaches the link, and H
+takes its new value at the edge that ends cycle r + 3 (section 10.8.7). The
+register unit therefore takes ``mbt_lim_heat`` and ``mbt_chk_heat`` as they
+are in cycle r + 4 into the maxima, at the edge that ends that cycle. The
+update of a record is done before the next record reaches the link and before
+a partial close, so the heat of every record is counted in the live set that
+holds its record. Cooling steps while disabled and the heat load at the first
+enable are not counted.
 
-The following facts are counted in the cycle in which they occur, into the
-live set as it is in that cycle. They are not tied to a record. An ack, a
+The following facts are counted in the cycle in which they occur, at the
+edge that ends that cycle, into the live set as it is in that cycle. They are
+not tied to a record. An ack, a
 resend or a readback mismatch that belongs to a frame of a rotation that has
 already closed is therefore counted in the rotation that is open when it
 occurs. A fact that occurs in the cycle of a close is counted in the new live
@@ -122,13 +148,18 @@ Field                  Counted per cycle
 ``RESENDS``            a resend starts on the link (the cycle its first byte is
                        transferred)
 ``ACKS_LATE``          a readback word is accepted as a late ack (the link raises
-                       ``MBT_EVT_ACK_LATE``)
+                       ``MBT_EVT_ACK_LATE``, cycle t_A + 2 for a word taken in
+                       cycle t_A)
 ``ACKS_UNKNOWN``       a readback word acknowledges no outstanding frame (the link
-                       raises ``MBT_EVT_ACK_UNKNOWN``)
+                       raises ``MBT_EVT_ACK_UNKNOWN``, cycle t_A + 2)
 ``RB_MISMATCH``        a readback word is compared and found out of tolerance
-                       (always zero when ``READBACK_ON`` is 0)
+                       (cycle t_A + 4, or up to t_A + 6 when the history read
+                       waits, the cycle in which ``MBT_CAUSE_READBACK`` is high
+                       when the word completes the count, section 10.10.6;
+                       always zero when ``READBACK_ON`` is 0)
 ``SAFE_ENTRIES``       ``mbt_chk_safe`` rises, counted like
-                       ``INT_STATUS.SAFE_ENTRY`` (not the safe state of reset)
+                       ``INT_STATUS.SAFE_ENTRY`` (the first cycle in which
+                       ``mbt_chk_safe`` is high, not the safe state of reset)
 =====================  ============================================================
 
 These facts are counted from the units' own signals, not from the event FIFO,
@@ -145,7 +176,7 @@ bits 31:16, unless a single field is given.
 ==========  ======================  ===================  ===================
 Address     Name                    Bits 15:0            Bits 31:16
 ==========  ======================  ===================  ===================
-0x0400      ``STAT_ROTATIONS``      closes since reset, 32 bits
+0x0400      ``STAT_ROTATIONS``      closes since reset, 32 bits, wraps
 0x0404      ``STAT_INFO``           bit 0 HEAD, bit 1 TAIL
 0x0408      ``STAT_VIEWS``          ``VIEWS``            ``CRC_BAD``
 0x040C      ``STAT_ERRORS``         ``FRAME_ERR``        ``RUNTS``
@@ -195,4 +226,6 @@ one-entry slot of its own, and the slots are served in the order commit
 done, rotation close, validation refusal, APB refusal. A commit that
 completes at the edge of a close therefore enters the event FIFO before the
 close. The slot holds the event of one close, which leaves it long before
-the next close.
+the next close. A close whose slot is still occupied and not served in that
+cycle drops its event and increments ``EVT_DROPS``, as the commit-done slot
+does. Its counts, the snapshot and ``INT_STATUS.ROT_CLOSE`` are not affected.

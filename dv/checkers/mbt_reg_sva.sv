@@ -27,8 +27,8 @@ module mbt_reg_sva #(
     input logic         attached,
     input logic         val_busy,
     input logic         val_done,
-    input logic [  5:0] int_status,
-    input logic [  5:0] int_enable,
+    input logic [  6:0] int_status,
+    input logic [  6:0] int_enable,
     input logic [293:0] static_bus,
     input logic [371:0] shadow_bus,
     input logic [107:0] derived_bus,
@@ -155,7 +155,7 @@ module mbt_reg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> mbt_irq == $past(
-      (int_status & int_enable) != 6'd0
+      (int_status & int_enable) != 7'd0
   ));
 
   // --------------------------------------------------------------------------
@@ -328,4 +328,124 @@ bind mbt_reg_apb mbt_reg_apb_cov u_mbt_reg_apb_cov (
     .rst_n  (rst_n),
     .refused(mbt_reg_apb_evt_push),
     .code   (refuse_code)
+);
+
+// ----------------------------------------------------------------------------
+// Per-rotation statistics
+// ----------------------------------------------------------------------------
+module mbt_reg_stats_sva #(
+    parameter CNT_N    = 20,
+    parameter CNT_W    = 16,
+    parameter HEAT_TAP = 4
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   mbt_reg_enable,
+    input logic                   mbt_chk_rec_valid,
+    input logic                   enable_pass,
+    input logic                   close,
+    input logic                   close_full,
+    input logic                   close_partial,
+    input logic                   live_has_rec,
+    input logic                   rec_valid_s1,
+    input logic [ HEAT_TAP-1:0]   heat_pipe,
+    input logic [CNT_N*CNT_W-1:0] live_count,
+    input logic [CNT_N*CNT_W-1:0] snap_count,
+    input logic [           31:0] rotations,
+    input logic [           31:0] snap_ma_sum,
+    input logic [           31:0] snap_heat_lim,
+    input logic                   apb_read_decided,
+    input logic                   stat_word
+);
+
+  // --------------------------------------------------------------------------
+  // Timing the statistics rely on
+  // --------------------------------------------------------------------------
+  // Records are far enough apart that each heat tap falls before the next
+  // record can close a rotation.
+  a_record_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_rec_valid |-> heat_pipe == '0);
+
+  a_enable_without_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_pass |-> !mbt_reg_enable && !mbt_chk_rec_valid && !rec_valid_s1 && heat_pipe == '0);
+
+  // --------------------------------------------------------------------------
+  // Close
+  // --------------------------------------------------------------------------
+  a_close_kinds_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(close_full && close_partial));
+
+  a_close_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> live_has_rec);
+
+  a_partial_after_heat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_partial |-> !mbt_reg_enable && !rec_valid_s1 && heat_pipe == '0);
+
+  a_rotation_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> rotations == $past(rotations) + ($past(close) ? 32'd1 : 32'd0));
+
+  a_snapshot_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !close |=> $stable(snap_count) && $stable(snap_ma_sum) && $stable(snap_heat_lim));
+
+  a_snapshot_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close |=> snap_count == $past(live_count));
+
+  // Counters stop at their maximum until a close or an enable clears them
+  genvar g;
+  generate
+    for (g = 0; g < CNT_N; g++) begin : g_sat
+      a_count_saturates :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live_count[g*CNT_W+:CNT_W] == '1 && !close && !enable_pass |=>
+          live_count[g*CNT_W+:CNT_W] == '1);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_rot_close :
+  cover property (@(posedge clk) disable iff (!rst_n) close_full);
+  c_partial_close :
+  cover property (@(posedge clk) disable iff (!rst_n) close_partial);
+  c_enable_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) enable_pass && live_has_rec);
+  c_count_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      live_count[CNT_W-1:0] == '1 && rec_valid_s1 && !close);
+  c_read_at_close :
+  cover property (@(posedge clk) disable iff (!rst_n) close && apb_read_decided && stat_word);
+
+endmodule
+
+bind mbt_reg mbt_reg_stats_sva #(
+    .CNT_N   (MBT_STAT_CNT_N),
+    .CNT_W   (MBT_STAT_CNT_W),
+    .HEAT_TAP(MBT_STAT_HEAT_TAP)
+) u_mbt_reg_stats_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .mbt_reg_enable   (mbt_reg_enable),
+    .mbt_chk_rec_valid(mbt_chk_rec_valid),
+    .enable_pass      (enable_pass),
+    .close            (u_stats.close),
+    .close_full       (u_stats.close_full),
+    .close_partial    (u_stats.close_partial),
+    .live_has_rec     (u_stats.live_has_rec),
+    .rec_valid_s1     (u_stats.rec_valid_s1),
+    .heat_pipe        (u_stats.heat_pipe),
+    .live_count       (u_stats.live_count),
+    .snap_count       (u_stats.snap_count),
+    .rotations        (u_stats.rotations),
+    .snap_ma_sum      (u_stats.snap_ma_sum),
+    .snap_heat_lim    (u_stats.snap_heat_lim),
+    .apb_read_decided (u_apb.decide && !mbt_pwrite && !u_apb.refuse),
+    .stat_word        (rd_word >= MBT_RA_STAT_ROTATIONS && rd_word <= MBT_RA_STAT_METRIC_SUM &&
+                       mbt_paddr[15:12] == 4'h0)
 );

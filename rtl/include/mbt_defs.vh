@@ -152,7 +152,7 @@ localparam MBT_EVT_ENABLE_REF   = 8'h0C;  // data: refusal reasons
 localparam MBT_EVT_SAFE_CLEAR   = 8'h0D;  // data: cause bits cleared
 localparam MBT_EVT_SAFE_REDUCED = 8'h0E;  // data: {fallback, sent}
 localparam MBT_EVT_CHK_FAIL     = 8'h0F;  // data: {failed checks, command}
-localparam MBT_EVT_ROT_CLOSE    = 8'h10;  // data: {partial, rotation count}
+localparam MBT_EVT_ROT_CLOSE    = 8'h10;  // data: {tail, head, rotation count}
 
 // ----------------------------------------------------------------------------
 // Validation refusal reasons

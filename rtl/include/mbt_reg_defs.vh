@@ -126,13 +126,14 @@ localparam MBT_ST_CAUSE_LSB        = 8;
 localparam MBT_VR_COMMIT           = 16;
 localparam MBT_VR_DONE             = 17;
 
-localparam MBT_INT_W               = 6;
+localparam MBT_INT_W               = 7;
 localparam MBT_INT_EVT_PENDING     = 0;
 localparam MBT_INT_EVT_OVERFLOW    = 1;
 localparam MBT_INT_SAFE_ENTRY      = 2;
 localparam MBT_INT_COMMIT_DONE     = 3;
 localparam MBT_INT_COMMIT_REF      = 4;
 localparam MBT_INT_ENABLE_REF      = 5;
+localparam MBT_INT_ROT_CLOSE       = 6;
 
 localparam MBT_EVS_OVERFLOW        = 8;
 localparam MBT_EVH_SEQ_LSB         = 8;
@@ -178,3 +179,42 @@ localparam MBT_EVT_FIFO_CNT_W      = 6;
 localparam MBT_EVT_SRC_DEPTH       = 4;
 localparam MBT_EVT_SRC_CNT_W       = 3;
 localparam MBT_EVT_UNIT_SOURCES    = 4;
+
+// ----------------------------------------------------------------------------
+// Per-rotation statistics
+// ----------------------------------------------------------------------------
+// Counter index k is read in bits 16*(k%2)+15:16*(k%2) of register
+// MBT_RA_STAT_VIEWS + k/2.
+localparam MBT_STAT_CNT_N          = 20;
+localparam MBT_STAT_CNT_W          = 16;
+localparam MBT_STAT_SUM_W          = 32;
+localparam MBT_STAT_VIEWS          = 0;
+localparam MBT_STAT_CRC_BAD        = 1;
+localparam MBT_STAT_FRAME_ERR      = 2;
+localparam MBT_STAT_RUNTS          = 3;
+localparam MBT_STAT_FRAMES_NEW     = 4;
+localparam MBT_STAT_RESENDS        = 5;
+localparam MBT_STAT_ACKS_LATE      = 6;
+localparam MBT_STAT_ACKS_UNKNOWN   = 7;
+localparam MBT_STAT_RB_MISMATCH    = 8;
+localparam MBT_STAT_SAFE_ENTRIES   = 9;
+localparam MBT_STAT_PRED_ONLY      = 10;
+localparam MBT_STAT_REF_ONLY       = 11;
+localparam MBT_STAT_OPP_USED       = 12;
+localparam MBT_STAT_FIT_USED       = 13;
+localparam MBT_STAT_CAP_CUTS       = 14;
+localparam MBT_STAT_BOUND_MAX      = 15;
+localparam MBT_STAT_BOUND_POWER    = 16;
+localparam MBT_STAT_BOUND_HEAT     = 17;
+localparam MBT_STAT_BOUND_BUDGET   = 18;
+localparam MBT_STAT_BOUND_FLOOR    = 19;
+
+localparam MBT_STAT_INFO_HEAD      = 0;
+localparam MBT_STAT_INFO_TAIL      = 1;
+localparam MBT_STAT_EVT_COUNT_W    = 30;   // close event data 29:0
+localparam MBT_STAT_EVT_HEAD       = 30;
+localparam MBT_STAT_EVT_TAIL       = 31;
+
+localparam MBT_STAT_QUIET          = 16;   // cycles from the last record to a partial close
+localparam MBT_STAT_QUIET_W        = 5;
+localparam MBT_STAT_HEAT_TAP       = 4;    // record at the link to its updated heat

@@ -4,4 +4,5 @@ rtl/reg/mbt_reg_valid.v
 rtl/reg/mbt_reg_evt.v
 rtl/reg/mbt_reg_apb.v
 rtl/reg/mbt_reg_ctl.v
+rtl/reg/mbt_reg_stats.v
 rtl/reg/mbt_reg.v

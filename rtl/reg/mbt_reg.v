@@ -83,6 +83,13 @@ module mbt_reg (
     mbt_chk_heat,
     mbt_chk_safe,
     mbt_chk_cause,
+    mbt_chk_rec_valid,
+    mbt_chk_rec,
+    mbt_glk_frame_new,
+    mbt_glk_frame_resend,
+    mbt_glk_ack_late,
+    mbt_glk_ack_unknown,
+    mbt_glk_rb_mismatch,
     mbt_ing_evt_valid,
     mbt_ing_evt_code,
     mbt_ing_evt_seq,
@@ -211,6 +218,15 @@ module mbt_reg (
   input wire mbt_chk_safe;
   input wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
 
+  // statistics facts
+  input wire mbt_chk_rec_valid;
+  input wire [MBT_REC_W-1:0] mbt_chk_rec;
+  input wire mbt_glk_frame_new;
+  input wire mbt_glk_frame_resend;
+  input wire mbt_glk_ack_late;
+  input wire mbt_glk_ack_unknown;
+  input wire mbt_glk_rb_mismatch;
+
   // events
   input wire mbt_ing_evt_valid;
   input wire [MBT_EVT_CODE_W-1:0] mbt_ing_evt_code;
@@ -290,6 +306,12 @@ module mbt_reg (
   wire                          val_evt_free;
   wire                          done_evt_push;
   wire [    MBT_EVT_DATA_W-1:0] done_evt_data;
+
+  wire                          enable_pass;
+  wire                          safe_rise;
+  wire                          stat_close;
+  wire [    MBT_EVT_DATA_W-1:0] stat_evt_data;
+  wire [                  31:0] stat_rdata;
 
   assign drained     = !mbt_ing_busy && (mbt_ing_seq_next == mbt_glk_seq_next);
   assign not_drained = !drained || attached;
@@ -579,7 +601,7 @@ module mbt_reg (
       MBT_RA_DRV_HEAT_RECIP_HI: reg_rdata = {16'd0, mbt_reg_drv_heat_recip[47:32]};
       MBT_RA_DRV_NOM_INCR: reg_rdata = mbt_reg_drv_nom_incr;
       MBT_RA_DRV_WINDOW: reg_rdata = {{(32 - MBT_WINDOW_W) {1'b0}}, mbt_reg_drv_window};
-      default: reg_rdata = 32'd0;
+      default: reg_rdata = stat_rdata;
     endcase
   end
 
@@ -652,6 +674,7 @@ module mbt_reg (
       .mbt_chk_safe           (mbt_chk_safe),
       .mbt_reg_evt_empty      (evt_empty),
       .mbt_reg_evt_dropped    (evt_dropped),
+      .mbt_reg_stat_close     (stat_close),
       .mbt_reg_int_clear      (int_clear),
       .mbt_reg_int_enable_we  (int_enable_we),
       .mbt_reg_wdata          (reg_wdata),
@@ -682,6 +705,8 @@ module mbt_reg (
       .mbt_reg_int_enable     (int_enable),
       .mbt_irq                (mbt_irq),
       .mbt_reg_commit_count   (commit_count),
+      .mbt_reg_enable_pass    (enable_pass),
+      .mbt_reg_safe_rise      (safe_rise),
       .mbt_reg_val_evt_push   (val_evt_push),
       .mbt_reg_val_evt_code   (val_evt_code),
       .mbt_reg_val_evt_data   (val_evt_data),
@@ -770,6 +795,8 @@ module mbt_reg (
       .mbt_reg_val_evt_free   (val_evt_free),
       .mbt_reg_done_evt_push  (done_evt_push),
       .mbt_reg_done_evt_data  (done_evt_data),
+      .mbt_reg_rot_evt_push   (stat_close),
+      .mbt_reg_rot_evt_data   (stat_evt_data),
       .mbt_reg_evt_pop        (evt_pop),
       .mbt_reg_evt_drops_clear(evt_drops_clear),
       .mbt_reg_evt_empty      (evt_empty),
@@ -779,6 +806,33 @@ module mbt_reg (
       .mbt_reg_evt_head_data  (evt_head_data),
       .mbt_reg_evt_drops      (evt_drops),
       .mbt_reg_evt_dropped    (evt_dropped)
+  );
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  mbt_reg_stats u_stats (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mbt_reg_enable       (enabled),
+      .mbt_reg_enable_pass  (enable_pass),
+      .mbt_reg_drained      (drained),
+      .mbt_reg_safe_rise    (safe_rise),
+      .mbt_chk_rec_valid    (mbt_chk_rec_valid),
+      .mbt_chk_rec          (mbt_chk_rec),
+      .mbt_lim_heat         (mbt_lim_heat),
+      .mbt_chk_heat         (mbt_chk_heat),
+      .mbt_ing_evt_valid    (mbt_ing_evt_valid),
+      .mbt_ing_evt_code     (mbt_ing_evt_code),
+      .mbt_glk_frame_new    (mbt_glk_frame_new),
+      .mbt_glk_frame_resend (mbt_glk_frame_resend),
+      .mbt_glk_ack_late     (mbt_glk_ack_late),
+      .mbt_glk_ack_unknown  (mbt_glk_ack_unknown),
+      .mbt_glk_rb_mismatch  (mbt_glk_rb_mismatch),
+      .mbt_reg_stat_word    (rd_word),
+      .mbt_reg_stat_rdata   (stat_rdata),
+      .mbt_reg_stat_close   (stat_close),
+      .mbt_reg_stat_evt_data(stat_evt_data)
   );
 
 endmodule

@@ -16,6 +16,7 @@ module mbt_reg_ctl (
     mbt_chk_safe,
     mbt_reg_evt_empty,
     mbt_reg_evt_dropped,
+    mbt_reg_stat_close,
     mbt_reg_int_clear,
     mbt_reg_int_enable_we,
     mbt_reg_wdata,
@@ -46,6 +47,8 @@ module mbt_reg_ctl (
     mbt_reg_int_enable,
     mbt_irq,
     mbt_reg_commit_count,
+    mbt_reg_enable_pass,
+    mbt_reg_safe_rise,
     mbt_reg_val_evt_push,
     mbt_reg_val_evt_code,
     mbt_reg_val_evt_data,
@@ -75,6 +78,7 @@ module mbt_reg_ctl (
   input wire mbt_chk_safe;
   input wire mbt_reg_evt_empty;
   input wire mbt_reg_evt_dropped;
+  input wire mbt_reg_stat_close;
   input wire mbt_reg_int_clear;
   input wire mbt_reg_int_enable_we;
   input wire [31:0] mbt_reg_wdata;
@@ -115,6 +119,10 @@ module mbt_reg_ctl (
   output reg [MBT_INT_W-1:0] mbt_reg_int_enable;
   output reg mbt_irq;
   output reg [31:0] mbt_reg_commit_count;
+
+  // statistics
+  output wire mbt_reg_enable_pass;
+  output wire mbt_reg_safe_rise;
 
   // own events
   output wire mbt_reg_val_evt_push;
@@ -257,10 +265,11 @@ module mbt_reg_ctl (
 
   assign sticky_set[MBT_INT_EVT_PENDING] = 1'b0;
   assign sticky_set[MBT_INT_EVT_OVERFLOW] = mbt_reg_evt_dropped;
-  assign sticky_set[MBT_INT_SAFE_ENTRY] = mbt_chk_safe && !safe_prev;
+  assign sticky_set[MBT_INT_SAFE_ENTRY] = mbt_reg_safe_rise;
   assign sticky_set[MBT_INT_COMMIT_DONE] = complete;
   assign sticky_set[MBT_INT_COMMIT_REF] = refused && val_is_commit;
   assign sticky_set[MBT_INT_ENABLE_REF] = refused && !val_is_commit;
+  assign sticky_set[MBT_INT_ROT_CLOSE] = mbt_reg_stat_close;
 
   assign sticky_clear = mbt_reg_int_clear ? mbt_reg_wdata[MBT_INT_W-1:0] : {MBT_INT_W{1'b0}};
 
@@ -280,6 +289,8 @@ module mbt_reg_ctl (
     end
   end
 
+  assign mbt_reg_safe_rise = mbt_chk_safe && !safe_prev;
+  assign mbt_reg_enable_pass = pass_enable;
   assign mbt_reg_int_status = {sticky[MBT_INT_W-1:MBT_INT_EVT_PENDING+1], !mbt_reg_evt_empty};
   assign mbt_reg_evt_drops_clear = mbt_reg_int_clear && mbt_reg_wdata[MBT_INT_EVT_OVERFLOW];
 

@@ -31,6 +31,8 @@ module mbt_reg_evt (
     mbt_reg_val_evt_free,
     mbt_reg_done_evt_push,
     mbt_reg_done_evt_data,
+    mbt_reg_rot_evt_push,
+    mbt_reg_rot_evt_data,
     mbt_reg_evt_pop,
     mbt_reg_evt_drops_clear,
     mbt_reg_evt_empty,
@@ -80,6 +82,8 @@ module mbt_reg_evt (
   output wire mbt_reg_val_evt_free;
   input wire mbt_reg_done_evt_push;
   input wire [MBT_EVT_DATA_W-1:0] mbt_reg_done_evt_data;
+  input wire mbt_reg_rot_evt_push;
+  input wire [MBT_EVT_DATA_W-1:0] mbt_reg_rot_evt_data;
 
   // software side
   input wire mbt_reg_evt_pop;
@@ -160,18 +164,24 @@ module mbt_reg_evt (
   reg  [MBT_EVT_W-1:0] val_slot;
   reg                  done_slot_valid;
   reg  [MBT_EVT_W-1:0] done_slot;
+  reg                  rot_slot_valid;
+  reg  [MBT_EVT_W-1:0] rot_slot;
   wire                 apb_slot_take;
   wire                 val_slot_take;
   wire                 done_slot_take;
   wire                 done_slot_drop;
+  wire                 rot_slot_take;
+  wire                 rot_slot_drop;
 
   assign done_slot_drop = mbt_reg_done_evt_push && done_slot_valid && !done_slot_take;
+  assign rot_slot_drop  = mbt_reg_rot_evt_push && rot_slot_valid && !rot_slot_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_slot_valid  <= 1'b0;
       val_slot_valid  <= 1'b0;
       done_slot_valid <= 1'b0;
+      rot_slot_valid  <= 1'b0;
     end else begin
       if (mbt_reg_apb_evt_push && !apb_slot_valid) begin
         apb_slot_valid <= 1'b1;
@@ -190,6 +200,12 @@ module mbt_reg_evt (
       end else if (done_slot_take) begin
         done_slot_valid <= 1'b0;
       end
+
+      if (mbt_reg_rot_evt_push && (!rot_slot_valid || rot_slot_take)) begin
+        rot_slot_valid <= 1'b1;
+      end else if (rot_slot_take) begin
+        rot_slot_valid <= 1'b0;
+      end
     end
   end
 
@@ -203,6 +219,9 @@ module mbt_reg_evt (
     end
     if (mbt_reg_done_evt_push && (!done_slot_valid || done_slot_take)) begin
       done_slot <= {mbt_reg_done_evt_data, mbt_reg_own_seq, MBT_EVT_COMMIT_DONE};
+    end
+    if (mbt_reg_rot_evt_push && (!rot_slot_valid || rot_slot_take)) begin
+      rot_slot <= {mbt_reg_rot_evt_data, mbt_reg_own_seq, MBT_EVT_ROT_CLOSE};
     end
   end
 
@@ -237,10 +256,12 @@ module mbt_reg_evt (
     end
   end
 
-  assign src_pop        = unit_onehot;
+  assign src_pop = unit_onehot;
   assign done_slot_take = !unit_grant && done_slot_valid;
-  assign val_slot_take  = !unit_grant && !done_slot_valid && val_slot_valid;
-  assign apb_slot_take  = !unit_grant && !done_slot_valid && !val_slot_valid && apb_slot_valid;
+  assign rot_slot_take = !unit_grant && !done_slot_valid && rot_slot_valid;
+  assign val_slot_take = !unit_grant && !done_slot_valid && !rot_slot_valid && val_slot_valid;
+  assign apb_slot_take  = !unit_grant && !done_slot_valid && !rot_slot_valid && !val_slot_valid &&
+      apb_slot_valid;
 
   always @(*) begin
     move_valid = 1'b1;
@@ -253,6 +274,8 @@ module mbt_reg_evt (
       endcase
     end else if (done_slot_valid) begin
       move_event = done_slot;
+    end else if (rot_slot_valid) begin
+      move_event = rot_slot;
     end else if (val_slot_valid) begin
       move_event = val_slot;
     end else begin
@@ -302,7 +325,7 @@ module mbt_reg_evt (
   wire [DROP_W-1:0] drops_now;
   wire [      32:0] drops_sum;
 
-  assign drops_now = {2'b00, fifo_drop} + {2'b00, done_slot_drop} +
+  assign drops_now = {2'b00, fifo_drop} + {2'b00, done_slot_drop} + {2'b00, rot_slot_drop} +
       {2'b00, src_drop[0]} + {2'b00, src_drop[1]} + {2'b00, src_drop[2]} + {2'b00, src_drop[3]};
   assign drops_sum = {1'b0, mbt_reg_evt_drops} + {30'd0, drops_now};
 

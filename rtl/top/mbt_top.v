@@ -178,6 +178,13 @@ module mbt_top #(
   wire [ MBT_HEAT_W-1:0] mbt_lim_heat;
   wire [ MBT_HEAT_W-1:0] mbt_chk_heat;
 
+  // statistics facts
+  wire                   mbt_glk_frame_new;
+  wire                   mbt_glk_frame_resend;
+  wire                   mbt_glk_ack_late;
+  wire                   mbt_glk_ack_unknown;
+  wire                   mbt_glk_rb_mismatch;
+
   // limiter and checker loop
   wire                   mbt_chk_fin_valid;
   wire [   MBT_MA_W-1:0] mbt_chk_fin_ma;
@@ -296,6 +303,13 @@ module mbt_top #(
       .mbt_chk_heat            (mbt_chk_heat),
       .mbt_chk_safe            (mbt_chk_safe),
       .mbt_chk_cause           (mbt_chk_cause),
+      .mbt_chk_rec_valid       (mbt_chk_rec_valid),
+      .mbt_chk_rec             (mbt_chk_rec),
+      .mbt_glk_frame_new       (mbt_glk_frame_new),
+      .mbt_glk_frame_resend    (mbt_glk_frame_resend),
+      .mbt_glk_ack_late        (mbt_glk_ack_late),
+      .mbt_glk_ack_unknown     (mbt_glk_ack_unknown),
+      .mbt_glk_rb_mismatch     (mbt_glk_rb_mismatch),
       .mbt_ing_evt_valid       (mbt_ing_evt_valid),
       .mbt_ing_evt_code        (mbt_ing_evt_code),
       .mbt_ing_evt_seq         (mbt_ing_evt_seq),
@@ -576,6 +590,11 @@ module mbt_top #(
       .mbt_glk_cause           (mbt_glk_cause),
       .mbt_glk_commit_done     (mbt_glk_commit_done),
       .mbt_glk_seq_next        (mbt_glk_seq_next),
+      .mbt_glk_frame_new       (mbt_glk_frame_new),
+      .mbt_glk_frame_resend    (mbt_glk_frame_resend),
+      .mbt_glk_ack_late        (mbt_glk_ack_late),
+      .mbt_glk_ack_unknown     (mbt_glk_ack_unknown),
+      .mbt_glk_rb_mismatch     (mbt_glk_rb_mismatch),
       .mbt_glk_evt_valid       (mbt_glk_evt_valid),
       .mbt_glk_evt_code        (mbt_glk_evt_code),
       .mbt_glk_evt_seq         (mbt_glk_evt_seq),
