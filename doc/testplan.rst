@@ -366,6 +366,9 @@ Rule                                                  Tests
 11.8: source queues, round robin, FIFO and drops      ``reg_events``
 11.9: interrupt causes                                ``reg_events``
 11.10: reset and the first access after it            ``reg_apb``
+11.13: rotation close, partial close, enable clear,   ``reg_stats``
+counted facts, saturation, read in the close cycle,
+close event and interrupt
 ====================================================  ===========================================
 
 5 Requirements without a test
@@ -542,6 +545,11 @@ CP-REG-21  ``mbt_reg_apb_cov.c_strobe``             APB refusal code 2, strobe
 CP-REG-22  ``mbt_reg_apb_cov.c_static_locked``      APB refusal code 3, static locked
 CP-REG-23  ``mbt_reg_apb_cov.c_shadow_locked``      APB refusal code 4, shadow locked
 CP-REG-24  ``mbt_reg_apb_cov.c_command``            APB refusal code 5, command
+CP-REG-25  ``mbt_reg_stats_sva.c_rot_close``        rotation closed by a ``ROT_START`` record
+CP-REG-26  ``mbt_reg_stats_sva.c_partial_close``    partial close after the disable drain
+CP-REG-27  ``mbt_reg_stats_sva.c_enable_clear``     enable clears a live set that holds records
+CP-REG-28  ``mbt_reg_stats_sva.c_count_saturated``  record counted on a ``VIEWS`` counter at 0xFFFF
+CP-REG-29  ``mbt_reg_stats_sva.c_read_at_close``    statistics read decided in the cycle of a close
 =========  =======================================  ==================================================
 
 ``MBT_REF_HEAT_LOWERED`` is never set and has no cover point.

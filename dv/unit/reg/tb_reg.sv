@@ -127,92 +127,99 @@ module tb_reg;
   // --------------------------------------------------------------------------
   // Design under test and its surroundings
   // --------------------------------------------------------------------------
-  logic        clk;
-  logic        rst_n;
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [15:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  wire  [31:0] prdata;
-  wire         pready;
-  wire         pslverr;
-  wire         irq;
+  logic         clk;
+  logic         rst_n;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [ 15:0] paddr;
+  logic [ 31:0] pwdata;
+  logic [  3:0] pstrb;
+  logic [  2:0] pprot;
+  wire  [ 31:0] prdata;
+  wire          pready;
+  wire          pslverr;
+  wire          irq;
 
-  wire  [10:0] cfg_nch;
-  wire  [ 3:0] cfg_nrg;
-  wire  [12:0] cfg_nviews;
-  wire  [ 8:0] cfg_lookahead;
-  wire         cfg_helical;
-  wire         cfg_lead_last;
-  wire  [ 7:0] cfg_kv;
-  wire  [15:0] cfg_ma_min;
-  wire  [15:0] cfg_ma_max;
-  wire  [15:0] cfg_bhc_c1;
-  wire  [15:0] cfg_bhc_c2;
-  wire  [15:0] cfg_bhc_c3;
-  wire  [31:0] cfg_heat_kcool;
-  wire  [15:0] cfg_heat_kheat;
-  wire  [ 5:0] cfg_heat_shift;
-  wire  [31:0] cfg_heat_init;
-  wire  [15:0] cfg_ack_deadline;
-  wire  [ 8:0] cfg_loop_latency;
-  wire  [23:0] cfg_view_period;
-  wire  [31:0] cfg_fit_det_floor;
-  wire  [15:0] shd_ma_ref;
-  wire  [15:0] shd_gamma;
-  wire  [15:0] shd_p_ref;
-  wire  [15:0] shd_blend;
-  wire  [19:0] shd_organ_start;
-  wire  [19:0] shd_organ_width;
-  wire  [19:0] shd_organ_ramp;
-  wire  [15:0] shd_organ_floor;
-  wire  [31:0] shd_z_origin;
-  wire  [31:0] shd_z_scale;
-  wire  [15:0] shd_slew_up;
-  wire  [15:0] shd_slew_down;
-  wire  [31:0] shd_power_cap;
-  wire  [31:0] shd_heat_limit;
-  wire  [31:0] shd_budget;
-  wire  [15:0] shd_fallback;
-  wire  [15:0] shd_rb_tol;
-  wire  [ 7:0] shd_rb_count;
-  wire  [15:0] drv_pcap_ma;
-  wire  [47:0] drv_heat_recip;
-  wire  [31:0] drv_nom_incr;
-  wire  [11:0] drv_window;
-  wire         reg_enable;
-  wire         cfg_load;
-  wire         commit_armed;
-  wire         hist_clear;
-  wire         heat_init;
-  wire         safe_clear;
-  wire         gtab_req;
-  wire         gtab_we;
-  wire  [12:0] gtab_addr;
-  wire  [31:0] gtab_wdata;
-  logic [31:0] gtab_rdata;
-  wire         ztab_req;
-  wire         ztab_we;
-  wire  [11:0] ztab_addr;
-  wire  [15:0] ztab_wdata;
-  logic [15:0] ztab_rdata;
+  wire  [ 10:0] cfg_nch;
+  wire  [  3:0] cfg_nrg;
+  wire  [ 12:0] cfg_nviews;
+  wire  [  8:0] cfg_lookahead;
+  wire          cfg_helical;
+  wire          cfg_lead_last;
+  wire  [  7:0] cfg_kv;
+  wire  [ 15:0] cfg_ma_min;
+  wire  [ 15:0] cfg_ma_max;
+  wire  [ 15:0] cfg_bhc_c1;
+  wire  [ 15:0] cfg_bhc_c2;
+  wire  [ 15:0] cfg_bhc_c3;
+  wire  [ 31:0] cfg_heat_kcool;
+  wire  [ 15:0] cfg_heat_kheat;
+  wire  [  5:0] cfg_heat_shift;
+  wire  [ 31:0] cfg_heat_init;
+  wire  [ 15:0] cfg_ack_deadline;
+  wire  [  8:0] cfg_loop_latency;
+  wire  [ 23:0] cfg_view_period;
+  wire  [ 31:0] cfg_fit_det_floor;
+  wire  [ 15:0] shd_ma_ref;
+  wire  [ 15:0] shd_gamma;
+  wire  [ 15:0] shd_p_ref;
+  wire  [ 15:0] shd_blend;
+  wire  [ 19:0] shd_organ_start;
+  wire  [ 19:0] shd_organ_width;
+  wire  [ 19:0] shd_organ_ramp;
+  wire  [ 15:0] shd_organ_floor;
+  wire  [ 31:0] shd_z_origin;
+  wire  [ 31:0] shd_z_scale;
+  wire  [ 15:0] shd_slew_up;
+  wire  [ 15:0] shd_slew_down;
+  wire  [ 31:0] shd_power_cap;
+  wire  [ 31:0] shd_heat_limit;
+  wire  [ 31:0] shd_budget;
+  wire  [ 15:0] shd_fallback;
+  wire  [ 15:0] shd_rb_tol;
+  wire  [  7:0] shd_rb_count;
+  wire  [ 15:0] drv_pcap_ma;
+  wire  [ 47:0] drv_heat_recip;
+  wire  [ 31:0] drv_nom_incr;
+  wire  [ 11:0] drv_window;
+  wire          reg_enable;
+  wire          cfg_load;
+  wire          commit_armed;
+  wire          hist_clear;
+  wire          heat_init;
+  wire          safe_clear;
+  wire          gtab_req;
+  wire          gtab_we;
+  wire  [ 12:0] gtab_addr;
+  wire  [ 31:0] gtab_wdata;
+  logic [ 31:0] gtab_rdata;
+  wire          ztab_req;
+  wire          ztab_we;
+  wire  [ 11:0] ztab_addr;
+  wire  [ 15:0] ztab_wdata;
+  logic [ 15:0] ztab_rdata;
 
-  logic        ing_busy;
-  logic [15:0] ing_seq_next;
-  logic [15:0] glk_seq_next;
-  logic        ang_attached;
-  logic        glk_done;
-  logic [31:0] lim_heat;
-  logic [31:0] chk_heat;
-  logic        chk_safe;
-  logic [ 7:0] chk_cause;
-  logic [ 3:0] src_valid;
-  logic [ 7:0] src_code          [4];
-  logic [15:0] src_seq           [4];
-  logic [31:0] src_data          [4];
+  logic         ing_busy;
+  logic [ 15:0] ing_seq_next;
+  logic [ 15:0] glk_seq_next;
+  logic         ang_attached;
+  logic         glk_done;
+  logic [ 31:0] lim_heat;
+  logic [ 31:0] chk_heat;
+  logic         chk_safe;
+  logic [  7:0] chk_cause;
+  logic [  3:0] src_valid;
+  logic         rec_valid;
+  logic [295:0] rec;
+  logic         frame_new;
+  logic         frame_resend;
+  logic         ack_late;
+  logic         ack_unknown;
+  logic         rb_mismatch;
+  logic [  7:0] src_code          [4];
+  logic [ 15:0] src_seq           [4];
+  logic [ 31:0] src_data          [4];
 
   mbt_reg #(
       .ORGAN_WINDOW_ON  (ORG),
@@ -301,6 +308,13 @@ module tb_reg;
       .mbt_chk_heat             (chk_heat),
       .mbt_chk_safe             (chk_safe),
       .mbt_chk_cause            (chk_cause),
+      .mbt_chk_rec_valid        (rec_valid),
+      .mbt_chk_rec              (rec),
+      .mbt_glk_frame_new        (frame_new),
+      .mbt_glk_frame_resend     (frame_resend),
+      .mbt_glk_ack_late         (ack_late),
+      .mbt_glk_ack_unknown      (ack_unknown),
+      .mbt_glk_rb_mismatch      (rb_mismatch),
       .mbt_ing_evt_valid        (src_valid[0]),
       .mbt_ing_evt_code         (src_code[0]),
       .mbt_ing_evt_seq          (src_seq[0]),
@@ -945,6 +959,13 @@ module tb_reg;
     chk_safe     = 1'b1;
     chk_cause    = 8'h40;
     src_valid    = 4'h0;
+    rec_valid    = 1'b0;
+    rec          = '0;
+    frame_new    = 1'b0;
+    frame_resend = 1'b0;
+    ack_late     = 1'b0;
+    ack_unknown  = 1'b0;
+    rb_mismatch  = 1'b0;
     for (int i = 0; i < 4; i++) begin
       src_code[i] = 8'h0;
       src_seq[i]  = 16'h0;
@@ -1125,7 +1146,8 @@ module tb_reg;
 
     // unmapped addresses
     expect_refused(1'b0, 16'h0FFC, 0, 0, REF_UNMAPPED, "unmapped read 0x0FFC");
-    expect_refused(1'b1, 16'h0400, 1, 4'hF, REF_UNMAPPED, "statistics range write");
+    expect_refused(1'b1, 16'h0400, 1, 4'hF, REF_READ_ONLY, "statistics register write");
+    expect_refused(1'b0, 16'h0448, 0, 0, REF_UNMAPPED, "statistics range read past the map");
     expect_refused(1'b0, 16'h04FC, 0, 0, REF_UNMAPPED, "statistics range read");
     expect_refused(1'b1, 16'h1000, 1, 4'hF, REF_UNMAPPED, "gap write 0x1000");
     expect_refused(1'b0, 16'h3FFC, 0, 0, REF_UNMAPPED, "gap read 0x3FFC");
@@ -1983,6 +2005,435 @@ module tb_reg;
   endtask
 
   // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  localparam logic [15:0] A_STAT_BASE = 16'h0400;
+  localparam int STAT_WORDS = 18;
+  localparam int STAT_CNT_N = 20;
+  localparam logic [7:0] EV_ROT_CLOSE = 8'h10;
+  localparam logic [7:0] EV_RUNT = 8'h03;
+  localparam int INT_ROT_CLOSE = 6;
+  localparam int FLG_CRC_BAD = 6;
+  localparam int FLG_FRAME_ERR = 7;
+  localparam int FLG_ROT_START = 8;
+  localparam int FLAGS_LSB = 280;
+  localparam int MAFIN_LSB = 264;
+  localparam int METRIC_LSB = 200;
+
+  // Reference model of section 11.13, stepped at every clock edge from the
+  // signals the testbench drives.
+  typedef struct {
+    int unsigned cnt[STAT_CNT_N];
+    int unsigned ma_min;
+    int unsigned ma_max;
+    longint unsigned ma_sum;
+    int unsigned met_max;
+    longint unsigned met_sum;
+    longint unsigned heat_lim;
+    longint unsigned heat_chk;
+    bit has_rec;
+    bit head;
+    bit tail;
+  } stat_set_t;
+
+  stat_set_t          s_live;
+  stat_set_t          s_snap;
+  int unsigned        s_rotations;
+  bit                 s_pend_valid;
+  logic        [15:0] s_pend_flags;
+  logic        [15:0] s_pend_ma;
+  logic        [15:0] s_pend_metric;
+  bit          [ 3:0] s_heat_due;
+  longint             s_last_rec;
+  longint             s_edge;
+  bit                 s_safe_prev;
+  bit                 s_en_prev;
+  bit                 s_acc_prev;
+  logic        [31:0] s_exp_rd;
+  bit                 s_exp_valid;
+  logic        [31:0] s_close_data     [$];
+  int                 s_closes;
+  int                 s_closes_checked;
+  int                 s_partials;
+  int                 s_reads_at_close;
+
+  function automatic stat_set_t stat_cleared();
+    stat_set_t z;
+    foreach (z.cnt[i]) z.cnt[i] = 0;
+    z.ma_min = 32'hFFFF;
+    z.ma_max = 0;
+    z.ma_sum = 0;
+    z.met_max = 0;
+    z.met_sum = 0;
+    z.heat_lim = 0;
+    z.heat_chk = 0;
+    z.has_rec = 1'b0;
+    z.head = 1'b0;
+    z.tail = 1'b0;
+    return z;
+  endfunction
+
+  function automatic stat_set_t stat_zero();
+    stat_set_t z;
+    z = stat_cleared();
+    z.ma_min = 0;
+    return z;
+  endfunction
+
+  function automatic int unsigned sat16(input int unsigned v);
+    return (v > 32'hFFFF) ? 32'hFFFF : v;
+  endfunction
+
+  function automatic longint unsigned sat32(input longint unsigned v);
+    return (v > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : v;
+  endfunction
+
+  function automatic logic [31:0] stat_word(input stat_set_t s, input int unsigned rot,
+                                            input int w);
+    case (w)
+      0: return rot;
+      1: return {30'd0, s.tail, s.head};
+      12: return {s.ma_max[15:0], s.ma_min[15:0]};
+      13: return s.ma_sum[31:0];
+      14: return s.heat_lim[31:0];
+      15: return s.heat_chk[31:0];
+      16: return {16'd0, s.met_max[15:0]};
+      17: return s.met_sum[31:0];
+      default: return {s.cnt[2*(w-2)+1][15:0], s.cnt[2*(w-2)][15:0]};
+    endcase
+  endfunction
+
+  function automatic void stat_model_reset();
+    s_live = stat_cleared();
+    s_snap = stat_zero();
+    s_rotations = 0;
+    s_pend_valid = 1'b0;
+    s_heat_due = 4'h0;
+    s_last_rec = -1000;
+    s_edge = 0;
+    s_safe_prev = 1'b1;
+    s_en_prev = 1'b0;
+    s_acc_prev = 1'b0;
+    s_exp_valid = 1'b0;
+    s_close_data.delete();
+    s_closes = 0;
+    s_closes_checked = 0;
+    s_partials = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_model_reset();
+    end else begin
+      bit close_full;
+      bit close_partial;
+      bit drained_now;
+      int unsigned word;
+      logic [2:0] bound;
+
+      // the previous edge raised the enable and cleared the live set
+      if (reg_enable && !s_en_prev) s_live = stat_cleared();
+
+      // a read takes the snapshot of its decision cycle
+      if (psel && penable && !s_acc_prev && !pwrite && paddr[15:8] == 8'h04) begin
+        word = 32'(paddr[7:2]);
+        s_exp_rd = (word < STAT_WORDS) ? stat_word(s_snap, s_rotations, int'(word)) : 32'h0;
+        s_exp_valid = 1'b1;
+      end
+
+      drained_now = !ing_busy && (ing_seq_next == glk_seq_next);
+      close_full = s_pend_valid && s_pend_flags[FLG_ROT_START] && s_live.has_rec;
+      close_partial = !reg_enable && drained_now && (s_edge - s_last_rec >= 16) && s_live.has_rec;
+
+      if (close_full || close_partial) begin
+        if (psel && penable && !s_acc_prev && !pwrite && paddr[15:8] == 8'h04) s_reads_at_close++;
+        s_snap = s_live;
+        s_snap.tail = close_partial;
+        s_rotations++;
+        s_close_data.push_back({close_partial, s_live.head, 30'(s_rotations)});
+        s_closes++;
+        if (close_partial) s_partials++;
+        s_live = stat_cleared();
+      end
+
+      // the record of the previous cycle
+      if (s_pend_valid) begin
+        if (!s_live.has_rec) begin
+          s_live.has_rec = 1'b1;
+          s_live.head = !s_pend_flags[FLG_ROT_START];
+        end
+        bound = s_pend_flags[14:12];
+        s_live.cnt[0] = sat16(s_live.cnt[0] + 1);
+        if (s_pend_flags[FLG_CRC_BAD]) s_live.cnt[1] = sat16(s_live.cnt[1] + 1);
+        if (s_pend_flags[FLG_FRAME_ERR]) s_live.cnt[2] = sat16(s_live.cnt[2] + 1);
+        if (s_pend_flags[0]) s_live.cnt[10] = sat16(s_live.cnt[10] + 1);
+        if (s_pend_flags[1]) s_live.cnt[11] = sat16(s_live.cnt[11] + 1);
+        if (s_pend_flags[10]) s_live.cnt[12] = sat16(s_live.cnt[12] + 1);
+        if (s_pend_flags[11]) s_live.cnt[13] = sat16(s_live.cnt[13] + 1);
+        if (s_pend_flags[3]) s_live.cnt[14] = sat16(s_live.cnt[14] + 1);
+        for (int b = 1; b <= 5; b++) begin
+          if (int'(bound) == b) s_live.cnt[14+b] = sat16(s_live.cnt[14+b] + 1);
+        end
+        if (s_pend_ma < s_live.ma_min) s_live.ma_min = s_pend_ma;
+        if (s_pend_ma > s_live.ma_max) s_live.ma_max = s_pend_ma;
+        s_live.ma_sum = sat32(s_live.ma_sum + s_pend_ma);
+        if (!s_pend_flags[FLG_CRC_BAD] && !s_pend_flags[FLG_FRAME_ERR]) begin
+          if (s_pend_metric > s_live.met_max) s_live.met_max = s_pend_metric;
+          s_live.met_sum = sat32(s_live.met_sum + s_pend_metric);
+        end
+      end
+
+      // heat of the record four cycles back
+      if (s_heat_due[3]) begin
+        if (lim_heat > s_live.heat_lim) s_live.heat_lim = lim_heat;
+        if (chk_heat > s_live.heat_chk) s_live.heat_chk = chk_heat;
+      end
+
+      // facts of this cycle
+      if (src_valid[0] && src_code[0] == EV_RUNT) s_live.cnt[3] = sat16(s_live.cnt[3] + 1);
+      if (frame_new) s_live.cnt[4] = sat16(s_live.cnt[4] + 1);
+      if (frame_resend) s_live.cnt[5] = sat16(s_live.cnt[5] + 1);
+      if (ack_late) s_live.cnt[6] = sat16(s_live.cnt[6] + 1);
+      if (ack_unknown) s_live.cnt[7] = sat16(s_live.cnt[7] + 1);
+      if (rb_mismatch) s_live.cnt[8] = sat16(s_live.cnt[8] + 1);
+      if (chk_safe && !s_safe_prev) s_live.cnt[9] = sat16(s_live.cnt[9] + 1);
+
+      // records reaching the link now
+      s_pend_valid = rec_valid;
+      s_pend_flags = rec[FLAGS_LSB+:16];
+      s_pend_ma = rec[MAFIN_LSB+:16];
+      s_pend_metric = rec[METRIC_LSB+:16];
+      if (rec_valid) s_last_rec = s_edge;
+      s_heat_due  = {s_heat_due[2:0], rec_valid};
+      s_safe_prev = chk_safe;
+      s_en_prev   = reg_enable;
+      s_acc_prev  = psel && penable && !pready;
+      s_edge++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Statistics stimulus
+  // --------------------------------------------------------------------------
+  bit facts_on;
+  int fact_rate;
+
+  initial begin : fact_driver
+    facts_on  = 1'b0;
+    fact_rate = 8;
+    forever begin
+      @(negedge clk);
+      frame_new    = facts_on && ($urandom_range(fact_rate - 1) == 0);
+      frame_resend = facts_on && !frame_new && ($urandom_range(4 * fact_rate - 1) == 0);
+      ack_late     = facts_on && ($urandom_range(4 * fact_rate - 1) == 0);
+      ack_unknown  = facts_on && ($urandom_range(4 * fact_rate - 1) == 0);
+      rb_mismatch  = facts_on && ($urandom_range(2 * fact_rate - 1) == 0);
+      if (facts_on && $urandom_range(63) == 0) chk_safe = !chk_safe;
+      if (facts_on && $urandom_range(255) == 0) begin
+        src_valid[0] = 1'b1;
+        src_code[0]  = ($urandom_range(3) == 0) ? 8'h01 : EV_RUNT;
+        src_seq[0]   = ing_seq_next;
+        src_data[0]  = 32'd5;
+      end else begin
+        src_valid[0] = 1'b0;
+      end
+    end
+  end
+
+  // one record at the link, its heat settling four cycles later
+  task automatic send_record(input bit rot_start, input logic [15:0] ma, input int gap);
+    logic [15:0] flags;
+    flags = 16'($urandom()) & 16'h7CDB;
+    flags[FLG_ROT_START] = rot_start;
+    if ($urandom_range(7) == 0) flags[14:12] = 3'd6 + 3'($urandom_range(1));
+    @(negedge clk);
+    rec_valid = 1'b1;
+    rec = '0;
+    rec[FLAGS_LSB+:16] = flags;
+    rec[MAFIN_LSB+:16] = ma;
+    rec[METRIC_LSB+:16] = 16'($urandom());
+    @(negedge clk);
+    rec_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    lim_heat = $urandom_range(32'h3FFF_FFFF);
+    chk_heat = $urandom_range(32'h3FFF_FFFF);
+    repeat (gap) @(negedge clk);
+  endtask
+
+  task automatic send_rotation(input int views, input bit start);
+    for (int i = 0; i < views; i++) begin
+      send_record(start && (i == 0), 16'($urandom()), $urandom_range(12));
+    end
+  endtask
+
+  task automatic rd_stat(input int w, input string what);
+    logic [31:0] r;
+    s_exp_valid = 1'b0;
+    rd(A_STAT_BASE + 16'(4 * w), r);
+    check(s_exp_valid, {what, ": read not seen by the model"});
+    check(r == s_exp_rd, $sformatf(
+          "%s: statistics word %0d reads %08h, expected %08h", what, w, r, s_exp_rd));
+  endtask
+
+  task automatic check_snapshot(input string what);
+    for (int w = 0; w < STAT_WORDS; w++) rd_stat(w, what);
+  endtask
+
+  // every close event so far, in order, among the other events
+  task automatic check_close_events(input string what);
+    bit v;
+    logic [7:0] c;
+    logic [15:0] sq;
+    logic [31:0] d;
+    logic [31:0] r;
+    v = 1'b1;
+    while (v) begin
+      pop(v, c, sq, d);
+      if (v && c == EV_ROT_CLOSE) begin
+        check(s_close_data.size() != 0, {what, ": close event not expected"});
+        if (s_close_data.size() != 0) begin
+          check(d == s_close_data[0], $sformatf(
+                "%s: close event data %08h, expected %08h", what, d, s_close_data[0]));
+          void'(s_close_data.pop_front());
+        end
+      end
+    end
+    check(s_close_data.size() == 0, $sformatf(
+          "%s: %0d close events missing", what, s_close_data.size()));
+    rd(A_INT_STATUS, r);
+    check(r[INT_ROT_CLOSE] == (s_closes != s_closes_checked), {what, ": ROT_CLOSE interrupt cause"
+          });
+    s_closes_checked = s_closes;
+    wr(A_INT_STATUS, 32'h7E);
+  endtask
+
+  task automatic test_stats();
+    bit passed;
+    logic [31:0] r;
+    int closes;
+
+    // reset values
+    check_snapshot("after reset");
+
+    baseline();
+    load_set();
+    wr(A_INT_ENABLE, 32'h40);
+    do_enable("stats enable", passed);
+    check(passed, "stats enable passed");
+
+    // head rotation, then complete rotations with facts on every cycle
+    facts_on = 1'b1;
+    send_rotation(7, 1'b0);
+    send_rotation(9, 1'b1);
+    check(irq, "interrupt on the first close");
+    check_snapshot("head rotation");
+    check_close_events("head rotation");
+    for (int k = 0; k < 6; k++) begin
+      send_rotation(4 + $urandom_range(12), 1'b1);
+      check_snapshot($sformatf("rotation %0d", k));
+      check_close_events($sformatf("rotation %0d", k));
+    end
+
+    // reads decided around the cycle of a close
+    for (int off = 0; off < 8; off++) begin
+      fork
+        send_record(1'b1, 16'($urandom()), 4);
+        begin
+          repeat (off) @(negedge clk);
+          rd_stat(off % 3 == 0 ? 0 : 2 + off, "read near a close");
+        end
+      join
+      send_rotation(3, 1'b0);
+    end
+    check(s_reads_at_close != 0, "a statistics read decided in a close cycle");
+    check_close_events("reads near a close");
+
+    // a commit completing at the edge of a close enters the FIFO first
+    facts_on = 1'b0;
+    check_close_events("before the commit");
+    do_commit("stats commit", passed);
+    check(passed, "stats commit passed");
+    attach_now();
+    fork
+      send_record(1'b1, 16'($urandom()), 4);
+      begin
+        repeat (2) @(negedge clk);
+        glk_done = 1'b1;
+        @(negedge clk);
+        glk_done = 1'b0;
+      end
+    join
+    m_commits++;
+    m_attached = 1'b0;
+    begin
+      bit v;
+      logic [7:0] c;
+      logic [15:0] sq;
+      logic [31:0] d;
+      pop(v, c, sq, d);
+      check(v && c == EV_COMMIT_DONE, $sformatf("commit done first, got %02h", c));
+      pop(v, c, sq, d);
+      check(v && c == EV_ROT_CLOSE, $sformatf("close after the commit done, got %02h", c));
+      if (v && c == EV_ROT_CLOSE && s_close_data.size() != 0) begin
+        check(d == s_close_data[0], "close event data at the commit");
+        void'(s_close_data.pop_front());
+      end
+    end
+    check_close_events("commit and close");
+    facts_on = 1'b1;
+
+    // disable mid-rotation: partial close after the drain, facts until the
+    // next enable are cleared by it
+    send_rotation(5, 1'b1);
+    disable_block();
+    idle(40);
+    check(s_partials == 1, "partial close after the disable drain");
+    check_snapshot("partial rotation");
+    check_close_events("partial rotation");
+    idle(200);
+    do_enable("stats enable again", passed);
+    check(passed, "stats enable again passed");
+    send_rotation(6, 1'b0);
+    send_rotation(6, 1'b1);
+    check_snapshot("after the enable clear");
+    check_close_events("after the enable clear");
+
+    // enable while the live set holds records, kept from a partial close by
+    // ingest staying busy through the validation
+    send_rotation(4, 1'b1);
+    send_record(1'b0, 16'($urandom()), 0);
+    disable_block();
+    wr(A_CMD, CMD_ENABLE);
+    @(negedge clk);
+    ing_busy = 1'b1;
+    check(s_live.has_rec, "live set holds records during the enable validation");
+    wait_valid();
+    @(negedge clk);
+    ing_busy = 1'b0;
+    rd(A_STATUS, r);
+    check(r[ST_ENABLED], "enable with records in the live set");
+    send_rotation(3, 1'b0);
+    send_rotation(3, 1'b1);
+    check_snapshot("enable cleared the records");
+    check_close_events("enable clear");
+
+    // saturation: more views than a counter holds, each at the largest setpoint
+    facts_on = 1'b0;
+    send_record(1'b1, 16'hFFFF, 0);
+    closes = s_closes;
+    for (int i = 0; i < 65540; i++) send_record(1'b0, 16'hFFFF, 0);
+    send_record(1'b1, 16'h0001, 0);
+    check(s_closes == closes + 1, "saturated rotation closed");
+    check_snapshot("saturated counters and sums");
+    check_close_events("saturation");
+    facts_on = 1'b1;
+    send_rotation(5, 1'b1);
+    check_snapshot("after saturation");
+    facts_on = 1'b0;
+    idle(8);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -2009,6 +2460,7 @@ module tb_reg;
       "valid": test_valid();
       "commit": test_commit();
       "events": test_events();
+      "stats": test_stats();
       default: begin
         $display("FAIL unknown test %s", test_name);
         errors++;
