@@ -222,8 +222,8 @@ s2       partial sums
 s3       80-bit product
 s4       shift by 40 − s and saturation, C(Psnap)
 s5       h, b, hi and lo from fsnap, S and ref (loop stage)
-s6       v and u
-s7       MALIM and CAP_CUT
+s6       v, u and the cap equal to u
+s7       MALIM, CAP_CUT and the bound code
 s8       output register
 =======  ===================================================================
 

@@ -25,6 +25,8 @@ module mbt_lim_sva (
     input wire [ 31:0] mbt_lim_sum,
     input wire [ 31:0] mbt_lim_heat,
     input wire [  1:0] mbt_lim_outstanding,
+    input wire [ 15:0] mbt_lim_heat_cap_s6,
+    input wire [ 15:0] mbt_lim_budget_cap_s6,
     input wire         tick,
     input wire         in_flight
 );
@@ -32,11 +34,19 @@ module mbt_lim_sva (
   localparam MALIM_LSB = 248;
   localparam FLAGS_LSB = 280;
   localparam FLG_CAP_CUT = 3;
+  localparam FLG_BOUND_LSB = 12;
+  localparam BOUND_NONE = 3'd0;
+  localparam BOUND_MAX = 3'd1;
+  localparam BOUND_POWER = 3'd2;
+  localparam BOUND_HEAT = 3'd3;
+  localparam BOUND_BUDGET = 3'd4;
+  localparam BOUND_FLOOR = 3'd5;
   localparam LAT = 8;
   localparam II = 16;
 
   wire         [15:0] malim = mbt_lim_rec[MALIM_LSB+:16];
   wire                floor = (malim == mbt_reg_cfg_ma_min);
+  wire         [ 2:0] code = mbt_lim_rec[FLAGS_LSB+FLG_BOUND_LSB+:3];
   wire         [16:0] slew_top = {1'b0, mbt_lim_ref} + {1'b0, mbt_lim_act_up};
   wire         [16:0] slew_low = {1'b0, mbt_lim_ref} - {1'b0, mbt_lim_act_down};
 
@@ -110,6 +120,39 @@ module mbt_lim_sva (
       slew_low, 3
   )) |-> mbt_lim_rec[FLAGS_LSB+FLG_CAP_CUT] && mbt_lim_evt_valid);
 
+  // ==========================================================================
+  // Bound code names a limit equal to the result
+  // ==========================================================================
+  a_bound_code_range :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_lim_rec_valid |-> code <= BOUND_FLOOR);
+
+  a_bound_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && code == BOUND_FLOOR |-> malim == mbt_reg_cfg_ma_min);
+
+  a_bound_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && code == BOUND_MAX |-> malim == mbt_reg_cfg_ma_max);
+
+  a_bound_power :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && code == BOUND_POWER |-> malim == mbt_lim_act_pcap &&
+      malim < mbt_reg_cfg_ma_max);
+
+  a_bound_heat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && code == BOUND_HEAT |-> malim == mbt_lim_heat_cap_s6);
+
+  a_bound_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && code == BOUND_BUDGET |-> malim == mbt_lim_budget_cap_s6 &&
+      malim < mbt_lim_heat_cap_s6);
+
+  a_bound_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && code == BOUND_NONE |-> malim <= mbt_reg_cfg_ma_max &&
+      malim <= mbt_lim_act_pcap && malim <= mbt_lim_heat_cap_s6 && malim <= mbt_lim_budget_cap_s6);
+
 endmodule
 
 bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
@@ -135,6 +178,8 @@ bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
     .mbt_lim_sum           (mbt_lim_sum),
     .mbt_lim_heat          (mbt_lim_heat),
     .mbt_lim_outstanding   (mbt_lim_outstanding),
+    .mbt_lim_heat_cap_s6   (mbt_lim_heat_cap_s6),
+    .mbt_lim_budget_cap_s6 (mbt_lim_budget_cap_s6),
     .tick                  (u_hist.tick),
     .in_flight             (u_hist.in_flight)
 );

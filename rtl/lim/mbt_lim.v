@@ -288,20 +288,33 @@ module mbt_lim (
   wire [MBT_MA_W-1:0] mbt_lim_state_cap =
       (mbt_lim_heat_cap_s6 < mbt_lim_budget_cap_s6) ? mbt_lim_heat_cap_s6 : mbt_lim_budget_cap_s6;
 
+  // Upper cap that decides, the first in priority order on a tie
+  wire mbt_lim_max_first = (mbt_reg_cfg_ma_max <= mbt_lim_act_pcap) &&
+      (mbt_reg_cfg_ma_max <= mbt_lim_state_cap);
+  wire mbt_lim_power_first = (mbt_lim_act_pcap <= mbt_lim_state_cap);
+  wire mbt_lim_heat_first = (mbt_lim_heat_cap_s6 <= mbt_lim_budget_cap_s6);
+  wire [MBT_FLG_BOUND_W-1:0] mbt_lim_upper_code =
+      mbt_lim_max_first   ? MBT_BOUND_MAX :
+      mbt_lim_power_first ? MBT_BOUND_POWER :
+      mbt_lim_heat_first  ? MBT_BOUND_HEAT : MBT_BOUND_BUDGET;
+
   reg [MBT_MA_W-1:0] mbt_lim_slewed_s7;
   reg [MBT_MA_W-1:0] mbt_lim_upper_s7;
   reg [MBT_MA_W-1:0] mbt_lim_lo_s7;
+  reg [MBT_FLG_BOUND_W-1:0] mbt_lim_upper_code_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_lim_slewed_s7 <= {MBT_MA_W{1'b0}};
-      mbt_lim_upper_s7  <= {MBT_MA_W{1'b0}};
-      mbt_lim_lo_s7     <= {MBT_MA_W{1'b0}};
+      mbt_lim_slewed_s7     <= {MBT_MA_W{1'b0}};
+      mbt_lim_upper_s7      <= {MBT_MA_W{1'b0}};
+      mbt_lim_lo_s7         <= {MBT_MA_W{1'b0}};
+      mbt_lim_upper_code_s7 <= MBT_BOUND_NONE;
     end else if (mbt_lim_valid_s[5]) begin
       mbt_lim_slewed_s7 <= mbt_lim_slewed;
       mbt_lim_upper_s7 <= (mbt_lim_static_cap < mbt_lim_state_cap) ? mbt_lim_static_cap :
           mbt_lim_state_cap;
       mbt_lim_lo_s7 <= mbt_lim_lo_s6;
+      mbt_lim_upper_code_s7 <= mbt_lim_upper_code;
     end
   end
 
@@ -313,6 +326,9 @@ module mbt_lim (
   wire [MBT_MA_W-1:0] mbt_lim_result =
       (mbt_lim_capped < mbt_reg_cfg_ma_min) ? mbt_reg_cfg_ma_min : mbt_lim_capped;
   wire mbt_lim_cut = (mbt_lim_result < mbt_lim_lo_s7);
+  wire [MBT_FLG_BOUND_W-1:0] mbt_lim_code =
+      (mbt_lim_capped < mbt_reg_cfg_ma_min) ? MBT_BOUND_FLOOR :
+      (mbt_lim_upper_s7 < mbt_lim_slewed_s7) ? mbt_lim_upper_code_s7 : MBT_BOUND_NONE;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,6 +346,7 @@ module mbt_lim (
         mbt_lim_rec[MBT_REC_MALIM_LSB+:MBT_MA_W] <= mbt_lim_result;
         mbt_lim_rec[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT] <= mbt_lim_cut ||
             mbt_lim_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT];
+        mbt_lim_rec[MBT_REC_FLAGS_LSB+MBT_FLG_BOUND_LSB+:MBT_FLG_BOUND_W] <= mbt_lim_code;
         mbt_lim_evt_code <= MBT_EVT_CAP_CUT;
         mbt_lim_evt_seq <= mbt_lim_rec_s1[MBT_REC_SEQ_LSB+:MBT_SEQ_W];
         mbt_lim_evt_data <= {mbt_lim_request, mbt_lim_result};

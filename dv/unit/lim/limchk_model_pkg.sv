@@ -67,6 +67,7 @@ package limchk_model_pkg;
     int unsigned flags;
     int unsigned malim;
     bit          cut;
+    int unsigned code;
     int          age;
   } lim_rec_t;
 
@@ -93,6 +94,14 @@ package limchk_model_pkg;
   localparam int FLG_PRED_ONLY = 0;
   localparam int FLG_CRC_BAD = 6;
   localparam int FLG_FRAME_ERR = 7;
+
+  localparam int FLG_BOUND_LSB = 12;
+  localparam int BOUND_NONE = 0;
+  localparam int BOUND_MAX = 1;
+  localparam int BOUND_POWER = 2;
+  localparam int BOUND_HEAT = 3;
+  localparam int BOUND_BUDGET = 4;
+  localparam int BOUND_FLOOR = 5;
 
   localparam int CAUSE_CAP = 0;
   localparam int CAUSE_WATCHDOG = 1;
@@ -198,6 +207,7 @@ package limchk_model_pkg;
     int unsigned           n_reduced;
     int unsigned           n_fail;
     int unsigned           n_bind[string];
+    int unsigned           n_code[6];
 
     function new();
       reset();
@@ -263,6 +273,15 @@ package limchk_model_pkg;
       m    = (w < cfg.ma_min) ? cfg.ma_min : w;
       r.malim = m;
       r.cut   = (m < lo);
+      // limit that decided the result, first in priority order on a tie
+      if (w < cfg.ma_min) r.code = BOUND_FLOOR;
+      else if (u < v) begin
+        if (u == cfg.ma_max) r.code = BOUND_MAX;
+        else if (u == act_lim.pcap_ma) r.code = BOUND_POWER;
+        else if (u == hcap) r.code = BOUND_HEAT;
+        else r.code = BOUND_BUDGET;
+      end else r.code = BOUND_NONE;
+      n_code[r.code]++;
       if (m == cfg.ma_min && w < cfg.ma_min) n_bind["min"]++;
       else if (m == u && u < v) begin
         if (u == cfg.ma_max) n_bind["max"]++;
@@ -326,6 +345,7 @@ package limchk_model_pkg;
       if (lim_q.size() > 0 && lim_q[0].age == 7) begin
         out_lim_valid = 1;
         out_lim = lim_q.pop_front();
+        out_lim.flags = (out_lim.flags & ~(32'h7 << FLG_BOUND_LSB)) | (out_lim.code << FLG_BOUND_LSB);
         if (out_lim.cut) begin
           out_lim.flags[FLG_CAP_CUT] = 1;
           lim_evt_q.push_back('{EVT_CAP_CUT, out_lim.seq, (out_lim.req << 16) | out_lim.malim});
@@ -490,6 +510,7 @@ package limchk_model_pkg;
         lr.age   = 0;
         lr.malim = 0;
         lr.cut   = 0;
+        lr.code  = 0;
         if (lr.flags[FLG_COMMIT]) act_lim = load_active();
         lim_q.push_back(lr);
       end

@@ -470,6 +470,7 @@ module tb_limchk;
     $display("records: %0d limited, %0d checked, %0d in safe state, %0d checker events", n_lim_out,
              n_chk_out, n_safe_out, n_evt);
     foreach (model.n_bind[k]) $display("binding %-10s %0d", k, model.n_bind[k]);
+    foreach (model.n_code[k]) $display("bound code %0d     %0d", k, model.n_code[k]);
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;

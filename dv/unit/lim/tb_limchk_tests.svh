@@ -57,6 +57,13 @@ task automatic test_caps();
   commit(12000);
   repeat (6) send(12000);
 
+  // power cap equal to max, the tie goes to max
+  cfg.power_cap = 120 * 8000;
+  commit(12000);
+  repeat (3) send(12000);
+  cfg.power_cap = 120 * 9000;
+  commit(12000);
+
   // down and up again, DR-8 turn at the shortest view spacing
   repeat (3) begin
     repeat (9) send(320);
@@ -97,6 +104,8 @@ task automatic test_caps();
   require_binding("budget");
   require_binding("heat");
   require_binding("cut");
+  for (int code = BOUND_NONE; code <= BOUND_FLOOR; code++)
+    if (model.n_code[code] == 0) fail($sformatf("bound code %0d never produced", code));
 endtask
 
 // ==========================================================================
@@ -360,6 +369,13 @@ task automatic test_safe();
   send_inject(5000 - cfg.slew_down - 1, 1 << FLG_CAP_CUT);
   inject = 1'b0;
   if (chk_safe) fail("flagged cap cut tripped the checker");
+  ramp_to(5000);
+
+  // bound codes pass the checker unchanged
+  inject = 1'b1;
+  for (int code = 0; code < 8; code++) send_inject(5000, code << FLG_BOUND_LSB);
+  inject = 1'b0;
+  if (chk_safe) fail("bound code tripped the checker");
   ramp_to(5000);
 
   // budget over the window
