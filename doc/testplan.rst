@@ -310,10 +310,15 @@ Rule                                                  Tests
 10.8.4: heat carried over a clear, cooling while      ``lim_history``, ``top_heat_cooling``
 disabled
 10.8.5: priority of slew, caps and floor, cap cut     ``lim_caps``, ``lim_random``
+10.8.5: bound code of the deciding limit, ties        ``lim_caps``, ``lim_random``
 10.8.6: ``MBT_EVT_CAP_CUT``                           ``lim_caps``, ``top_dr1_budget``
 10.8.8: reset in mid-traffic                          ``lim_random``
 10.9.2: every check bit                               ``chk_safe``
 10.9.3: safe setpoint and ``SAFE_REDUCED``            ``chk_safe``
+10.9.3: heat bound of the safe setpoint, every shift  ``chk_bound``
+10.9.3: fault in the limiter's heat bound caught,     ``chk_bound_fault``
+safe setpoint still under the heat limit
+10.9.2: bound code passed through unchanged           ``chk_safe``
 10.9.4: causes and their bounds, clear against a      ``chk_safe``
 new cause
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``

@@ -95,8 +95,7 @@ setpoint as ((kV·f)·kh) >> s rather than (K·f) >> s, groups the partial
 products of the cooling differently, writes its ring downwards from slot
 N − 2, fetches the leaving value after each write and applies it together
 with the next final setpoint, and sets S = N·min − min on a clear. The
-results are those of section 10.8.4 bit for bit. The heat bound of the safe
-setpoint uses the limiter's bound pipeline (``mbt_lim_bound``).
+results are those of section 10.8.4 bit for bit.
 
 10.9.3 Safe setpoint
 ~~~~~~~~~~~~~~~~~~~~
@@ -110,6 +109,18 @@ with h_c = min(C(Psnap) ⊖ fsnap, 0xFFFF) computed by the formulas of section
 and the power cap, so sp meets every cap and the upward slew limit. It can lie
 below r − down, because safe state cuts the current without regard to the
 downward slew.
+
+The checker forms C(Psnap) with arithmetic of its own (``mbt_chk_bound``),
+which shares no module and no function with the limiter's caps, so that a
+fault in the limiter's bound cannot also raise the safe setpoint. It splits
+L ⊖ Psnap into two and R into three limbs of 18 bits from the least
+significant end, adds the six limb products by rows of L ⊖ Psnap, and
+scales the 80-bit product up by 2^s before it keeps the bits from 2^40 and
+saturates, where the limiter uses 16-bit limbs, adds by columns and shifts
+down by 40 − s. The result equals C(Psnap) bit for bit, so sp has the heat
+guarantee of section 10.8.5. The shift s is read in stage c4 and must not
+change while a record is in the checker, which holds because it is a static
+field.
 
 A record leaves with MAFIN = sp and ``FLAGS.SAFE`` set exactly when
 ``mbt_chk_safe`` is high in the cycle in which the record leaves, and
@@ -196,10 +207,10 @@ Stage    Work
 =======  ===================================================================
 c0       active copies loaded on COMMIT, kV·m, partial products of K·m,
          m − r, L ⊖ Psnap
-c1       a(m), S + m, cap and slew tests, partial products of (L ⊖ Psnap)·R
-c2       δ(H) + a(m), budget test, partial sums
+c1       a(m), S + m, cap and slew tests, limb products of (L ⊖ Psnap)·R
+c2       δ(H) + a(m), budget test, row sums of the limb products
 c3       heat test, 80-bit product, min(F, r + up, B ⊖ S)
-c4       C(Psnap)
+c4       C(Psnap), scaled up by 2^s
 c5       failed-check vector, h_c, sp, safe state of the next cycle
 c6       output register, history update starts
 =======  ===================================================================

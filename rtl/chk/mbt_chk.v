@@ -289,9 +289,9 @@ module mbt_chk (
   end
 
   // Heat bound for the safe setpoint, c1 to c5
-  wire [MBT_LIM_BOUND_W-1:0] mbt_chk_bound_s5;
+  wire [MBT_CHK_BOUND_W-1:0] mbt_chk_bound_s5;
 
-  mbt_lim_bound u_bound (
+  mbt_chk_bound u_bound (
       .clk     (clk),
       .rst_n   (rst_n),
       .headroom(mbt_chk_headroom_s1),
@@ -364,10 +364,10 @@ module mbt_chk (
   // ==========================================================================
   // c5: safe setpoint, verdict and safe state
   // ==========================================================================
-  wire [MBT_LIM_BOUND_W-1:0] mbt_chk_heat_rest =
+  wire [MBT_CHK_BOUND_W-1:0] mbt_chk_heat_rest =
       (mbt_chk_bound_s5 > {1'b0, mbt_chk_fsnap}) ? mbt_chk_bound_s5 - {1'b0, mbt_chk_fsnap} :
-      {MBT_LIM_BOUND_W{1'b0}};
-  wire [MBT_MA_W-1:0] mbt_chk_heat_cap = mbt_chk_heat_rest[MBT_LIM_BOUND_W-1] ? MA_FULL :
+      {MBT_CHK_BOUND_W{1'b0}};
+  wire [MBT_MA_W-1:0] mbt_chk_heat_cap = mbt_chk_heat_rest[MBT_CHK_BOUND_W-1] ? MA_FULL :
       mbt_chk_heat_rest[MBT_MA_W-1:0];
   wire [MBT_MA_W-1:0] mbt_chk_safe_top =
       (mbt_chk_partial_s5 < mbt_chk_heat_cap) ? mbt_chk_partial_s5 : mbt_chk_heat_cap;

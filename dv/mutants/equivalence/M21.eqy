@@ -8,15 +8,15 @@
 # is flattened because its input port would otherwise cut the verdict.
 
 [gold]
-read_verilog -sv -Igold/rtl/include gold/rtl/common/mbt_ram_sp.v gold/rtl/lim/mbt_lim_bound.v gold/rtl/chk/mbt_chk_decay.v gold/rtl/chk/mbt_chk_hist.v gold/rtl/chk/mbt_chk_safe.v gold/rtl/chk/mbt_chk.v
+read_verilog -sv -Igold/rtl/include gold/rtl/common/mbt_ram_sp.v gold/rtl/chk/mbt_chk_bound.v gold/rtl/chk/mbt_chk_decay.v gold/rtl/chk/mbt_chk_hist.v gold/rtl/chk/mbt_chk_safe.v gold/rtl/chk/mbt_chk.v
 prep -top mbt_chk
-setattr -mod -set keep_hierarchy 1 mbt_ram_sp mbt_lim_bound mbt_chk_decay mbt_chk_hist
+setattr -mod -set keep_hierarchy 1 mbt_ram_sp mbt_chk_bound mbt_chk_decay mbt_chk_hist
 flatten
 
 [gate]
-read_verilog -sv -Igate/rtl/include gate/rtl/common/mbt_ram_sp.v gate/rtl/lim/mbt_lim_bound.v gate/rtl/chk/mbt_chk_decay.v gate/rtl/chk/mbt_chk_hist.v gate/rtl/chk/mbt_chk_safe.v gate/rtl/chk/mbt_chk.v
+read_verilog -sv -Igate/rtl/include gate/rtl/common/mbt_ram_sp.v gate/rtl/chk/mbt_chk_bound.v gate/rtl/chk/mbt_chk_decay.v gate/rtl/chk/mbt_chk_hist.v gate/rtl/chk/mbt_chk_safe.v gate/rtl/chk/mbt_chk.v
 prep -top mbt_chk
-setattr -mod -set keep_hierarchy 1 mbt_ram_sp mbt_lim_bound mbt_chk_decay mbt_chk_hist
+setattr -mod -set keep_hierarchy 1 mbt_ram_sp mbt_chk_bound mbt_chk_decay mbt_chk_hist
 flatten
 
 [match mbt_chk]

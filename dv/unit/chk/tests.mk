@@ -12,3 +12,51 @@ test-chk_safe: $(CHK_BIN)
 
 test-chk_watchdog: $(CHK_BIN)
 	$(RUN_TEST) chk_watchdog $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=watchdog
+
+# ----------------------------------------------------------------------------
+# Heat bound of the safe setpoint against the reference model
+# ----------------------------------------------------------------------------
+CHK_BUILD := $(BUILD)/chk
+CHK_TB_PKG := dv/unit/lim/limchk_model_pkg.sv
+
+TESTS += chk_bound
+
+$(CHK_BUILD)/bound/Vtb_chk_bound: rtl/chk/mbt_chk_bound.v $(CHK_TB_PKG) dv/unit/chk/tb_chk_bound.sv
+	mkdir -p $(CHK_BUILD)/bound
+	$(VERILATOR) $(VL_SIM) --Mdir $(CHK_BUILD)/bound --top-module tb_chk_bound \
+	  rtl/chk/mbt_chk_bound.v $(CHK_TB_PKG) dv/unit/chk/tb_chk_bound.sv \
+	  -o Vtb_chk_bound >$(CHK_BUILD)/bound/build.log 2>&1
+
+test-chk_bound: $(CHK_BUILD)/bound/Vtb_chk_bound
+	$(RUN_TEST) chk_bound $(RESULTS) $(TEST_TIMEOUT) $(CHK_BUILD)/bound/Vtb_chk_bound $(VL_RUN)
+
+# ----------------------------------------------------------------------------
+# Deliberate fault in a copy of the limiter's heat bound
+# ----------------------------------------------------------------------------
+# The copy is made in the build folder and scales the bound by 2^(s - 39)
+# instead of 2^(s - 40), so the limiter lets commands above the heat limit
+# through. The test passes when the checker catches them. The limiter's own
+# assertions are left out of this build, because they would flag the fault.
+CHK_FAULT_BUILD := $(CHK_BUILD)/bound_fault
+CHK_FAULT_BOUND := $(CHK_FAULT_BUILD)/mbt_lim_bound.v
+CHK_FAULT_RTL := rtl/common/mbt_ram_sp.v \
+                 $(filter-out rtl/lim/mbt_lim_bound.v,$(shell cat rtl/lim/files.f)) \
+                 $(CHK_FAULT_BOUND) $(shell cat rtl/chk/files.f)
+CHK_FAULT_TB := $(CHK_TB_PKG) dv/unit/lim/tb_limchk.sv dv/unit/lim/tb_limchk_tests.svh
+
+TESTS += chk_bound_fault
+
+$(CHK_FAULT_BOUND): rtl/lim/mbt_lim_bound.v
+	mkdir -p $(@D)
+	sed "s/= 6'd63 - shift;/= 6'd62 - shift;/" $< > $@
+	grep -q "= 6'd62 - shift;" $@ || { rm -f $@; echo "FAIL fault not planted"; exit 1; }
+
+$(CHK_FAULT_BUILD)/Vtb_limchk: $(CHK_FAULT_RTL) dv/checkers/mbt_chk_sva.sv $(CHK_FAULT_TB)
+	mkdir -p $(CHK_FAULT_BUILD)
+	$(VERILATOR) $(VL_SIM) -Idv/unit/lim --Mdir $(CHK_FAULT_BUILD) --top-module tb_limchk \
+	  $(CHK_FAULT_RTL) dv/checkers/mbt_chk_sva.sv $(CHK_TB_PKG) dv/unit/lim/tb_limchk.sv \
+	  -o Vtb_limchk >$(CHK_FAULT_BUILD)/build.log 2>&1
+
+test-chk_bound_fault: $(CHK_FAULT_BUILD)/Vtb_limchk
+	$(RUN_TEST) chk_bound_fault $(RESULTS) $(TEST_TIMEOUT) $(CHK_FAULT_BUILD)/Vtb_limchk \
+	  $(VL_RUN) +test=bound_fault

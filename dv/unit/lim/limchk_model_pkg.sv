@@ -103,6 +103,8 @@ package limchk_model_pkg;
   localparam int BOUND_BUDGET = 4;
   localparam int BOUND_FLOOR = 5;
 
+  localparam int CHK_FAIL_HEAT = 5;
+
   localparam int CAUSE_CAP = 0;
   localparam int CAUSE_WATCHDOG = 1;
   localparam int CAUSE_BACKWARD = 2;

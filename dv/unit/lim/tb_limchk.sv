@@ -155,6 +155,9 @@ module tb_limchk;
   int unsigned errors = 0;
   longint unsigned cycle = 0;
   bit compare_heat = 1'b1;
+  // The model's checker takes the limiter's records from the device instead
+  // of its own, and limiter outputs are not compared.
+  bit follow_lim = 1'b0;
 
   task automatic fail(string what);
     errors++;
@@ -177,11 +180,11 @@ module tb_limchk;
     in.mod_req    = mod_rec[MAREQ_LSB+:16];
     in.mod_seq    = mod_rec[SEQ_LSB+:16];
     in.mod_flags  = mod_rec[FLAGS_LSB+:16];
-    in.inject     = inject;
-    in.inj_valid  = inj_valid;
-    in.inj_malim  = inj_rec[MALIM_LSB+:16];
-    in.inj_seq    = inj_rec[SEQ_LSB+:16];
-    in.inj_flags  = inj_rec[FLAGS_LSB+:16];
+    in.inject     = inject || follow_lim;
+    in.inj_valid  = chk_in_valid;
+    in.inj_malim  = chk_in_rec[MALIM_LSB+:16];
+    in.inj_seq    = chk_in_rec[SEQ_LSB+:16];
+    in.inj_flags  = chk_in_rec[FLAGS_LSB+:16];
     return in;
   endfunction
 
@@ -209,12 +212,16 @@ module tb_limchk;
   int unsigned n_chk_out = 0;
   int unsigned n_safe_out = 0;
   int unsigned n_evt = 0;
+  int unsigned n_fail_evt = 0;
+  bit [15:0] fail_bits_seen = '0;
   bit check_inv = 1'b1;
 
   always @(negedge clk) begin
     if (rst_n) begin
       // limiter output
-      if (lim_rec_valid !== model.out_lim_valid) fail("limiter valid");
+      if (follow_lim) begin
+        model.lim_evt_q.delete();
+      end else if (lim_rec_valid !== model.out_lim_valid) fail("limiter valid");
       else if (lim_rec_valid) begin
         n_lim_out++;
         if (lim_rec[MALIM_LSB+:16] !== 16'(model.out_lim.malim))
@@ -229,7 +236,7 @@ module tb_limchk;
                "limiter flags %h, expected %h", lim_rec[FLAGS_LSB+:16], model.out_lim.flags));
         if (lim_rec[SEQ_LSB+:16] !== 16'(model.out_lim.seq)) fail("limiter sequence");
       end
-      if (lim_evt_valid) begin
+      if (lim_evt_valid && !follow_lim) begin
         evt_t e;
         if (model.lim_evt_q.size() == 0) fail("unexpected limiter event");
         else begin
@@ -262,6 +269,10 @@ module tb_limchk;
       if (chk_evt_valid) begin
         evt_t e;
         n_evt++;
+        if (chk_evt_code == 8'(EVT_CHK_FAIL)) begin
+          n_fail_evt++;
+          fail_bits_seen |= chk_evt_data[31:16];
+        end
         if (model.evt_q.size() == 0)
           fail(
               $sformatf(
@@ -462,6 +473,7 @@ module tb_limchk;
       "history":  test_history();
       "safe":     test_safe();
       "watchdog": test_watchdog();
+      "bound_fault": test_bound_fault();
       default:    fail({"unknown test ", test_name});
     endcase
     tick(40);

@@ -537,3 +537,34 @@ task automatic test_watchdog();
   t0 = cycle;
   expect_timeout_at("after enable", t0 + period);
 endtask
+
+// ==========================================================================
+// Planted fault in the limiter's heat bound
+// ==========================================================================
+// Runs only in the build of dv/unit/chk/tests.mk whose copy of mbt_lim_bound
+// carries a deliberate fault (the bound doubled). The checker has its own
+// bound arithmetic, so it must trip on the first command above the heat
+// limit and then send safe setpoints that still meet it.
+task automatic test_bound_fault();
+  int unsigned n_sent = 0;
+  default_cfg();
+  cfg.kheat      = 2000;
+  cfg.heat_limit = 1_500_000;
+  cfg.budget     = 16 * 9000;
+  start();
+  clear_safe();
+  follow_lim = 1'b1;
+
+  while (!chk_safe && n_sent < 400) begin
+    send(8000);
+    n_sent++;
+  end
+  repeat (40) send(8000);
+
+  if (model.n_fail == 0) fail("the faulty limiter never sent a command above a cap");
+  if (n_fail_evt == 0) fail("no check failure event");
+  if (!fail_bits_seen[CHK_FAIL_HEAT]) fail("the heat check did not fail");
+  if (!chk_safe || !chk_cause[CAUSE_CAP]) fail("no safe state with the cap cause");
+  if (model.n_reduced == 0) fail("the heat bound never reduced the safe setpoint");
+  $display("checker tripped after %0d records, failed checks %b", n_sent, fail_bits_seen[6:0]);
+endtask
