@@ -57,11 +57,18 @@ well within the 32 cycles that log and reduce take, so no latency is lost.
 2 Conventions
 =============
 
-Each module sits in its own file under ``rtl/<unit>/``. A module whose ports
-need the shared widths uses a non-ANSI header, with ``mbt_defs.vh`` included
-before the port declarations, because Verilog-2005 has no package scope. Port
-names match the nets of ``mbt_top`` so that every instance connects by name
-without renaming.
+Each module sits in its own file under ``rtl/<unit>/``. Modules used by more
+than one unit sit in ``rtl/common/``: the RAM wrapper, the reset
+synchronizer, the FIFO, the record join, the CRC-32 step, and the multiply of
+a view count and of the lookahead by a step modulo 2^32 (``mbt_step_mul``),
+of which angle and z reference each have their own instance. Limiter and
+checker share no arithmetic module, because the checker must recompute the
+caps by arithmetic of its own.
+
+A module whose ports need the shared widths uses a non-ANSI header, with
+``mbt_defs.vh`` included before the port declarations, because Verilog-2005
+has no package scope. Port names match the nets of ``mbt_top`` so that every
+instance connects by name without renaming.
 
 Signals carry the unit prefix (``mbt_fit_``) and a stage suffix (``_s1``,
 ``_s2``) where they belong to a pipeline stage. Every valid is a one-cycle

@@ -4,6 +4,7 @@ rtl/common/mbt_ram_sp.v
 rtl/common/mbt_fifo.v
 rtl/common/mbt_view_join.v
 rtl/common/mbt_crc32_step.v
+rtl/common/mbt_step_mul.v
 -f rtl/reg/files.f
 -f rtl/ing/files.f
 -f rtl/log/files.f

@@ -260,8 +260,8 @@ that entered k cycles earlier.
 Stage    Work
 =======  ==================================================================
 s1       record held, step 1 at entry, n and view class
-s2       partial products of n·INCR and d·INCR
-s3       partial sums with the rounding constant
+s2       partial products of n·INCR and d·INCR (``mbt_step_mul``)
+s3       partial sums with the rounding constant (``mbt_step_mul``)
 s4       rounded offsets
 s5       ANGLE and VIEW
 s6       PANGLE and TARGET, unwrapped angle U, backward step

@@ -146,8 +146,8 @@ Stage    Work
 =======  ==================================================================
 s1       record into the FIFO, view class, COUCH − Z_G, configuration load
 s2       DZ, Z_G and NBAD updated
-s3       partial products of n·DZ and d·DZ
-s4       partial sums
+s3       partial products of n·DZ and d·DZ (``mbt_step_mul``)
+s4       partial sums (``mbt_step_mul``)
 s5       n·DZ and d·DZ
 s6       COUCH
 s7       Z

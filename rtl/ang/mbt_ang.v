@@ -116,63 +116,42 @@ module mbt_ang (
   end
 
   // ==========================================================================
-  // Stage 2: partial products
+  // Stages 2 and 3: partial products and partial sums
   // ==========================================================================
-  // n * INCR and d * INCR are needed modulo 2^32 only, so the product of the
-  // two upper halves is never formed.
-  reg [              2*HALF_W-1:0] mbt_ang_pp_nlo_s2;
-  reg [                HALF_W-1:0] mbt_ang_pp_nlh_s2;
-  reg [                HALF_W-1:0] mbt_ang_pp_nhl_s2;
-  reg [HALF_W+MBT_LOOKAHEAD_W-1:0] mbt_ang_pp_dl_s2;
-  reg [                HALF_W-1:0] mbt_ang_pp_dh_s2;
-  reg                              mbt_ang_good_s2;
-  reg [            MBT_VIEW_W-1:0] mbt_ang_n_s2;
+  wire [MBT_INCR_W-1:0] mbt_ang_n_low_s3;
+  wire [    HALF_W-1:0] mbt_ang_n_high_s3;
+  wire [MBT_INCR_W-1:0] mbt_ang_d_low_s3;
+  wire [    HALF_W-1:0] mbt_ang_d_high_s3;
+  reg                   mbt_ang_good_s2;
+  reg  [MBT_VIEW_W-1:0] mbt_ang_n_s2;
+  reg                   mbt_ang_good_s3;
+  reg  [MBT_VIEW_W-1:0] mbt_ang_n_s3;
+
+  mbt_step_mul #(
+      .ROUND(ROUND_HALF)
+  ) u_step_mul (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (mbt_ang_n_s1),
+      .lookahead (mbt_reg_cfg_lookahead),
+      .step      (mbt_ang_incr),
+      .count_low (mbt_ang_n_low_s3),
+      .count_high(mbt_ang_n_high_s3),
+      .ahead_low (mbt_ang_d_low_s3),
+      .ahead_high(mbt_ang_d_high_s3)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_ang_pp_nlo_s2 <= {(2 * HALF_W) {1'b0}};
-      mbt_ang_pp_nlh_s2 <= {HALF_W{1'b0}};
-      mbt_ang_pp_nhl_s2 <= {HALF_W{1'b0}};
-      mbt_ang_pp_dl_s2  <= {(HALF_W + MBT_LOOKAHEAD_W) {1'b0}};
-      mbt_ang_pp_dh_s2  <= {HALF_W{1'b0}};
-      mbt_ang_good_s2   <= 1'b0;
-      mbt_ang_n_s2      <= {MBT_VIEW_W{1'b0}};
+      mbt_ang_good_s2 <= 1'b0;
+      mbt_ang_n_s2    <= {MBT_VIEW_W{1'b0}};
+      mbt_ang_good_s3 <= 1'b0;
+      mbt_ang_n_s3    <= {MBT_VIEW_W{1'b0}};
     end else begin
-      mbt_ang_pp_nlo_s2 <= mbt_ang_n_s1[HALF_W-1:0] * mbt_ang_incr[HALF_W-1:0];
-      mbt_ang_pp_nlh_s2 <= mbt_ang_n_s1[HALF_W-1:0] * mbt_ang_incr[2*HALF_W-1:HALF_W];
-      mbt_ang_pp_nhl_s2 <= mbt_ang_n_s1[2*HALF_W-1:HALF_W] * mbt_ang_incr[HALF_W-1:0];
-      mbt_ang_pp_dl_s2  <= mbt_reg_cfg_lookahead * mbt_ang_incr[HALF_W-1:0];
-      mbt_ang_pp_dh_s2  <= mbt_reg_cfg_lookahead * mbt_ang_incr[2*HALF_W-1:HALF_W];
-      mbt_ang_good_s2   <= mbt_ang_good_s1;
-      mbt_ang_n_s2      <= mbt_ang_n_s1;
-    end
-  end
-
-  // ==========================================================================
-  // Stage 3: partial sums
-  // ==========================================================================
-  reg [MBT_INCR_W-1:0] mbt_ang_n_low_s3;
-  reg [    HALF_W-1:0] mbt_ang_n_high_s3;
-  reg [MBT_INCR_W-1:0] mbt_ang_d_low_s3;
-  reg [    HALF_W-1:0] mbt_ang_d_high_s3;
-  reg                  mbt_ang_good_s3;
-  reg [MBT_VIEW_W-1:0] mbt_ang_n_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mbt_ang_n_low_s3  <= {MBT_INCR_W{1'b0}};
-      mbt_ang_n_high_s3 <= {HALF_W{1'b0}};
-      mbt_ang_d_low_s3  <= {MBT_INCR_W{1'b0}};
-      mbt_ang_d_high_s3 <= {HALF_W{1'b0}};
-      mbt_ang_good_s3   <= 1'b0;
-      mbt_ang_n_s3      <= {MBT_VIEW_W{1'b0}};
-    end else begin
-      mbt_ang_n_low_s3 <= mbt_ang_pp_nlo_s2 + ROUND_HALF;
-      mbt_ang_n_high_s3 <= mbt_ang_pp_nlh_s2 + mbt_ang_pp_nhl_s2;
-      mbt_ang_d_low_s3  <= {{(MBT_INCR_W - HALF_W - MBT_LOOKAHEAD_W) {1'b0}}, mbt_ang_pp_dl_s2} + ROUND_HALF;
-      mbt_ang_d_high_s3 <= mbt_ang_pp_dh_s2;
+      mbt_ang_good_s2 <= mbt_ang_good_s1;
+      mbt_ang_n_s2    <= mbt_ang_n_s1;
       mbt_ang_good_s3 <= mbt_ang_good_s2;
-      mbt_ang_n_s3 <= mbt_ang_n_s2;
+      mbt_ang_n_s3    <= mbt_ang_n_s2;
     end
   end
 

@@ -188,44 +188,40 @@ module mbt_zrf_core (
   end
 
   // ==========================================================================
-  // Stage 3: partial products of n * DZ and d * DZ
+  // Stages 3 and 4: partial products and partial sums of n * DZ and d * DZ
   // ==========================================================================
-  // Both products are needed modulo 2^32 only.
-  reg [              2*HALF_W-1:0] mbt_zrf_pp_nll_s3;
-  reg [                HALF_W-1:0] mbt_zrf_pp_nlh_s3;
-  reg [                HALF_W-1:0] mbt_zrf_pp_nhl_s3;
-  reg [HALF_W+MBT_LOOKAHEAD_W-1:0] mbt_zrf_pp_dl_s3;
-  reg [                HALF_W-1:0] mbt_zrf_pp_dh_s3;
-  reg                              mbt_zrf_good_s3;
-  reg [           MBT_COUCH_W-1:0] mbt_zrf_couch_s3;
+  wire [MBT_COUCH_W-1:0] mbt_zrf_n_low_s4;
+  wire [     HALF_W-1:0] mbt_zrf_n_high_s4;
+  wire [MBT_COUCH_W-1:0] mbt_zrf_d_low_s4;
+  wire [     HALF_W-1:0] mbt_zrf_d_high_s4;
+  reg                    mbt_zrf_good_s3;
+  reg  [MBT_COUCH_W-1:0] mbt_zrf_couch_s3;
+
+  mbt_step_mul u_step_mul (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (mbt_zrf_n_s2),
+      .lookahead (mbt_reg_cfg_lookahead),
+      .step      (mbt_zrf_dz),
+      .count_low (mbt_zrf_n_low_s4),
+      .count_high(mbt_zrf_n_high_s4),
+      .ahead_low (mbt_zrf_d_low_s4),
+      .ahead_high(mbt_zrf_d_high_s4)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_zrf_pp_nll_s3 <= {(2 * HALF_W) {1'b0}};
-      mbt_zrf_pp_nlh_s3 <= {HALF_W{1'b0}};
-      mbt_zrf_pp_nhl_s3 <= {HALF_W{1'b0}};
-      mbt_zrf_pp_dl_s3  <= {(HALF_W + MBT_LOOKAHEAD_W) {1'b0}};
-      mbt_zrf_pp_dh_s3  <= {HALF_W{1'b0}};
-      mbt_zrf_good_s3   <= 1'b0;
-      mbt_zrf_couch_s3  <= {MBT_COUCH_W{1'b0}};
+      mbt_zrf_good_s3  <= 1'b0;
+      mbt_zrf_couch_s3 <= {MBT_COUCH_W{1'b0}};
     end else begin
-      mbt_zrf_pp_nll_s3 <= mbt_zrf_n_s2[HALF_W-1:0] * mbt_zrf_dz[HALF_W-1:0];
-      mbt_zrf_pp_nlh_s3 <= mbt_zrf_n_s2[HALF_W-1:0] * mbt_zrf_dz[2*HALF_W-1:HALF_W];
-      mbt_zrf_pp_nhl_s3 <= mbt_zrf_n_s2[2*HALF_W-1:HALF_W] * mbt_zrf_dz[HALF_W-1:0];
-      mbt_zrf_pp_dl_s3  <= mbt_reg_cfg_lookahead * mbt_zrf_dz[HALF_W-1:0];
-      mbt_zrf_pp_dh_s3  <= mbt_reg_cfg_lookahead * mbt_zrf_dz[2*HALF_W-1:HALF_W];
-      mbt_zrf_good_s3   <= mbt_zrf_good_s2;
-      mbt_zrf_couch_s3  <= mbt_zrf_couch_s2;
+      mbt_zrf_good_s3  <= mbt_zrf_good_s2;
+      mbt_zrf_couch_s3 <= mbt_zrf_couch_s2;
     end
   end
 
   // ==========================================================================
   // Stages 4 and 5: products
   // ==========================================================================
-  reg [MBT_COUCH_W-1:0] mbt_zrf_n_low_s4;
-  reg [     HALF_W-1:0] mbt_zrf_n_high_s4;
-  reg [MBT_COUCH_W-1:0] mbt_zrf_d_low_s4;
-  reg [     HALF_W-1:0] mbt_zrf_d_high_s4;
   reg                   mbt_zrf_good_s4;
   reg [MBT_COUCH_W-1:0] mbt_zrf_couch_s4;
   reg [MBT_COUCH_W-1:0] mbt_zrf_n_dz_s5;
@@ -235,10 +231,6 @@ module mbt_zrf_core (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_zrf_n_low_s4  <= {MBT_COUCH_W{1'b0}};
-      mbt_zrf_n_high_s4 <= {HALF_W{1'b0}};
-      mbt_zrf_d_low_s4  <= {MBT_COUCH_W{1'b0}};
-      mbt_zrf_d_high_s4 <= {HALF_W{1'b0}};
       mbt_zrf_good_s4   <= 1'b0;
       mbt_zrf_couch_s4  <= {MBT_COUCH_W{1'b0}};
       mbt_zrf_n_dz_s5   <= {MBT_COUCH_W{1'b0}};
@@ -246,10 +238,6 @@ module mbt_zrf_core (
       mbt_zrf_good_s5   <= 1'b0;
       mbt_zrf_couch_s5  <= {MBT_COUCH_W{1'b0}};
     end else begin
-      mbt_zrf_n_low_s4  <= mbt_zrf_pp_nll_s3;
-      mbt_zrf_n_high_s4 <= mbt_zrf_pp_nlh_s3 + mbt_zrf_pp_nhl_s3;
-      mbt_zrf_d_low_s4  <= {{(MBT_COUCH_W - HALF_W - MBT_LOOKAHEAD_W) {1'b0}}, mbt_zrf_pp_dl_s3};
-      mbt_zrf_d_high_s4 <= mbt_zrf_pp_dh_s3;
       mbt_zrf_good_s4   <= mbt_zrf_good_s3;
       mbt_zrf_couch_s4  <= mbt_zrf_couch_s3;
       mbt_zrf_n_dz_s5   <= mbt_zrf_n_low_s4 + {mbt_zrf_n_high_s4, {HALF_W{1'b0}}};

@@ -3,7 +3,7 @@
 # ============================================================================
 
 ANG_BUILD := $(BUILD)/ang
-ANG_RTL   := $(shell cat rtl/ang/files.f)
+ANG_RTL   := rtl/common/mbt_step_mul.v $(shell cat rtl/ang/files.f)
 ANG_SVA   := dv/checkers/mbt_ang_sva.sv
 
 TESTS += ang_sincos ang_unit

@@ -3,7 +3,7 @@
 # ============================================================================
 
 ZRF_BUILD := $(BUILD)/zrf
-ZRF_RTL   := rtl/common/mbt_fifo.v rtl/common/mbt_ram_sp.v $(shell cat rtl/zrf/files.f)
+ZRF_RTL   := rtl/common/mbt_fifo.v rtl/common/mbt_ram_sp.v rtl/common/mbt_step_mul.v $(shell cat rtl/zrf/files.f)
 ZRF_SVA   := dv/checkers/mbt_zrf_sva.sv
 
 TESTS += zrf_unit zrf_off
