@@ -57,6 +57,13 @@ task automatic test_caps();
   commit(12000);
   repeat (6) send(12000);
 
+  // power cap equal to max, the tie goes to max
+  cfg.power_cap = 120 * 8000;
+  commit(12000);
+  repeat (3) send(12000);
+  cfg.power_cap = 120 * 9000;
+  commit(12000);
+
   // down and up again, DR-8 turn at the shortest view spacing
   repeat (3) begin
     repeat (9) send(320);
@@ -97,6 +104,8 @@ task automatic test_caps();
   require_binding("budget");
   require_binding("heat");
   require_binding("cut");
+  for (int code = BOUND_NONE; code <= BOUND_FLOOR; code++)
+    if (model.n_code[code] == 0) fail($sformatf("bound code %0d never produced", code));
 endtask
 
 // ==========================================================================
@@ -362,6 +371,13 @@ task automatic test_safe();
   if (chk_safe) fail("flagged cap cut tripped the checker");
   ramp_to(5000);
 
+  // bound codes pass the checker unchanged
+  inject = 1'b1;
+  for (int code = 0; code < 8; code++) send_inject(5000, code << FLG_BOUND_LSB);
+  inject = 1'b0;
+  if (chk_safe) fail("bound code tripped the checker");
+  ramp_to(5000);
+
   // budget over the window
   disable_block();
   tick(30);
@@ -520,4 +536,35 @@ task automatic test_watchdog();
   cfg_load = 1'b1;
   t0 = cycle;
   expect_timeout_at("after enable", t0 + period);
+endtask
+
+// ==========================================================================
+// Planted fault in the limiter's heat bound
+// ==========================================================================
+// Runs only in the build of dv/unit/chk/tests.mk whose copy of mbt_lim_bound
+// carries a deliberate fault (the bound doubled). The checker has its own
+// bound arithmetic, so it must trip on the first command above the heat
+// limit and then send safe setpoints that still meet it.
+task automatic test_bound_fault();
+  int unsigned n_sent = 0;
+  default_cfg();
+  cfg.kheat      = 2000;
+  cfg.heat_limit = 1_500_000;
+  cfg.budget     = 16 * 9000;
+  start();
+  clear_safe();
+  follow_lim = 1'b1;
+
+  while (!chk_safe && n_sent < 400) begin
+    send(8000);
+    n_sent++;
+  end
+  repeat (40) send(8000);
+
+  if (model.n_fail == 0) fail("the faulty limiter never sent a command above a cap");
+  if (n_fail_evt == 0) fail("no check failure event");
+  if (!fail_bits_seen[CHK_FAIL_HEAT]) fail("the heat check did not fail");
+  if (!chk_safe || !chk_cause[CAUSE_CAP]) fail("no safe state with the cap cause");
+  if (model.n_reduced == 0) fail("the heat bound never reduced the safe setpoint");
+  $display("checker tripped after %0d records, failed checks %b", n_sent, fail_bits_seen[6:0]);
 endtask
