@@ -176,6 +176,8 @@ class Top:
         self.config.update(config)
         self.config["regs"] = self.regs
         self.config["frames"] = self.frames
+        if "stats" in self.config:
+            self.config["stats"]["epochs"] = self.block.stats.export()
         with open(os.path.join(self.folder, "config.json"), "w") as f:
             json.dump(self.config, f)
 
@@ -895,6 +897,11 @@ CASES = {
     "random3": lambda t: case_random_regs(t, 303),
     "prediction": case_prediction,
 }
+
+
+from stats_cases import STATS_CASES  # noqa: E402
+
+CASES.update(STATS_CASES)
 
 
 def main():

@@ -14,6 +14,7 @@ import math
 import os
 import sys
 
+import stats
 from packets import FLG_RESEND, FLG_SAFE, decode_frame
 
 failures = []
@@ -132,6 +133,9 @@ def main():
     check_limits(config, new)
     if "prediction" in config:
         check_prediction(config, new)
+    if "stats" in config:
+        for text in stats.check(folder, config):
+            failures.append(text)
     print("checked %d frames, %d resends" % (len(new), len(resent)))
     if failures:
         print("FAIL %d frame checks" % len(failures))

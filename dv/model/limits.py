@@ -104,8 +104,8 @@ class History:
         self.ref = min(f, act.fallback) if safe else f
 
 
-def limit(hist, st, act, q):
-    """MALIM and the cap-cut flag for request q."""
+def limit_terms(hist, st, act, q):
+    """Caps, slew window and MALIM of the limiter's steps 1 to 6."""
     h = min(sub0(hist.heat_bound(st, act, hist.psnap), hist.fsnap), 0xFFFF)
     b = min(sub0(act.budget, hist.s), 0xFFFF)
     hi = min(hist.ref + act.up, 0xFFFF)
@@ -113,7 +113,34 @@ def limit(hist, st, act, q):
     v = min(max(q, lo), hi)
     u = min(st.max, act.pcap_ma, h, b)
     m = max(st.min, min(v, u))
-    return m, m < lo
+    return {"h": h, "b": b, "hi": hi, "lo": lo, "v": v, "u": u, "m": m}
+
+
+def limit(hist, st, act, q):
+    """MALIM and the cap-cut flag for request q."""
+    t = limit_terms(hist, st, act, q)
+    return t["m"], t["m"] < t["lo"]
+
+
+BOUND_NONE = 0
+BOUND_MAX = 1
+BOUND_POWER = 2
+BOUND_HEAT = 3
+BOUND_BUDGET = 4
+BOUND_FLOOR = 5
+
+
+def bound_code(hist, st, act, q):
+    """Code of the limit that decided MALIM, the limiter's step 8."""
+    t = limit_terms(hist, st, act, q)
+    if min(t["v"], t["u"]) < st.min:
+        return BOUND_FLOOR
+    if t["u"] < t["v"]:
+        for code, cap in ((BOUND_MAX, st.max), (BOUND_POWER, act.pcap_ma),
+                          (BOUND_HEAT, t["h"]), (BOUND_BUDGET, t["b"])):
+            if cap == t["u"]:
+                return code
+    return BOUND_NONE
 
 
 def check(hist, st, act, m, cap_cut):

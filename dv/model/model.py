@@ -20,13 +20,14 @@ testbench by rule (setpoint at most the fallback, SAFE set).
 
 from angle import Angle, sincos
 from fit import Fit
-from limits import (Active, History, Static, check, limit, safe_setpoint, validate)
+from limits import (Active, History, Static, bound_code, check, limit, safe_setpoint, validate)
 from modulation import Modulation
 from regs import FEATURE_OF
 from packets import (FLG_COMMIT, FLG_CAP_CUT, FLG_CRC_BAD, FLG_FIT_USED, FLG_FRAME_ERR,
                      FLG_OPP_USED, FLG_PRED_ONLY, FLG_REF_ONLY, FLG_ROT_START, FLG_SAFE,
                      FLG_SAFE_REDUCED, encode_frame)
 from sample_path import (CRC_FAIL, FRAME_ERR, GOOD, RUNT, SamplePath, header_fields, judge)
+from stats import Statistics
 from zref import ZRef
 
 CAUSE_RESET = 6
@@ -114,6 +115,7 @@ class Block:
         self.build = dict(build)
         self.gtab = list(gtab) if gtab is not None else [0x4000] * 8192
         self.ztab = list(ztab) if ztab is not None else [0x4000] * 4096
+        self.stats = Statistics()
         self.reset()
 
     def reset(self):
@@ -139,6 +141,7 @@ class Block:
         self.fifo = []
         self.causes = 1 << CAUSE_RESET
         self.last_seq_out = 0
+        self.stats.reset()
 
     # ------------------------------------------------------------------
     # Software
@@ -164,8 +167,12 @@ class Block:
         reasons = validate(self.regs, self.present_heat(), True, self.hist_kept,
                            self.hist_budget, will_clear)
         if reasons:
+            self.stats.enable(False)
             return reasons
         r = self.regs
+        self.stats.enable(True, {"deadline": r["ACK_DEADLINE"], "latency": r["LOOP_LATENCY"],
+                                 "tol": r["RB_TOL"], "count": r["RB_COUNT"],
+                                 "readback": self.build["READBACK_ON"], "first_seq": self.seq})
         self.static = st
         self.active = Active(st, r)
         self.nch = r["GEOMETRY"] & 0x7FF
@@ -197,6 +204,7 @@ class Block:
 
     def disable(self, cooling_steps=0):
         self.enabled = False
+        self.stats.disable()
         if self.commit_armed is not None and not self.commit_armed.get("attached"):
             self.commit_armed = None
         if self.static is not None:
@@ -232,6 +240,7 @@ class Block:
     def packet(self, beats):
         """Frame of one packet that starts while ``enabled`` is as given,
         or None for a skipped packet or a runt."""
+        self.stats.packet(len(beats), self.enabled)
         if not self.enabled:
             return None
         outcome = judge(beats, self.nch, self.nrg)
@@ -282,6 +291,7 @@ class Block:
 
         st, act, hist = self.static, self.active, self.hist
         malim, cut = limit(hist, st, act, mareq)
+        code = bound_code(hist, st, act, mareq)
         if cut:
             flags |= FLG_CAP_CUT
         failed = check(hist, st, act, malim, cut)
@@ -296,6 +306,7 @@ class Block:
         else:
             final = malim
         hist.apply(st, act, final, self.safe)
+        self.stats.record(seq, flags, code, final, metric, hist.h, hist.h)
         self.last_seq_out = seq
         if self.safe:
             final = min(final, act.fallback)

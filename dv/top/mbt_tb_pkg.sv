@@ -312,6 +312,7 @@ package mbt_tb_pkg;
   // --------------------------------------------------------------------------
   class apb_agent;
     virtual mbt_apb_if vif;
+    bit busy = 0;
 
     function new(virtual mbt_apb_if vif);
       this.vif = vif;
@@ -332,6 +333,9 @@ package mbt_tb_pkg;
     task automatic access(bit write, logic [15:0] addr, logic [31:0] wdata,
                           output logic [31:0] rdata, output bit err, input int limit = 4000);
       int waited = 0;
+      // one access at a time when a second process shares the requester
+      while (busy) @(posedge vif.clk);
+      busy = 1;
       vif.psel <= 1;
       vif.penable <= 0;
       vif.pwrite <= write;
@@ -350,6 +354,7 @@ package mbt_tb_pkg;
       err = vif.pslverr;
       vif.psel <= 0;
       vif.penable <= 0;
+      busy = 0;
     endtask
   endclass
 

@@ -12,6 +12,7 @@ module tb_top #(
   timeunit 1ns; timeprecision 1ps;
 
   import mbt_tb_pkg::*;
+  import mbt_tb_stats_pkg::*;
 
   // The reset synchronizer releases the logic on the second edge after rst_n
   // rises, so the ports are ready from the second cycle on.
@@ -63,6 +64,30 @@ module tb_top #(
       .mbt_cmd_tlast (cmd_bus.tlast),
       .mbt_irq       (cmd_bus.irq),
       .mbt_safe_state(cmd_bus.safe)
+  );
+
+  tb_stats_monitor stats_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .das_tvalid(das_bus.tvalid),
+      .das_tready(das_bus.tready),
+      .das_tlast (das_bus.tlast),
+      .rb_tvalid (rb_bus.tvalid),
+      .rb_tready (rb_bus.tready),
+      .rb_tdata  (rb_bus.tdata),
+      .rb_tuser  (rb_bus.tuser),
+      .cmd_tvalid(cmd_bus.tvalid),
+      .cmd_tready(cmd_bus.tready),
+      .cmd_tdata (cmd_bus.tdata),
+      .safe      (cmd_bus.safe),
+      .psel      (apb_bus.psel),
+      .penable   (apb_bus.penable),
+      .pwrite    (apb_bus.pwrite),
+      .paddr     (apb_bus.paddr),
+      .pwdata    (apb_bus.pwdata),
+      .prdata    (apb_bus.prdata),
+      .pready    (apb_bus.pready),
+      .pslverr   (apb_bus.pslverr)
   );
 
   // --------------------------------------------------------------------------
@@ -126,6 +151,7 @@ module tb_top #(
   gen_agent gen;
   apb_agent apb;
   scoreboard board;
+  stats_reader stats;
   string case_dir;
   longint limit = 2_000_000;
 
@@ -345,6 +371,8 @@ module tb_top #(
         tb_state::set_mark(a, tb_state::cycle);
       end else if (cmd == "note") begin
         $display("%s", line.substr(5, line.len() - 2));
+      end else if (cmd.len() > 5 && cmd.substr(0, 4) == "stat_") begin
+        stats.command(line);
       end else if (cmd == "end") begin
         break;
       end else begin
@@ -361,6 +389,7 @@ module tb_top #(
     gen = new(cmd_bus, rb_bus, {case_dir, "/generator.txt"});
     apb = new(apb_bus);
     board = new(cmd_bus, das, gen, {case_dir, "/frames.txt"});
+    stats = new(apb);
     $display("build ORGAN_WINDOW_ON=%0d ZREF_ON=%0d OPPOSITE_ON=%0d BEAM_HARDENING_ON=%0d READBACK_ON=%0d",
              ORGAN_WINDOW_ON, ZREF_ON, OPPOSITE_ON, BEAM_HARDENING_ON, READBACK_ON);
     apb.idle();
@@ -379,6 +408,7 @@ module tb_top #(
       das.run();
       gen.run();
       board.run();
+      stats.poll();
     join_none
     run_script({case_dir, "/script.txt"});
     board.finish();

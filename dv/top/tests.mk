@@ -8,10 +8,12 @@ TOP_CASES    := axial helical large errors ring_wrap lookahead_wrap ack_deadline
                 commit commit_budget dr1_budget dr6_readback dr7_heat heat_cooling \
                 dr8_slew disable_drain zref_bad_view apb_map random1 random2 random3 \
                 prediction
+TOP_CASES    += stats_axial stats_errors stats_acks stats_caps stats_dr12 stats_dr13 \
+                stats_dr14 stats_reset
 TOP_BUILDS   := default minimum
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 TOP_DIR      := $(BUILD)/top
-TOP_TB       := dv/top/mbt_tb_if.sv dv/top/mbt_tb_pkg.sv dv/top/tb_top.sv
+TOP_TB       := dv/top/mbt_tb_if.sv dv/top/mbt_tb_pkg.sv dv/top/mbt_tb_stats.sv dv/top/tb_top.sv
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TOP_RTL      := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
 TOP_MODEL    := $(wildcard dv/model/*.py)
