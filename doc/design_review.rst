@@ -152,3 +152,52 @@ without the build suffix.
      - The couch step is updated only from two good views that are
        consecutive accepted views.
      - ``top_zref_bad_view``, ``zrf_unit``
+
+2 Per-rotation statistics
+=========================
+
+The per-rotation statistics were reviewed in the same way before their RTL
+was written. The following table keeps the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-12
+     - A scan disabled 700 views into a rotation of 1,200. The rotation
+       closed only at the next record with ROT_START, which never came, so
+       its views reached no snapshot and after the next enable were mixed
+       with the next scan under another register set.
+     - Statistics wrong in every scan that ends inside a rotation
+     - The open rotation is closed as a partial one (``STAT_INFO.TAIL``)
+       once the disable has drained and 16 cycles have passed since the
+       last record reached the link. Enable clears the live set, per-cycle
+       facts included, so two scans never share a snapshot.
+     - ``top_stats_dr12`` (N = 1,200, then enable with N = 800, every
+       snapshot compared), ``top_stats_axial``
+   * - DR-13
+     - Ack deadline of 1,000 cycles and the ack of the last frame of
+       rotation R lost. R closes when its last record enters the link
+       queue, and the resend starts about 1,000 cycles later.
+     - Counts attributed to the wrong rotation
+     - Link facts (new frames, resends, late and unknown acks, readback
+       mismatches, safe entries) and runts are counted in the rotation open
+       in the cycle they occur, and the specification gives that cycle for
+       each. The resend is counted in R + 1.
+     - ``top_stats_dr13`` (the resend found in R + 1 and not in R),
+       ``top_stats_acks``
+   * - DR-14
+     - A multiword APB read of the snapshot straddles the copy at a close
+       and returns fields of two rotations.
+     - Inconsistent statistics
+     - ``STAT_ROTATIONS`` is incremented at the edge that replaces the
+       snapshot, so a sequence that reads it before and after the snapshot
+       registers and finds it unchanged read one snapshot. A read decided
+       in the cycle of the close returns the old snapshot.
+     - ``top_stats_dr14`` (a sequence straddling a close and its repeat,
+       reads decided in the close cycle and the cycle after it)

@@ -368,6 +368,117 @@ Rule                                                  Tests
 11.10: reset and the first access after it            ``reg_apb``
 ====================================================  ===========================================
 
+4.11 Statistics
+---------------
+
+The statistics cases (``top_stats_*``) compare every field of every
+snapshot, HEAD and TAIL included, with the model in both builds. The model
+counts the record facts of section 11.13.2 exactly from its own flags,
+limiter bound code, final setpoint, metric and heat. The per-cycle facts
+depend on the cycle of a close, which the testbench cannot see, so the
+testbench writes a trace of the ports with cycle stamps and the check
+(``dv/model/stats.py``) places every fact and every boundary from it, as
+follows.
+
+=======================  ======================================================
+Item                     Cycle taken from the trace
+=======================  ======================================================
+close                    r + 1 of the closing record, with r = s − 1 for a
+                         frame that starts in cycle s (first byte offered in
+                         s + 1) on a link that was free in s − 1
+partial close            first cycle from the ``DISABLE`` decision + 1 and
+                         from r + 16 of the last record
+enable                   decision cycle of the ``CMD`` write + 151, facts of
+                         that cycle cleared
+new frame, resend        cycle of the first byte transferred
+safe entry               first cycle with ``mbt_safe_state`` high
+runt                     cycle after the TLAST of a packet under 21 beats
+late and unknown ack     word taken in t_A, fact in t_A + 2
+readback mismatch        word taken in t_A, fact in t_A + 4 to t_A + 6
+=======================  ======================================================
+
+Late, unknown and compared acks are found by replaying the ack table rules of
+section 10.10.5 on the traced frames and readback words, and mismatches by
+the rule of section 10.10.6 on the traced setpoints. A record that waits for
+the link behind another frame gives an interval for its close, from the start
+of that frame (or the arrival of its record) to s − 1, and a record dropped on
+a full queue gives the interval between its neighbours. A fact whose cycle
+lies on one side of every boundary is attributed exactly. Otherwise its field
+is checked only within bounds in the rotations concerned, and the sum of the
+field over all snapshots, read while one snapshot was certainly current,
+must equal the number of facts that fall in some snapshot. Facts after the
+last close stay in the live set, which cannot be read, and are checked by no
+test. Every case fails on an inexact attribution except for
+``RB_MISMATCH`` in ``top_stats_acks``, whose cycle depends on whether the
+history read waits for a frame's write, which the ports do not show.
+
+Every read of the statistics range is compared with the snapshot current in
+its decision cycle, whether made by the case script, by the reader that polls
+``STAT_ROTATIONS`` every 64 cycles and reads every snapshot with the
+before and after rule of section 11.13.4, or by the probes of
+``top_stats_dr14``. The APB requester serializes the reader with the script.
+A case with the reader fails when some rotation was never read as a
+consistent set.
+
+The following table maps the rules of the statistics section to the tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+11.13.1: close at ROT_START with a non-empty live     every ``top_stats_*`` test
+set, snapshot, count, HEAD
+11.13.1: partial close at disable, TAIL               ``top_stats_axial``, ``top_stats_dr12``,
+                                                      ``top_stats_errors``, ``top_stats_acks``
+11.13.1: enable clears the live set, snapshot kept    ``top_stats_dr12``, ``top_stats_reset``
+11.13.2: record facts, flags and bound codes          ``top_stats_axial``, ``top_stats_errors``
+                                                      (CRC failures and framing errors, one at a
+                                                      rotation start), ``top_stats_caps`` (every
+                                                      bound code, cap cuts, two commits)
+11.13.2: metric of good views only, heat maxima       every ``top_stats_*`` test,
+                                                      ``top_stats_caps`` (heat cap binding)
+11.13.2: runts, new frames, resends, late and         ``top_stats_errors`` (a runt between a
+unknown acks, mismatches, safe entries by cycle       rotation start and its close),
+                                                      ``top_stats_acks``, ``top_stats_dr13``
+11.13.2: a link fact counted in the rotation open     ``top_stats_dr13``, ``top_stats_acks``
+when it occurs
+11.13.3: map, field positions, reads past 0x0444      every ``top_stats_*`` test,
+                                                      ``top_stats_reset``
+11.13.4: read decided in the close cycle returns      ``top_stats_dr14``
+the old snapshot, in the next cycle the new one
+11.13.4: before and after rule, repeated sequence     ``top_stats_dr14``, the reader of every case
+11.13.4: first read after reset returns zero          ``top_stats_reset``
+11.13.5: ``ROT_CLOSE`` cause, interrupt, events       ``top_stats_axial``
+with HEAD and TAIL
+====================================================  ===========================================
+
+The following table lists the statistics cases. Each runs 16 channels (two
+row groups in ``top_stats_errors``) in both builds.
+
+================  ==========================================================
+Case              Stimulus
+================  ==========================================================
+stats_axial       1,900 views of an off-centre ellipse with angle jitter and
+                  bubbles, N = 600, disable, interrupt and close events
+stats_errors      1,300 views of two row groups with CRC failures, framing
+                  errors short and long and runts every 23 views, a CRC
+                  failure at a rotation start, a runt right after it, a
+                  framing error before the next
+stats_acks        lost first acks, an ack after the resend deadline,
+                  unknown acks, readback mismatches under a count of 255,
+                  and a frame given up with its safe entry and late ack
+stats_caps        power cap and floor, then max and budget after a commit,
+                  then heat after a commit lowering the heat limit, with
+                  slew limits that make cap cuts
+stats_dr12        disable 700 views into a rotation of 1,200, enable with
+                  N = 800
+stats_dr13        ack of the last frame of a rotation lost, deadline 1,000
+                  cycles, views 101 cycles apart
+stats_dr14        reads decided in the cycle of a close and in the cycle
+                  after one, a read sequence straddling a close
+stats_reset       reads in the first cycle after two resets, a read at
+                  0x0448
+================  ==========================================================
+
 5 Requirements without a test
 =============================
 
@@ -543,5 +654,19 @@ CP-REG-22  ``mbt_reg_apb_cov.c_static_locked``      APB refusal code 3, static l
 CP-REG-23  ``mbt_reg_apb_cov.c_shadow_locked``      APB refusal code 4, shadow locked
 CP-REG-24  ``mbt_reg_apb_cov.c_command``            APB refusal code 5, command
 =========  =======================================  ==================================================
+
+Statistics, seen at the ports by the testbench:
+
+==========  ==============================================  ==================================================
+Point       Cover property                                  Event
+==========  ==============================================  ==================================================
+CP-STAT-1   ``tb_stats_monitor.c_stat_read_after_reset``    statistics read in the first cycle after reset
+CP-STAT-2   ``tb_stats_monitor.c_stat_read_at_close``       statistics read decided in the cycle of a close
+CP-STAT-3   ``tb_stats_monitor.c_stat_read_after_close``    statistics read decided in the cycle after a close
+CP-STAT-4   ``tb_stats_monitor.c_stat_straddle``            a close between the two ``STAT_ROTATIONS`` reads
+                                                            of a read sequence
+CP-STAT-5   ``tb_stats_monitor.c_stat_resend_after_close``  resend of the last frame of a closed rotation
+CP-STAT-6   ``tb_stats_monitor.c_stat_partial_read``        snapshot of a partial rotation read
+==========  ==============================================  ==================================================
 
 ``MBT_REF_HEAT_LOWERED`` is never set and has no cover point.
