@@ -412,6 +412,12 @@ test. Every case fails on an inexact attribution except for
 ``RB_MISMATCH`` in ``top_stats_acks``, whose cycle depends on whether the
 history read waits for a frame's write, which the ports do not show.
 
+``top_stats_selftest`` runs these placement rules on short made-up traces
+(arrival behind a resend, the cuts of a close, a partial close and an enable,
+the ack table replay with unknown, late and compared acks, and reads in the
+cycle of a close and the next) and compares the outcome with values worked
+out by hand from the specification.
+
 Every read of the statistics range is compared with the snapshot current in
 its decision cycle, whether made by the case script, by the reader that polls
 ``STAT_ROTATIONS`` every 64 cycles and reads every snapshot with the

@@ -12,7 +12,7 @@ COV_EXCLUDE  := dv/coverage/exclusions.txt
 COV_PLAN     := doc/testplan.rst
 
 # Tests that run no simulator and so write no coverage data
-COV_NOSIM    := top_model_selftest top_latency
+COV_NOSIM    := top_model_selftest top_stats_selftest top_latency
 COV_TESTS    := $(filter-out $(COV_NOSIM),$(TESTS))
 
 # Simulators are built and run by the rules of the test suite with these two

@@ -18,7 +18,7 @@ TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TOP_RTL      := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
 TOP_MODEL    := $(wildcard dv/model/*.py)
 
-TESTS += top_model_selftest $(TOP_TESTS) top_latency
+TESTS += top_model_selftest top_stats_selftest $(TOP_TESTS) top_latency
 
 # The model runs from the source tree, so it must leave no bytecode there
 export PYTHONDONTWRITEBYTECODE := 1
@@ -58,9 +58,12 @@ test-top_$(1)_$(2): $(TOP_DIR)/$(2)/Vtb_top $(TOP_MODEL)
 endef
 $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),$(eval $(call TOP_TEST_RULE,$(c),$(b)))))
 
-.PHONY: test-top_model_selftest test-top_latency
+.PHONY: test-top_model_selftest test-top_stats_selftest test-top_latency
 test-top_model_selftest:
 	@$(RUN_TEST) top_model_selftest $(RESULTS) $(TEST_TIMEOUT) $(PYTHON) dv/model/selftest.py
+
+test-top_stats_selftest:
+	@$(RUN_TEST) top_stats_selftest $(RESULTS) $(TEST_TIMEOUT) $(PYTHON) dv/model/stats_selftest.py
 
 # The latency figure is the maximum over every top-level test that ran.
 test-top_latency: $(addprefix test-,$(TOP_TESTS))
