@@ -454,7 +454,7 @@ the old snapshot, in the next cycle the new one
 11.13.4: before and after rule, repeated sequence     ``top_stats_dr14``, the reader of every case
 11.13.4: first read after reset returns zero          ``top_stats_reset``
 11.13.5: ``ROT_CLOSE`` cause, interrupt, events       ``top_stats_axial``
-with HEAD and TAIL
+with HEAD and TAIL, commit done ahead of the close
 ====================================================  ===========================================
 
 The following table lists the statistics cases. Each runs 16 channels (two
@@ -464,7 +464,8 @@ row groups in ``top_stats_errors``) in both builds.
 Case              Stimulus
 ================  ==========================================================
 stats_axial       1,900 views of an off-centre ellipse with angle jitter and
-                  bubbles, N = 600, disable, interrupt and close events
+                  bubbles, N = 600, a commit, disable, interrupt and close
+                  events with the commit's event ahead of its close
 stats_errors      1,300 views of two row groups with CRC failures, framing
                   errors short and long and runts every 23 views, a CRC
                   failure at a rotation start, a runt right after it, a

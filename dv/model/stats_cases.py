@@ -7,7 +7,7 @@ case table of ``cases.py`` and use its ``Top`` driver."""
 
 import regs as R
 from model import default_registers
-from packets import FLG_ROT_START
+from packets import FLG_COMMIT, FLG_ROT_START
 from phantom import axis_ratio_phantom
 from scan import Scan
 from tbfiles import Packet
@@ -72,14 +72,16 @@ def arm_commit(t, changes):
 # Scans
 # ============================================================================
 def case_stats_axial(t):
-    """Axial scan of about three rotations with angle jitter and bubbles,
-    closed by a disable. The interrupt cause and the close events are read
-    back."""
+    """Axial scan of about three rotations with angle jitter and bubbles, a
+    commit, and a disable. The interrupt cause and the close events are
+    read back, the commit's event ahead of the close at the same edge."""
     ph = axis_ratio_phantom(1.8, off_centre=(20.0, -15.0), phi=0.3)
     scan = Scan(nch=16, nrg=1, nviews=600, phantom=ph, seed=51, jitter=3)
     values = values_with(NVIEWS=600, MA_REF=3200, GAMMA=0x6000, P_REF=0x3000, BLEND=0x5000)
     begin(t, values, scan)
-    t.play(packets(scan.views(0, 1900), bubble=5))
+    t.play(packets(scan.views(0, 700), bubble=5))
+    arm_commit(t, {"MA_REF": 3000})
+    t.play(packets(scan.views(700, 1200), bubble=5))
     t.case.cmd("wait_cycles", 300)
     t.disable()
     t.case.cmd("wait_cycles", 100)
@@ -92,11 +94,18 @@ def case_stats_axial(t):
     t.write("INT_STATUS", INT_ROT_CLOSE)
     t.read("INT_STATUS", 0, INT_ROT_CLOSE)
 
-    # the safe-state clear, then one event per close; the sequence field
-    # depends on the views in flight and is not compared
+    # the safe-state clear, then one event per close, the commit done
+    # ahead of the close at the same edge; the sequence field depends on the
+    # views in flight and is not compared
+    commit_seq = [f["seq"] for f in t.frames if f["flags"] & FLG_COMMIT]
+    closing = [b.get("seq") for b in t.block.stats.epoch["boundaries"] if b["kind"] != "enable"]
+    assert len(commit_seq) == 1 and commit_seq[0] in closing
     t.read("EVT_HEAD", (1 << 31) | R.EVT_SAFE_CLEAR, 0x800000FF)
     t.read("EVT_DATA", 0, 0)
     for count, snap in enumerate(snaps, start=1):
+        if closing[count - 1] == commit_seq[0]:
+            t.read("EVT_HEAD", (1 << 31) | R.EVT_COMMIT_DONE, 0x800000FF)
+            t.read("EVT_DATA", 1)
         t.read("EVT_HEAD", (1 << 31) | EVT_ROT_CLOSE, 0x800000FF)
         t.read("EVT_DATA", count | (snap["INFO"] & 3) << 30)
     t.read("EVT_HEAD", 0)
@@ -269,7 +278,7 @@ def case_stats_dr14(t):
     pk = packets(words[start:2401])
     pk[2400 - start].mark = mark
     t.play(pk, wait=False)
-    t.case.cmd("stat_set", mark, 40)
+    t.case.cmd("stat_set", mark, 58)
     t.case.cmd("wait_das")
     t.case.cmd("wait_frames", t.arrivals, 400000)
     t.play(packets(words[2401:2500]))
