@@ -181,7 +181,6 @@ module tb_stats_monitor (
   bit safe_q = 1;
   bit rst_q = 0;
   longint out_of_reset = 0;
-  bit in_access = 0;
   longint decided_at;
   longint out_at_decision;
   longint read_at[2] = '{-10, -10};
@@ -271,14 +270,12 @@ module tb_stats_monitor (
       end
     end
 
-    // APB: decision cycle of each access, CMD writes and statistics reads
-    if (psel && penable && !in_access) begin
-      in_access = 1;
-      decided_at = tb_state::cycle;
-      out_at_decision = out_of_reset;
-    end
+    // APB: CMD writes and statistics reads. A register access completes in
+    // the cycle after its decision cycle, also when the decision waited for
+    // the event buffer or for the end of reset.
     if (psel && penable && pready) begin
-      in_access = 0;
+      decided_at = tb_state::cycle - 1;
+      out_at_decision = out_of_reset - 1;
       if (pwrite && paddr == 16'h0004)
         stats_log::put($sformatf("C %0d %0d %0d", decided_at, pwdata, pslverr));
       if (!pwrite && paddr[15:8] == 8'h04) begin
