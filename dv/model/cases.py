@@ -289,7 +289,10 @@ def case_errors(t):
     t.read("EVT_STATUS", len(events))
     t.read("INT_STATUS", R.INT_EVT_PENDING, 0x3F)
     for code, seq, data in events:
-        t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
+        if seq is None:
+            t.read("EVT_HEAD", (1 << 31) | code, 0x800000FF)
+        else:
+            t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
         t.read("EVT_DATA", data)
     t.read("EVT_HEAD", 0)
     t.finish()

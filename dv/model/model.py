@@ -31,6 +31,7 @@ from stats import Statistics
 from zref import ZRef
 
 CAUSE_RESET = 6
+EVT_ROT_CLOSE = 0x10
 EVT_CRC_FAIL = 0x01
 EVT_FRAME_ERR = 0x02
 EVT_RUNT = 0x03
@@ -205,6 +206,8 @@ class Block:
     def disable(self, cooling_steps=0):
         self.enabled = False
         self.stats.disable()
+        for data in self.stats.take_events():
+            self.fifo.append((EVT_ROT_CLOSE, self.seq, data))
         if self.commit_armed is not None and not self.commit_armed.get("attached"):
             self.commit_armed = None
         if self.static is not None:
@@ -307,6 +310,11 @@ class Block:
             final = malim
         hist.apply(st, act, final, self.safe)
         self.stats.record(seq, flags, code, final, metric, hist.h, hist.h)
+        # The close is raised when the closing record reaches the link, so
+        # its sequence field and its place among the ingest events of the
+        # views that follow depend on timing.
+        for data in self.stats.take_events():
+            self.fifo.append((EVT_ROT_CLOSE, None, data))
         self.last_seq_out = seq
         if self.safe:
             final = min(final, act.fallback)

@@ -136,6 +136,8 @@ class Statistics:
         self.live = cleared()
         self.head = False
         self.last_seq = None
+        self.count = 0
+        self.events = []
 
     # ------------------------------------------------------------------
     # Software
@@ -197,6 +199,13 @@ class Statistics:
         self.epoch["snapshots"].append(snap)
         self.epoch["boundaries"].append(boundary)
         self.live = cleared()
+        self.count = (self.count + 1) & M32
+        self.events.append((self.count & 0x3FFFFFFF) | (snap["INFO"] << 30))
+
+    def take_events(self):
+        """Data of the close events raised since the last call."""
+        events, self.events = self.events, []
+        return events
 
     def export(self):
         return self.epochs
@@ -626,7 +635,7 @@ def check(folder, config):
                 "%s=%s" % (n, v[0] if v[0] == v[1] else "%d..%d" % v)
                 for n, v in e.items() if n not in ("ROTATIONS",))))
         if setup.get("all_sets") and snaps:
-            got = sorted({n for kind, n, _ in ep.sets if kind == "G"})
+            got = sorted({n for kind, n, _ in ep.sets if kind == "G" and n > 0})
             if got != list(range(1, snaps + 1)):
                 fail("epoch %d: consistent sets read for rotations %s, closed %d" % (
                     index, got, snaps))

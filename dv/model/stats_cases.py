@@ -100,14 +100,19 @@ def case_stats_axial(t):
     commit_seq = [f["seq"] for f in t.frames if f["flags"] & FLG_COMMIT]
     closing = [b.get("seq") for b in t.block.stats.epoch["boundaries"] if b["kind"] != "enable"]
     assert len(commit_seq) == 1 and commit_seq[0] in closing
-    t.read("EVT_HEAD", (1 << 31) | R.EVT_SAFE_CLEAR, 0x800000FF)
-    t.read("EVT_DATA", 0, 0)
-    for count, snap in enumerate(snaps, start=1):
-        if closing[count - 1] == commit_seq[0]:
-            t.read("EVT_HEAD", (1 << 31) | R.EVT_COMMIT_DONE, 0x800000FF)
-            t.read("EVT_DATA", 1)
-        t.read("EVT_HEAD", (1 << 31) | EVT_ROT_CLOSE, 0x800000FF)
-        t.read("EVT_DATA", count | (snap["INFO"] & 3) << 30)
+    closes = 0
+    for code, seq, data in t.block.fifo:
+        if code == EVT_ROT_CLOSE:
+            if closing[closes] == commit_seq[0]:
+                t.read("EVT_HEAD", (1 << 31) | R.EVT_COMMIT_DONE, 0x800000FF)
+                t.read("EVT_DATA", 1)
+            closes += 1
+        if seq is None:
+            t.read("EVT_HEAD", (1 << 31) | code, 0x800000FF)
+        else:
+            t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
+        t.read("EVT_DATA", data)
+    assert closes == len(snaps)
     t.read("EVT_HEAD", 0)
     end(t)
 
