@@ -436,10 +436,13 @@ set, snapshot, count, HEAD
 11.13.1: partial close at disable, TAIL               ``top_stats_axial``, ``top_stats_dr12``,
                                                       ``top_stats_errors``, ``top_stats_acks``
 11.13.1: enable clears the live set, snapshot kept    ``top_stats_dr12``, ``top_stats_reset``
+11.13.1: a disable with an empty live set closes      ``top_stats_dr12``
+nothing
 11.13.2: record facts, flags and bound codes          ``top_stats_axial``, ``top_stats_errors``
                                                       (CRC failures and framing errors, one at a
                                                       rotation start), ``top_stats_caps`` (every
                                                       bound code, cap cuts, two commits)
+11.13.2: counters stop at 0xFFFF                      ``top_stats_saturate``
 11.13.2: metric of good views only, heat maxima       every ``top_stats_*`` test,
                                                       ``top_stats_caps`` (heat cap binding)
 11.13.2: runts, new frames, resends, late and         ``top_stats_errors`` (a runt between a
@@ -476,15 +479,24 @@ stats_acks        lost first acks, an ack after the resend deadline,
 stats_caps        power cap and floor, then max and budget after a commit,
                   then heat after a commit lowering the heat limit, with
                   slew limits that make cap cuts
-stats_dr12        disable 700 views into a rotation of 1,200, enable with
-                  N = 800
+stats_dr12        disable 700 views into a rotation of 1,200, a second
+                  disable, enable with N = 800
 stats_dr13        ack of the last frame of a rotation lost, deadline 1,000
                   cycles, views 101 cycles apart
 stats_dr14        reads decided in the cycle of a close and in the cycle
                   after one, a read sequence straddling a close
 stats_reset       reads in the first cycle after two resets, a read at
                   0x0448
+stats_saturate    66,000 runts of five beats in one rotation
 ================  ==========================================================
+
+Three rules have no test. The 32-bit sums cannot reach their limit, because a
+rotation holds at most 4,800 records of at most 0xFFFF. A record with
+``ROT_START`` cannot reach an empty live set, because angle flags no rotation
+start on the first record after an enable and a partial close waits for the
+drain. A close event dropped on an occupied slot needs two closes within the
+few cycles that the slot waits, which rotations of 600 views or more never
+bring.
 
 5 Requirements without a test
 =============================

@@ -225,6 +225,11 @@ def case_stats_dr12(t):
     t.case.cmd("wait_cycles", 300)
     t.disable()
     t.case.cmd("wait_cycles", 200)
+
+    # a second disable finds the live set empty and closes nothing
+    t.disable()
+    t.case.cmd("wait_cycles", 100)
+    t.read(ROTATIONS_ADDR, 2)
     t.write("NVIEWS", 800)
     t.enable()
     second = Scan(nch=16, nrg=1, nviews=800, phantom=axis_ratio_phantom(2.0), seed=56,
@@ -321,6 +326,29 @@ def case_stats_reset(t):
     t.finish()
 
 
+def case_stats_saturate(t):
+    """More than 65,535 runts in one rotation. The runt count stops at
+    0xFFFF. Runts of five beats two cycles apart keep ingest within four
+    events in 21 cycles."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=60)
+    values = values_with(NVIEWS=600, VIEW_PERIOD=(1 << 24) - 1)
+    begin(t, values, scan)
+    words = scan.views(0, 700)
+    t.play(packets(words[:300]))
+    runts = []
+    for i in range(66000):
+        p = Packet(words[300][:5], idle=2)
+        p.ctrl, p.arg = "T", 5
+        runts.append(p)
+    t.play(runts, wait=False)
+    t.play(packets(words[300:700]))
+    assert t.block.stats.epoch["snapshots"][0]["VIEWS"] == 600
+    t.case.cmd("wait_cycles", 300)
+    t.disable()
+    expect(t, 1, "RUNTS", 0xFFFF)
+    end(t)
+
+
 def probe_reset(t, addr):
     """Reset with a read of ``addr`` in the first cycle after it ends."""
     t.case.cmd("reset", 3, "%04x" % addr, "00000000", "ffffffff", 1)
@@ -336,4 +364,5 @@ STATS_CASES = {
     "stats_dr13": case_stats_dr13,
     "stats_dr14": case_stats_dr14,
     "stats_reset": case_stats_reset,
+    "stats_saturate": case_stats_saturate,
 }
