@@ -176,6 +176,8 @@ class Top:
         self.config.update(config)
         self.config["regs"] = self.regs
         self.config["frames"] = self.frames
+        if "stats" in self.config:
+            self.config["stats"]["epochs"] = self.block.stats.export()
         with open(os.path.join(self.folder, "config.json"), "w") as f:
             json.dump(self.config, f)
 
@@ -287,7 +289,10 @@ def case_errors(t):
     t.read("EVT_STATUS", len(events))
     t.read("INT_STATUS", R.INT_EVT_PENDING, 0x3F)
     for code, seq, data in events:
-        t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
+        if seq is None:
+            t.read("EVT_HEAD", (1 << 31) | code, 0x800000FF)
+        else:
+            t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
         t.read("EVT_DATA", data)
     t.read("EVT_HEAD", 0)
     t.finish()
@@ -895,6 +900,11 @@ CASES = {
     "random3": lambda t: case_random_regs(t, 303),
     "prediction": case_prediction,
 }
+
+
+from stats_cases import STATS_CASES  # noqa: E402
+
+CASES.update(STATS_CASES)
 
 
 def main():
