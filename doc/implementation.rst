@@ -35,6 +35,7 @@ File                     Content
 ``sta.tcl``              slow-corner timing of the synthesized netlist
 ``check_timing.sh``      verdict on the pre-placement timing reports
 ``check_memories.py``    refuses a RAM array over 4,096 bits in cells
+``hier_cells.py``        cells per submodule from a hierarchical run
 ``signoff.tcl``          timing of a routed unit at both corners
 ``check_layout.sh``      verdict on a routed unit
 ``gl/mbt_top_gl_tb.v``   gate-level reset check of the synthesized netlist
@@ -63,6 +64,7 @@ Target                        Function
 ``make pnr-<u>``              lays out one unit
 ``make gl-reset``             simulates the netlist of ``make synth`` from X
 ``make gl-red``               the same for the routed netlist of ``mbt_red``
+``make gl-top``               one top-level case on the netlist of ``make synth``
 ============================  =================================================
 
 ``make synth`` and ``make synth-unit`` run the flow up to the synthesized
@@ -71,6 +73,13 @@ count, the macro count, the worst setup slack (WNS), the total negative
 slack and the number of failing endpoints, and they fail on a negative
 slack. The 20 worst paths are in ``build/syn/<top>/sta/paths.rpt`` and the
 200 worst endpoints in ``endpoints.rpt``.
+
+``make synth-unit`` then synthesizes the unit a second time with
+``SYNTH_HIERARCHICAL=1``, which keeps every module as its own level, and
+prints the cells of every instance with its subtree (``hier_cells.py``,
+also written to ``build/syn/<u>/hier_cells.txt``). The flat run has no
+hierarchy left to count. The hierarchical total is a few percent higher
+than the flat one, because no logic is optimized across module boundaries.
 
 ``make pnr`` runs outside CI. It first runs ``make gl-reset`` and then, for
 each unit in ``PNR_UNITS`` (all eleven by default), the stock flow from
@@ -81,12 +90,15 @@ routed, the detailed router reports no violation, and the setup and hold
 slack are not negative at WC or at BC. The flow uses ``SYN_CORES`` threads
 (2 by default).
 
+``make gl-top`` runs one case of the top-level testbench (``GL_TOP_CASE``,
+by default ``short``) on the netlist of ``make synth``. It runs outside CI.
+
 3 Constraints
 =============
 
 The clock ``core_clock`` has a period of 3,000 ps and an uncertainty of
 60 ps. Every input and output port carries a maximum and a separate minimum
-delay against that clock, as listed below.
+delay, as listed below.
 
 ==================  ===========  ===========
 Ports               Maximum      Minimum
@@ -95,17 +107,57 @@ inputs              900 ps       150 ps
 outputs             900 ps       150 ps
 ==================  ===========  ===========
 
-The full design is laid out unit by unit, because it exceeds 40,000 cells
-(section 4). A unit reuses the same file, with ``clk`` and ``rst_n`` in
-place of ``mbt_clk`` and ``mbt_rst_n``. The delays then stand for the
-neighbouring units, 30 % of the period on each side of the boundary.
+The full design is laid out unit by unit (section 5). A unit reuses the same
+file, with ``clk`` and ``rst_n`` in place of ``mbt_clk`` and ``mbt_rst_n``.
+The delays then stand for the neighbouring units, 30 % of the period on
+each side of the boundary.
+
+3.1 Clock insertion delay at the boundary
+-----------------------------------------
+
+The flops that drive an input port and load an output port belong to a
+neighbouring unit, or to the logic around ``mbt_top``. On the chip they hang
+on the same balanced clock tree, so they are clocked about as late as the
+unit's own flops. A port delay given against the ideal clock edge ignores
+this. Once the unit's own tree is built, a minimum input delay of 150 ps
+then fails hold by up to the full insertion delay (in ``mbt_ing`` the
+registers are clocked 190 ps and the RAM macros 350 ps after the ideal
+edge). Hold buffers would then pad every input for a launch that cannot
+happen on the chip.
+
+The port delays are therefore given against ``core_clock`` with a
+reference pin (``-reference_pin``), the clock pin of one register of the
+design. After clock tree synthesis a port path is launched or captured at
+the propagated clock arrival of that pin, at each corner, as if the flop on
+the other side sat on a tree of the same depth. Any register serves as the
+reference because the tree balances them. The constraint file takes the
+first register clock pin in name order and fails when there is none. The
+60 ps clock uncertainty applies to port paths as to every other path and
+covers the skew between two trees. Before clock tree synthesis the clock is
+ideal and the reference pin adds no delay.
+
+A virtual clock with a fixed source latency was tried first and dropped,
+because one latency cannot follow the corner. With a source latency of
+190 ps to 350 ps, ``mbt_red`` (whose tree is 70 ps deep at BC) received
+11 hold buffers on each output bit and still ended at -6.0 ps of hold slack
+at BC (``make pnr-mbt_red`` with that constraint file). The same routed
+layout, timed again by hand in OpenSTA with the reference pin, met hold at
+BC with 4.2 ps. A virtual clock's network
+latency would not do either, because it is dropped once the flow
+propagates the clocks.
+
+The same constraints serve ``mbt_top``, whose ports face the logic around
+the block on the same chip-level tree.
+
+3.2 Timing exceptions
+---------------------
 
 The timing exceptions and their reasons are as follows.
 
 * ``mbt_rst_n`` is a false path at the top. It only feeds the reset
   synchronizer, whose release is asynchronous by design. A unit's
-  ``rst_n`` stands for the synchronizer output and is timed, so recovery and
-  removal are checked in the unit layouts.
+  ``rst_n`` stands for the synchronizer output and is timed like every
+  other port, so recovery and removal are checked in the unit layouts.
 * Before placement, recovery and removal checks and every path that starts
   at the synchronized reset are left out, because the reset net is not
   buffered yet (it has more than 13,000 loads at the top). These paths are

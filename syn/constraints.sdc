@@ -21,35 +21,36 @@ set_clock_uncertainty 60 [get_clocks $clk_name]
 # ----------------------------------------------------------------------------
 # Clock insertion delay at the boundary
 # ----------------------------------------------------------------------------
-# The flops that drive and load the ports sit on a clock tree of the same
-# depth as this one (registers near 190 ps, RAM macros near 350 ps). They are
-# modelled by a virtual clock whose source latency spans that range, so that
-# hold is checked against a launch from the shallow end and setup against a
-# launch from the deep end. Source latency is used because a virtual clock's
-# network latency is dropped once the clocks are propagated after CTS.
-set io_clk_name    io_clock
-set tree_delay_min 190
-set tree_delay_max 350
-set tree_delay_est 270
-
-create_clock -name $io_clk_name -period $clk_period
-set_clock_uncertainty 60 [get_clocks $io_clk_name]
-set_clock_latency -source -min $tree_delay_min [get_clocks $io_clk_name]
-set_clock_latency -source -max $tree_delay_max [get_clocks $io_clk_name]
-
-# Ideal tree estimate before CTS, replaced by the propagated tree after it
-set_clock_latency $tree_delay_est [get_clocks $clk_name]
+# The flops on the other side of every port hang on the same balanced clock
+# tree as the design's own flops. Port delays are therefore taken from the
+# clock pin of one register of the design rather than from the ideal edge,
+# so that after CTS they include the propagated insertion delay of that
+# corner. Any register serves because CTS balances them, and the clock
+# uncertainty covers the skew between two trees. Before CTS the clock is
+# ideal and the reference adds nothing.
+set reference_names {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match */CLK $name]} {
+    lappend reference_names $name
+  }
+}
+if {[llength $reference_names] == 0} {
+  error "no register clock pin for the port delay reference"
+}
+set reference_pin [get_pins [lindex [lsort $reference_names] 0]]
 
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 set data_inputs  [all_inputs -no_clocks]
 set data_outputs [all_outputs]
+set port_clock   [list -clock $clk_name -reference_pin $reference_pin]
 
-set_input_delay  -max [expr {$clk_period * 0.30}] -clock $io_clk_name $data_inputs
-set_input_delay  -min [expr {$clk_period * 0.05}] -clock $io_clk_name $data_inputs
-set_output_delay -max [expr {$clk_period * 0.30}] -clock $io_clk_name $data_outputs
-set_output_delay -min [expr {$clk_period * 0.05}] -clock $io_clk_name $data_outputs
+set_input_delay  -max [expr {$clk_period * 0.30}] {*}$port_clock $data_inputs
+set_input_delay  -min [expr {$clk_period * 0.05}] {*}$port_clock $data_inputs
+set_output_delay -max [expr {$clk_period * 0.30}] {*}$port_clock $data_outputs
+set_output_delay -min [expr {$clk_period * 0.05}] {*}$port_clock $data_outputs
 
 # ----------------------------------------------------------------------------
 # Reset input

@@ -44,8 +44,15 @@ def parse(path):
                 modules[name]["total"] = int(total.group(1))
                 continue
             cell_type = TYPE_RE.match(line)
-            if cell_type and modules[name]["total"] is not None:
+            if cell_type and cell_type.group(2) == "submodules":
+                modules[name]["submodules"] = int(cell_type.group(1))
+            elif cell_type:
                 modules[name]["types"][cell_type.group(2)] = int(cell_type.group(1))
+
+    # A module that holds only submodules has no cell total of its own
+    for module in modules.values():
+        if module["total"] is None and "submodules" in module:
+            module["total"] = module["submodules"]
     return modules
 
 

@@ -68,7 +68,9 @@ define syn_hier
 	  || { tail -30 $(SYN_BUILD)/$(1)_hier/synth.log; echo "FAIL synth $(1): hierarchical synthesis failed"; exit 1; }
 	$(PYTHON) syn/hier_cells.py $(1) \
 	  $(SYN_BUILD)/$(1)_hier/reports/asap7/$(1)/base/synth_stat.txt \
-	  | tee $(SYN_BUILD)/$(1)/hier_cells.txt
+	  > $(SYN_BUILD)/$(1)/hier_cells.txt \
+	  || { cat $(SYN_BUILD)/$(1)/hier_cells.txt; exit 1; }
+	@cat $(SYN_BUILD)/$(1)/hier_cells.txt
 endef
 
 # ----------------------------------------------------------------------------
