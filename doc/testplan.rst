@@ -455,6 +455,8 @@ unknown acks, mismatches, safe entries by cycle       rotation start and its clo
                                                       ``top_stats_acks``, ``top_stats_dr13``
 11.13.2: a link fact counted in the rotation open     ``top_stats_dr13``, ``top_stats_acks``
 when it occurs
+11.13.1, 11.13.2: a fact in the cycle of a close,     ``top_stats_edges``
+partial close or enable, and in the cycle before
 11.13.3: map, field positions, reads past 0x0444      every ``top_stats_*`` test,
                                                       ``top_stats_reset``
 11.13.4: read decided in the close cycle returns      ``top_stats_dr14``
@@ -493,7 +495,21 @@ stats_dr14        reads decided in the cycle of a close and in the cycle
 stats_reset       reads in the first cycle after two resets, a read at
                   0x0448
 stats_saturate    66,000 runts of five beats in one rotation
+stats_edges       unknown acks placed so that their facts fall in the last
+                  cycle before and the first cycle after a close, a partial
+                  close after a late disable, an enable, and a partial close
+                  at r + 16 after an early disable
 ================  ==========================================================
+
+The placement rules were checked for sharpness by moving each one in a copy
+of the check by one cycle and running it on the traces of these cases. A close,
+a partial close (both after a late disable and at r + 16), an enable and the
+cycle of late and unknown acks each made ``top_stats_edges`` or
+``top_stats_dr14`` fail when moved. The cycle of a runt, of a new frame or
+resend, of a safe entry and of a readback mismatch made no case fail, because
+no such fact falls next to a boundary in these cases, and neither did
+counting an ack to an entry in ACKRS, which no case produces. These rules are
+checked only by the counts of facts that lie well inside a rotation.
 
 Three rules have no test. The 32-bit sums cannot reach their limit, because a
 rotation holds at most 4,800 records of at most 0xFFFF. A record with

@@ -261,6 +261,8 @@ class Epoch:
         self.reads = []
         self.sets = []
         self.probes = []
+        self.timed_writes = []
+        self.writes = []
         for kind, v in lines:
             if kind == "F":
                 offered, first, last, seq, flags, setpoint = v
@@ -273,7 +275,10 @@ class Epoch:
                 self.safe.append(v[0])
             elif kind == "T":
                 self.short.append((v[0], v[1]))
+            elif kind == "W":
+                self.timed_writes.append(v[0])
             elif kind == "C":
+                self.writes.append(v[0])
                 if v[2] == 0 and v[1] in (CMD_ENABLE, CMD_DISABLE):
                     self.commands.append((v[0], v[1]))
             elif kind == "R":
@@ -583,6 +588,10 @@ class Epoch:
                     self.index, field, total, "exact" if self.sum_exact[field] else "bounds only"))
 
     def check_probes(self):
+        for target in self.timed_writes:
+            if target not in self.writes:
+                self.fail("epoch %d: CMD write meant for cycle %d decided elsewhere" % (
+                    self.index, target))
         closes = self.close_cuts()
         for p in self.probes:
             target = p["at"]

@@ -297,6 +297,75 @@ def case_stats_dr14(t):
     end(t)
 
 
+def case_stats_edges(t):
+    """Per-cycle facts in the last cycle before and the first cycle after a
+    close, a partial close after a late disable, an enable, and a partial
+    close after a disable decided while the last record is on its way:
+    unknown acks, counted two cycles after their word, placed around each
+    boundary."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=61)
+    values = values_with(NVIEWS=600, VIEW_PERIOD=20000)
+    begin(t, values, scan)
+    words = scan.views(0, 1300)
+    unknown = 40000
+
+    # close at view 600: words taken 3 and 2 cycles before the close cycle
+    pk = packets(words[:601])
+    pk[590].mark = 10
+    pk[600].mark = 12
+    t.case.cmd("sb_mark_first", 590, 11)
+    t.play(pk, wait=False)
+    t.case.cmd("stat_ack_close", 10, 11, 12, -3, unknown)
+    t.case.cmd("stat_ack_close", 10, 11, 12, -2, unknown)
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_frames", t.arrivals, 400000)
+    t.play(packets(words[601:900]))
+
+    # partial close at the end of the cycle after the disable decision
+    t.case.cmd("stat_poll", 0)
+    t.case.cmd("wait_cycles", 300)
+    t.case.cmd("mark", 20)
+    t.case.cmd("stat_ack_at", 20, 100, unknown)
+    t.case.cmd("stat_ack_at", 20, 101, unknown)
+    t.case.cmd("stat_write_at", 20, 102, "%04x" % R.REGS["CMD"], "%08x" % R.CMD_DISABLE)
+    t.block.disable()
+
+    # enable decided in e clears the live set at the end of e + 151
+    t.case.cmd("wait_cycles", 300)
+    t.case.cmd("mark", 21)
+    t.case.cmd("stat_ack_at", 21, 100 + 151 - 2, unknown)
+    t.case.cmd("stat_ack_at", 21, 100 + 151 - 1, unknown)
+    t.case.cmd("stat_write_at", 21, 100, "%04x" % R.REGS["CMD"], "%08x" % R.CMD_ENABLE)
+    t.case.poll(R.REGS["STATUS"], 0, R.ST_VBUSY, 200)
+    assert t.block.enable() == 0
+    t.read("STATUS", R.ST_ENABLED, R.ST_ENABLED)
+    t.case.cmd("stat_poll", POLL_GAP)
+    t.play(packets(words[900:1290]))
+
+    # a disable decided while the last record is on its way: the partial
+    # close ends cycle r + 16 of that record
+    t.case.cmd("stat_poll", 0)
+    t.case.cmd("wait_cycles", 200)
+    pk = packets(words[1290:1300])
+    pk[0].mark = 23
+    pk[9].mark = 22
+    t.case.cmd("sb_mark_first", 1290, 24)
+    t.play(pk, wait=False)
+    t.case.cmd("stat_ack_close", 23, 24, 22, 12, unknown)
+    t.case.cmd("stat_ack_close", 23, 24, 22, 13, unknown)
+    t.case.cmd("stat_write_at", 22, 10, "%04x" % R.REGS["CMD"], "%08x" % R.CMD_DISABLE)
+    t.block.disable()
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_frames", t.arrivals, 400000)
+    t.case.cmd("stat_poll", POLL_GAP)
+    expect(t, 1, "ACKS_UNKNOWN", 1)
+    expect(t, 2, "ACKS_UNKNOWN", 2)
+    expect(t, 3, "ACKS_UNKNOWN", 1)
+    expect(t, 4, "ACKS_UNKNOWN", 1)
+    expect(t, 4, "INFO", 2)
+    end(t)
+
+
 def case_stats_reset(t):
     """Snapshot reads in the first cycle after reset, after scans that
     closed rotations, and a read past the last snapshot register."""
@@ -365,4 +434,5 @@ STATS_CASES = {
     "stats_dr14": case_stats_dr14,
     "stats_reset": case_stats_reset,
     "stats_saturate": case_stats_saturate,
+    "stats_edges": case_stats_edges,
 }

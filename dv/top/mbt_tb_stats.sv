@@ -33,12 +33,14 @@ package mbt_tb_stats_pkg;
   // its decision cycle, and the check compares each with the model.
   class stats_reader;
     apb_agent apb;
+    gen_agent gen;
     virtual mbt_apb_if vif;
     int gap = 0;
     logic [31:0] last_count = 0;
 
-    function new(apb_agent apb);
+    function new(apb_agent apb, gen_agent gen);
       this.apb = apb;
+      this.gen = gen;
       this.vif = apb.vif;
     endfunction
 
@@ -89,17 +91,62 @@ package mbt_tb_stats_pkg;
       while (tb_state::marks[mark] < 0) @(posedge vif.clk);
     endtask
 
+    // Cycle of the close of the view marked LAST, calibrated on the view
+    // marked CAL_LAST whose first frame byte is marked CAL_FIRST. The record
+    // reaches the link two cycles before its first byte, and the close ends
+    // the cycle after that.
+    task automatic close_cycle(int cal_last, int cal_first, int last, output longint close);
+      wait_mark(cal_first);
+      wait_mark(last);
+      close = tb_state::marks[last] + tb_state::marks[cal_first] - tb_state::marks[cal_last] - 1;
+    endtask
+
+    // A readback word for SEQ taken in cycle AT. An ack put in the queue at
+    // the falling edge is offered from the next cycle and taken in the one
+    // after it.
+    task automatic ack_at(longint at, logic [15:0] seq);
+      fork
+        begin
+          if (tb_state::cycle > at - 2)
+            tb_state::fail($sformatf("ack for cycle %0d asked too late", at));
+          wait_cycle(at - 2);
+          @(negedge vif.clk);
+          gen.inject(seq);
+        end
+      join_none
+    endtask
+
+    // An access started after the edge of cycle k is decided in cycle k + 2
+    task automatic access_at(longint decision, bit write, logic [15:0] addr, logic [31:0] wdata);
+      logic [31:0] data;
+      bit err;
+      if (tb_state::cycle > decision - 2)
+        tb_state::fail($sformatf("access for cycle %0d asked too late", decision));
+      wait_cycle(decision - 2);
+      stats_log::put($sformatf("W %0d", decision));
+      apb.access(write, addr, wdata, data, err);
+    endtask
+
     // stat_poll GAP                      poll every GAP cycles, 0 stops
-    // stat_set MARK OFFSET               read a set from OFFSET cycles count_second MARK
+    // stat_set MARK OFFSET               read a set from OFFSET cycles after MARK
     // stat_probe CAL_LAST CAL_FIRST LAST DELTA ADDR
-    //                                    one read decided DELTA cycles count_second
+    //                                    one read decided DELTA cycles after
     //                                    the close of the view marked LAST
+    // stat_ack_close CAL_LAST CAL_FIRST LAST DELTA SEQ
+    //                                    a readback word taken DELTA cycles
+    //                                    after that close (DELTA may be < 0)
+    // stat_ack_at MARK OFFSET SEQ        a readback word taken OFFSET cycles
+    //                                    after MARK
+    // stat_write_at MARK OFFSET ADDR DATA
+    //                                    a write decided OFFSET cycles after
+    //                                    MARK
     // stat_final                         read a consistent set now
     task automatic command(string line);
       string cmd;
       int n, a, b, c, d;
       logic [15:0] addr;
       logic [31:0] data;
+      longint close;
       bit ok;
       n = $sscanf(line, "%s", cmd);
       if (cmd == "stat_poll") begin
@@ -110,20 +157,27 @@ package mbt_tb_stats_pkg;
         wait_cycle(tb_state::marks[a] + b);
         read_set(ok);
       end else if (cmd == "stat_probe") begin
-        longint latency, decision;
         n = $sscanf(line, "%s %d %d %d %d %h", cmd, a, b, c, d, addr);
-        wait_mark(b);
-        wait_mark(c);
-        // The record reaches the link two cycles before its first byte, and
-        // the close ends the cycle count_second that. An access started count_second
-        // the edge of cycle k is decided in cycle k + 2.
-        latency = tb_state::marks[b] - tb_state::marks[a];
-        decision = tb_state::marks[c] + latency - 1 + d;
-        if (tb_state::cycle > decision - 2)
-          tb_state::fail($sformatf("probe for cycle %0d asked too late", decision));
-        wait_cycle(decision - 2);
-        stats_log::put($sformatf("Q %0d %0d", decision, d));
+        close_cycle(a, b, c, close);
+        if (tb_state::cycle > close + d - 2)
+          tb_state::fail($sformatf("probe for cycle %0d asked too late", close + d));
+        wait_cycle(close + d - 2);
+        stats_log::put($sformatf("Q %0d %0d", close + d, d));
         read(addr, data);
+      end else if (cmd == "stat_ack_close") begin
+        int seq;
+        n = $sscanf(line, "%s %d %d %d %d %d", cmd, a, b, c, d, seq);
+        close_cycle(a, b, c, close);
+        ack_at(close + d, 16'(seq));
+      end else if (cmd == "stat_ack_at") begin
+        int seq;
+        n = $sscanf(line, "%s %d %d %d", cmd, a, b, seq);
+        wait_mark(a);
+        ack_at(tb_state::marks[a] + b, 16'(seq));
+      end else if (cmd == "stat_write_at") begin
+        n = $sscanf(line, "%s %d %d %h %h", cmd, a, b, addr, data);
+        wait_mark(a);
+        access_at(tb_state::marks[a] + b, 1, addr, data);
       end else if (cmd == "stat_final") begin
         read_set(ok);
       end else begin
@@ -237,7 +291,7 @@ module tb_stats_monitor (
                                     tb_state::cycle, seq, flags, {bytes[9], bytes[8]}));
           if (!flags[FLG_RESEND] && flags[FLG_ROT_START]) begin
             rot_start_seq = int'(seq);
-            // the close is exact when the link was free count_first the start
+            // the close is exact when the link was free before the start
             if (frame_free < offered_at - 1) begin
               if (read_at[0] == offered_at - 1 || read_at[1] == offered_at - 1)
                 read_at_close <= 1;

@@ -389,7 +389,7 @@ module tb_top #(
     gen = new(cmd_bus, rb_bus, {case_dir, "/generator.txt"});
     apb = new(apb_bus);
     board = new(cmd_bus, das, gen, {case_dir, "/frames.txt"});
-    stats = new(apb);
+    stats = new(apb, gen);
     $display("build ORGAN_WINDOW_ON=%0d ZREF_ON=%0d OPPOSITE_ON=%0d BEAM_HARDENING_ON=%0d READBACK_ON=%0d",
              ORGAN_WINDOW_ON, ZREF_ON, OPPOSITE_ON, BEAM_HARDENING_ON, READBACK_ON);
     apb.idle();
