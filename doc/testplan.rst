@@ -489,7 +489,8 @@ stats_caps        power cap and floor, then max and budget after a commit,
 stats_dr12        disable 700 views into a rotation of 1,200, a second
                   disable, enable with N = 800
 stats_dr13        ack of the last frame of a rotation lost, deadline 1,000
-                  cycles, views 101 cycles apart
+                  cycles, views 101 cycles apart, an ack of a first copy
+                  after its resend started and the resend's ack
 stats_dr14        reads decided in the cycle of a close and in the cycle
                   after one, a read sequence straddling a close
 stats_reset       reads in the first cycle after two resets, a read at
@@ -498,18 +499,24 @@ stats_saturate    66,000 runts of five beats in one rotation
 stats_edges       unknown acks placed so that their facts fall in the last
                   cycle before and the first cycle after a close, a partial
                   close after a late disable, an enable, and a partial close
-                  at r + 16 after an early disable
+                  at r + 16 after an early disable, and runts whose facts
+                  fall in the cycle before one close and in the cycle of
+                  another
 ================  ==========================================================
 
 The placement rules were checked for sharpness by moving each one in a copy
 of the check by one cycle and running it on the traces of these cases. A close,
-a partial close (both after a late disable and at r + 16), an enable and the
-cycle of late and unknown acks each made ``top_stats_edges`` or
-``top_stats_dr14`` fail when moved. The cycle of a runt, of a new frame or
-resend, of a safe entry and of a readback mismatch made no case fail, because
-no such fact falls next to a boundary in these cases, and neither did
-counting an ack to an entry in ACKRS, which no case produces. These rules are
-checked only by the counts of facts that lie well inside a rotation.
+a partial close (both after a late disable and at r + 16), an enable, the
+cycle of late and unknown acks and the cycle of a runt each made
+``top_stats_edges`` or ``top_stats_dr14`` fail when moved, and counting the
+second ack of a resent frame as unknown made ``top_stats_dr13`` fail. The
+cycle of a new frame or resend, of a safe entry and of a readback mismatch
+made no case fail, because no such fact falls next to a boundary in these
+cases. These three are checked only by the counts of facts that lie well
+inside a rotation. The runts of ``top_stats_edges`` are placed with the
+record latency of the design (first frame byte 89 cycles after the trailer
+beat), and a change of that latency would move them off the boundary without
+failing the test.
 
 Three rules have no test. The 32-bit sums cannot reach their limit, because a
 rotation holds at most 4,800 records of at most 0xFFFF. A record with

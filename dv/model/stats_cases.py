@@ -245,18 +245,25 @@ def case_stats_dr13(t):
     """The ack of the last frame of the first rotation is lost. Its resend
     starts about 1,000 cycles later and is counted in the second rotation.
     Views are 101 cycles apart, so the ack table holds a frame for 1,616
-    cycles before its entry is taken again."""
+    cycles before its entry is taken again. In the third rotation a first
+    copy is acknowledged after its resend started, and the resend after
+    that, which counts neither a late nor an unknown ack."""
     scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=57)
     deadline = 1000
     values = values_with(NVIEWS=600, ACK_DEADLINE=deadline, VIEW_PERIOD=20000)
     begin(t, values, scan)
     t.case.cmd("gen_drop", 599, 1)
+    # the first copy of 1250 acknowledged after its resend started (ACKRS),
+    # then the resend acknowledged: no late or unknown ack
+    t.case.cmd("gen_copy", 1250, deadline + 20)
     t.play(packets(scan.views(0, 1300), idle=80))
     assert rot_start_seqs(t)[0] == 600
     t.case.cmd("wait_cycles", 300)
     t.disable()
     expect(t, 1, "RESENDS", 0)
     expect(t, 2, "RESENDS", 1)
+    expect(t, 3, "RESENDS", 1)
+    expect(t, 3, "ACKS_UNKNOWN", 0)
     end(t)
 
 
@@ -309,8 +316,11 @@ def case_stats_edges(t):
     words = scan.views(0, 1300)
     unknown = 40000
 
-    # close at view 600: words taken 3 and 2 cycles before the close cycle
-    pk = packets(words[:601])
+    # close at view 600: words taken 3 and 2 cycles before the close cycle,
+    # and a runt whose TLAST comes 86 cycles after the trailer of view 600.
+    # With the record latency of the design (first frame byte 89 cycles after
+    # the trailer) its fact falls in the cycle before the close.
+    pk = packets(words[:601]) + [runt_after(words[601], 81)]
     pk[590].mark = 10
     pk[600].mark = 12
     t.case.cmd("sb_mark_first", 590, 11)
@@ -340,7 +350,10 @@ def case_stats_edges(t):
     assert t.block.enable() == 0
     t.read("STATUS", R.ST_ENABLED, R.ST_ENABLED)
     t.case.cmd("stat_poll", POLL_GAP)
-    t.play(packets(words[900:1290]))
+    # a runt whose fact falls in the cycle of the close at view 1200
+    pk = packets(words[900:1201]) + [runt_after(words[1201], 82)]
+    t.play(pk)
+    t.play(packets(words[1201:1290]))
 
     # a disable decided while the last record is on its way: the partial
     # close ends cycle r + 16 of that record
@@ -363,7 +376,15 @@ def case_stats_edges(t):
     expect(t, 3, "ACKS_UNKNOWN", 1)
     expect(t, 4, "ACKS_UNKNOWN", 1)
     expect(t, 4, "INFO", 2)
+    t.config["stats"]["report_runts"] = True
     end(t)
+
+
+def runt_after(words, idle):
+    """A runt of the first five words of a view, after ``idle`` cycles."""
+    p = Packet(words[:5], idle=idle)
+    p.ctrl, p.arg = "T", 5
+    return p
 
 
 def case_stats_reset(t):
