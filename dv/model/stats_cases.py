@@ -317,10 +317,11 @@ def case_stats_edges(t):
     unknown = 40000
 
     # close at view 600: words taken 3 and 2 cycles before the close cycle,
-    # and a runt whose TLAST comes 86 cycles after the trailer of view 600.
-    # With the record latency of the design (first frame byte 89 cycles after
-    # the trailer) its fact falls in the cycle before the close.
-    pk = packets(words[:601]) + [runt_after(words[601], 81)]
+    # and a runt whose fact falls in the cycle before the close with the
+    # record latency of the design (first frame byte 89 cycles after the
+    # trailer, 85 in the minimum build)
+    latency = 89 if t.build_name == "default" else 85
+    pk = packets(words[:601]) + [runt_after(words[601], latency - 8)]
     pk[590].mark = 10
     pk[600].mark = 12
     t.case.cmd("sb_mark_first", 590, 11)
@@ -351,7 +352,7 @@ def case_stats_edges(t):
     t.read("STATUS", R.ST_ENABLED, R.ST_ENABLED)
     t.case.cmd("stat_poll", POLL_GAP)
     # a runt whose fact falls in the cycle of the close at view 1200
-    pk = packets(words[900:1201]) + [runt_after(words[1201], 82)]
+    pk = packets(words[900:1201]) + [runt_after(words[1201], latency - 7)]
     t.play(pk)
     t.play(packets(words[1201:1290]))
 
