@@ -515,8 +515,9 @@ made no case fail, because no such fact falls next to a boundary in these
 cases. These three are checked only by the counts of facts that lie well
 inside a rotation. The runts of ``top_stats_edges`` are placed with the
 record latency of the design (first frame byte 89 cycles after the trailer
-beat, 85 in the minimum build), and a change of that latency would move
-them off the boundary without failing the test.
+beat, 85 in the minimum build). The case expects one runt in the rotation
+before the first close and one in the rotation after the second, so a change
+of that latency in either direction fails it until the runts are moved.
 
 Three rules have no test. The 32-bit sums cannot reach their limit, because a
 rotation holds at most 4,800 records of at most 0xFFFF. A record with

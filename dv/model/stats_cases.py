@@ -377,7 +377,11 @@ def case_stats_edges(t):
     expect(t, 3, "ACKS_UNKNOWN", 1)
     expect(t, 4, "ACKS_UNKNOWN", 1)
     expect(t, 4, "INFO", 2)
-    t.config["stats"]["report_runts"] = True
+
+    # these hold only while the runts sit on their boundaries
+    expect(t, 1, "RUNTS", 1)
+    expect(t, 3, "RUNTS", 0)
+    expect(t, 4, "RUNTS", 1)
     end(t)
 
 
