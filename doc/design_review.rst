@@ -190,7 +190,8 @@ was written. The following table keeps the findings.
        in the cycle they occur, and the specification gives that cycle for
        each. The resend is counted in R + 1.
      - ``top_stats_dr13`` (the resend found in R + 1 and not in R),
-       ``top_stats_acks``
+       ``top_stats_acks``, ``top_stats_edges`` (facts in the cycle before
+       and the cycle of a close, a partial close and an enable)
    * - DR-14
      - A multiword APB read of the snapshot straddles the copy at a close
        and returns fields of two rotations.
