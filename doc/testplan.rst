@@ -418,7 +418,10 @@ must equal the number of facts that fall in some snapshot. Facts after the
 last close stay in the live set, which cannot be read, and are checked by no
 test. Every case fails on an inexact attribution except for
 ``RB_MISMATCH`` in ``top_stats_acks``, whose cycle depends on whether the
-history read waits for a frame's write, which the ports do not show.
+history read waits for a frame's write, which the ports do not show, and the
+frame counts in ``top_stats_helical``, where a stalled link can hold a
+closing record behind another frame. In the runs so far every fact of both
+cases was attributed exactly.
 
 ``top_stats_selftest`` runs these placement rules on short made-up traces
 (arrival behind a resend, the cuts of a close, a partial close and an enable,
@@ -471,7 +474,8 @@ with HEAD and TAIL, commit done ahead of the close
 ====================================================  ===========================================
 
 The following table lists the statistics cases. Each runs 16 channels (two
-row groups in ``top_stats_errors``) in both builds.
+row groups in ``top_stats_errors``, 64 by four in ``top_stats_helical``) in
+both builds.
 
 ================  ==========================================================
 Case              Stimulus
@@ -486,6 +490,10 @@ stats_errors      1,300 views of two row groups with CRC failures, framing
 stats_acks        lost first acks, an ack after the resend deadline,
                   unknown acks, readback mismatches under a count of 255,
                   and a frame given up with its safe entry and late ack
+stats_helical     1,300 helical views of 64 channels by four row groups with
+                  z reference, organ window and beam-hardening correction, a
+                  CRC failure before a rotation start, command link ready
+                  70 % of the time
 stats_caps        power cap and floor, then max and budget after a commit,
                   then heat after a commit lowering the heat limit, with
                   slew limits that make cap cuts

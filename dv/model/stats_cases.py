@@ -8,7 +8,7 @@ case table of ``cases.py`` and use its ``Top`` driver."""
 import regs as R
 from model import default_registers
 from packets import FLG_COMMIT, FLG_ROT_START
-from phantom import axis_ratio_phantom
+from phantom import Ellipse, axis_ratio_phantom
 from scan import Scan
 from tbfiles import Packet
 
@@ -180,6 +180,35 @@ def case_stats_acks(t):
     t.disable()
     expect(t, 3, "SAFE_ENTRIES", 1)
     expect(t, 3, "ACKS_LATE", 1)
+    end(t)
+
+
+def case_stats_helical(t):
+    """Helical scan of 64 channels by four row groups with z reference,
+    organ window and beam-hardening correction, and the command link ready
+    only 70 % of the time. A record that waits behind a stalled frame leaves
+    its close uncertain by some cycles, so the frame counts may be checked
+    within bounds and by their sum."""
+    ph = Ellipse(160.0, 90.0, 10.0, 5.0, 0.2, taper=0.25, taper_period=300.0)
+    scan = Scan(nch=64, nrg=4, nviews=600, phantom=ph, couch_step=150, couch_start=-20000,
+                seed=62)
+    ztab = {i: 0x3000 + (i * 37) % 0x2000 for i in range(0, 1200)}
+    values = values_with(GEOMETRY=(4 << 16) | 64, NVIEWS=600, LOOKAHEAD=16, SCAN_MODE=3,
+                         MA_REF=2400, GAMMA=0x8000, P_REF=0x2800, BLEND=0x4000,
+                         Z_ORIGIN=-30000, Z_SCALE=int(round(1100 * (1 << 24) / 270000.0)),
+                         ORGAN_START=0xF0000, ORGAN_WIDTH=0x30000, ORGAN_RAMP=0x8000,
+                         ORGAN_FLOOR=0x5000, BHC_C1=0x4100, BHC_C2=0x0200, BHC_C3=0xFF80)
+    t.config["stats"] = {"exact": True, "weak_fields": ["FRAMES_NEW", "RESENDS"],
+                         "all_sets": True, "expect": []}
+    t.start(values, scan, ztab)
+    t.write("INT_ENABLE", INT_ALL)
+    t.case.cmd("stat_poll", POLL_GAP)
+    t.case.cmd("gen_ready_pct", 30)
+    pk = packets(scan.views(0, 1300))
+    pk[599].ctrl = "C"
+    t.play(pk)
+    t.case.cmd("wait_cycles", 300)
+    t.disable()
     end(t)
 
 
@@ -455,6 +484,7 @@ STATS_CASES = {
     "stats_errors": case_stats_errors,
     "stats_acks": case_stats_acks,
     "stats_caps": case_stats_caps,
+    "stats_helical": case_stats_helical,
     "stats_dr12": case_stats_dr12,
     "stats_dr13": case_stats_dr13,
     "stats_dr14": case_stats_dr14,

@@ -9,7 +9,7 @@ TOP_CASES    := axial helical large errors ring_wrap lookahead_wrap ack_deadline
                 dr8_slew disable_drain zref_bad_view apb_map random1 random2 random3 \
                 prediction
 TOP_CASES    += stats_axial stats_errors stats_acks stats_caps stats_dr12 stats_dr13 \
-                stats_dr14 stats_reset stats_saturate stats_edges
+                stats_dr14 stats_reset stats_saturate stats_edges stats_helical
 TOP_BUILDS   := default minimum
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 TOP_DIR      := $(BUILD)/top
