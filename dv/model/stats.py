@@ -662,6 +662,11 @@ def check(folder, config):
                         index, want["field"], want["value"], k + 1, value))
             if want.get("retry") and not retries:
                 fail("epoch %d: no read sequence straddled a close" % index)
+            if want.get("retry"):
+                repeated = [(a, b) for a, b in zip(ep.sets, ep.sets[1:])
+                            if a[0] == "Y" and b[0] == "G" and b[1] == a[2]]
+                if not repeated:
+                    fail("epoch %d: no straddled sequence was followed by a consistent one" % index)
         for field, fa, text, where, targets in ep.attributed:
             if field in ("RESENDS", "ACKS_LATE", "ACKS_UNKNOWN", "RB_MISMATCH", "SAFE_ENTRIES",
                          "RUNTS"):
