@@ -289,6 +289,8 @@ class Epoch:
                 self.sets.append(("Y", v[0], v[1]))
             elif kind == "Q":
                 self.probes.append({"at": v[0], "delta": v[1]})
+            else:
+                fail("epoch %d: trace line of unknown kind %s" % (index, kind))
         self.frames.sort(key=lambda f: f["offered"])
 
     # ------------------------------------------------------------------
