@@ -419,9 +419,11 @@ last close stay in the live set, which cannot be read, and are checked by no
 test. Every case fails on an inexact attribution except for
 ``RB_MISMATCH`` in ``top_stats_acks``, whose cycle depends on whether the
 history read waits for a frame's write, which the ports do not show, and the
-frame counts in ``top_stats_helical``, where a stalled link can hold a
-closing record behind another frame. In the runs so far every fact of both
-cases was attributed exactly.
+frame counts in ``top_stats_helical``, where the link is held at one
+rotation start so that the closing record waits behind the frame of the view
+before it. That frame's first byte falls inside the uncertain close, and
+``FRAMES_NEW`` of the two rotations is checked within bounds and by its sum.
+In ``top_stats_acks`` every mismatch has been attributed exactly so far.
 
 ``top_stats_selftest`` runs these placement rules on short made-up traces
 (arrival behind a resend, the cuts of a close, a partial close and an enable,
@@ -493,7 +495,8 @@ stats_acks        lost first acks, an ack after the resend deadline,
 stats_helical     1,300 helical views of 64 channels by four row groups with
                   z reference, organ window and beam-hardening correction, a
                   CRC failure before a rotation start, command link ready
-                  70 % of the time
+                  70 % of the time and held for 300 cycles at a rotation
+                  start
 stats_caps        power cap and floor, then max and budget after a commit,
                   then heat after a commit lowering the heat limit, with
                   slew limits that make cap cuts

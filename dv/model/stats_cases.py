@@ -186,9 +186,10 @@ def case_stats_acks(t):
 def case_stats_helical(t):
     """Helical scan of 64 channels by four row groups with z reference,
     organ window and beam-hardening correction, and the command link ready
-    only 70 % of the time. A record that waits behind a stalled frame leaves
-    its close uncertain by some cycles, so the frame counts may be checked
-    within bounds and by their sum."""
+    only 70 % of the time and held at one rotation start. The record that
+    waits there behind a stalled frame leaves its close uncertain, so the
+    frame counts of the two rotations are checked within bounds and by
+    their sum."""
     ph = Ellipse(160.0, 90.0, 10.0, 5.0, 0.2, taper=0.25, taper_period=300.0)
     scan = Scan(nch=64, nrg=4, nviews=600, phantom=ph, couch_step=150, couch_start=-20000,
                 seed=62)
@@ -205,8 +206,18 @@ def case_stats_helical(t):
     t.case.cmd("stat_poll", POLL_GAP)
     t.case.cmd("gen_ready_pct", 30)
     pk = packets(scan.views(0, 1300))
-    pk[599].ctrl = "C"
-    t.play(pk)
+    pk[598].ctrl = "C"
+
+    # the link held for 300 cycles from shortly after view 599, so the
+    # record of view 600 waits behind the frame of 599 and its close is
+    # known only within an interval that holds that frame's first byte
+    pk[599].mark = 30
+    t.play(pk, wait=False)
+    t.case.cmd("wait_mark", 30)
+    t.case.cmd("wait_cycles", 80)
+    t.case.cmd("gen_hold", 300)
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_frames", t.arrivals, 400000)
     t.case.cmd("wait_cycles", 300)
     t.disable()
     end(t)
