@@ -261,6 +261,8 @@ class Epoch:
         self.reads = []
         self.sets = []
         self.probes = []
+        self.timed_writes = []
+        self.writes = []
         for kind, v in lines:
             if kind == "F":
                 offered, first, last, seq, flags, setpoint = v
@@ -273,7 +275,10 @@ class Epoch:
                 self.safe.append(v[0])
             elif kind == "T":
                 self.short.append((v[0], v[1]))
+            elif kind == "W":
+                self.timed_writes.append(v[0])
             elif kind == "C":
+                self.writes.append(v[0])
                 if v[2] == 0 and v[1] in (CMD_ENABLE, CMD_DISABLE):
                     self.commands.append((v[0], v[1]))
             elif kind == "R":
@@ -284,6 +289,8 @@ class Epoch:
                 self.sets.append(("Y", v[0], v[1]))
             elif kind == "Q":
                 self.probes.append({"at": v[0], "delta": v[1]})
+            else:
+                fail("epoch %d: trace line of unknown kind %s" % (index, kind))
         self.frames.sort(key=lambda f: f["offered"])
 
     # ------------------------------------------------------------------
@@ -583,6 +590,10 @@ class Epoch:
                     self.index, field, total, "exact" if self.sum_exact[field] else "bounds only"))
 
     def check_probes(self):
+        for target in self.timed_writes:
+            if target not in self.writes:
+                self.fail("epoch %d: CMD write meant for cycle %d decided elsewhere" % (
+                    self.index, target))
         closes = self.close_cuts()
         for p in self.probes:
             target = p["at"]
@@ -653,6 +664,11 @@ def check(folder, config):
                         index, want["field"], want["value"], k + 1, value))
             if want.get("retry") and not retries:
                 fail("epoch %d: no read sequence straddled a close" % index)
+            if want.get("retry"):
+                repeated = [(a, b) for a, b in zip(ep.sets, ep.sets[1:])
+                            if a[0] == "Y" and b[0] == "G" and b[1] == a[2]]
+                if not repeated:
+                    fail("epoch %d: no straddled sequence was followed by a consistent one" % index)
         for field, fa, text, where, targets in ep.attributed:
             if field in ("RESENDS", "ACKS_LATE", "ACKS_UNKNOWN", "RB_MISMATCH", "SAFE_ENTRIES",
                          "RUNTS"):
