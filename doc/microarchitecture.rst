@@ -35,7 +35,7 @@ reduce         ``mbt_red``         16      6 after CLOSE
 angle          ``mbt_ang``         --      10, parallel to log and reduce
 z reference    ``mbt_zrf``         --      17, parallel to log and reduce
 join           ``mbt_view_join``   --      1
-fit            ``mbt_fit``         56      26
+fit            ``mbt_fit``         56      25
 modulation     ``mbt_mod``         24      17
 limiter        ``mbt_lim``         12      8
 checker        ``mbt_chk``         12      6
@@ -45,7 +45,7 @@ margin                             24
 total                              192
 =============  ==================  ======  =====================================
 
-The sum on the main path is 85 cycles with the link idle and at most 100
+The sum on the main path is 84 cycles with the link idle and at most 99
 with a frame or a resend already on the link. The top-level tests measure the
 largest latency seen over every test (``make test``, test ``top_latency``).
 

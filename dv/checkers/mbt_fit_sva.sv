@@ -22,6 +22,8 @@ module mbt_fit_sva #(
     input wire         side_full,
     input wire         side_pop,
     input wire         sum_valid,
+    input wire         solve_valid,
+    input wire [  3:0] solve_step,
     input wire [ 12:0] sum_n,
     input wire [ 27:0] sum_c,
     input wire [ 27:0] sum_s,
@@ -91,6 +93,13 @@ module mbt_fit_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) side_pop |-> !side_empty)
   else $error("fit: side queue underflow");
 
+  // The solve holds one record at a time, so the sums of the next record
+  // must find its step counter idle.
+  a_solve_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_valid |-> solve_step == MBT_FIT_STEP_IDLE)
+  else $error("fit: sums of a record while the solve is busy");
+
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_cfg_load |-> queue_empty)
   else $error("fit: load with records in flight");
@@ -117,6 +126,21 @@ module mbt_fit_sva #(
       end
     end
   end
+
+  reg [MBT_FIT_SOLVE_LAT-1:0] solve_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_pipe <= {MBT_FIT_SOLVE_LAT{1'b0}};
+    end else begin
+      solve_pipe <= {solve_pipe[MBT_FIT_SOLVE_LAT-2:0], sum_valid};
+    end
+  end
+
+  a_solve_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solve_valid == solve_pipe[MBT_FIT_SOLVE_LAT-1])
+  else $error("fit: fit value not MBT_FIT_SOLVE_LAT cycles after the sums");
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) mbt_fit_rec_valid == in_pipe[MBT_FIT_LAT-1])
@@ -308,6 +332,8 @@ bind mbt_fit mbt_fit_sva #(
     .side_full         (mbt_fit_side_full),
     .side_pop          (mbt_fit_solve_valid),
     .sum_valid         (mbt_fit_sum_valid),
+    .solve_valid       (mbt_fit_solve_valid),
+    .solve_step        (u_solve.mbt_fit_step),
     .sum_n             (mbt_fit_sum_n),
     .sum_c             (mbt_fit_sum_c),
     .sum_s             (mbt_fit_sum_s),

@@ -1,5 +1,5 @@
 // ============================================================================
-// mbt_fit_solve.v : harmonic fit solve by Cramer's rule
+// mbt_fit_solve.v : harmonic fit solve on four shared multipliers
 // ============================================================================
 
 module mbt_fit_solve (
@@ -44,11 +44,12 @@ module mbt_fit_solve (
   input signed [MBT_FIT_SPT_W-1:0] mbt_fit_sum_ps;
   input signed [MBT_TRIG_W-1:0] mbt_fit_pcos;
   input signed [MBT_TRIG_W-1:0] mbt_fit_psin;
-  output wire mbt_fit_solve_valid;
+  output reg mbt_fit_solve_valid;
   output reg [MBT_P_W-1:0] mbt_fit_solve_p;
   output reg mbt_fit_solve_det_ok;
 
   localparam OP_W = MBT_FIT_OP_W;
+  localparam PROD_W = MBT_FIT_PROD_W;
   localparam WIDE_W = 44;
 
   // ==========================================================================
@@ -92,61 +93,57 @@ module mbt_fit_solve (
   endfunction
 
   // ==========================================================================
-  // Valid pipeline
+  // Step counter
   // ==========================================================================
-  reg [MBT_FIT_SOLVE_LAT:1] mbt_fit_valid;
+  // The sums of a record start the sequence. The next record's sums come
+  // MBT_FIT_II cycles later at the earliest, after the last step.
+  reg [MBT_FIT_STEP_W-1:0] mbt_fit_step;
+  wire                     mbt_fit_busy;
+
+  assign mbt_fit_busy = (mbt_fit_step != MBT_FIT_STEP_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_fit_valid <= {MBT_FIT_SOLVE_LAT{1'b0}};
+      mbt_fit_step        <= MBT_FIT_STEP_IDLE;
+      mbt_fit_solve_valid <= 1'b0;
     end else begin
-      mbt_fit_valid <= {mbt_fit_valid[MBT_FIT_SOLVE_LAT-1:1], mbt_fit_sum_valid};
-    end
-  end
-
-  assign mbt_fit_solve_valid = mbt_fit_valid[MBT_FIT_SOLVE_LAT];
-
-  // ==========================================================================
-  // Stage 1: scale exponent
-  // ==========================================================================
-  reg [3:0] mbt_fit_scale_s1;
-  reg signed [MBT_TRIG_W-1:0] mbt_fit_pcos_s1;
-  reg signed [MBT_TRIG_W-1:0] mbt_fit_psin_s1;
-  wire [6:0] mbt_fit_n_length;
-
-  assign mbt_fit_n_length = bit_length({{(64 - MBT_FIT_N_W) {1'b0}}, mbt_fit_sum_n});
-
-  always @(posedge clk) begin
-    if (mbt_fit_sum_valid) begin
-      mbt_fit_scale_s1 <= (mbt_fit_n_length < 7'd3) ? 4'd3 : mbt_fit_n_length[3:0];
-      mbt_fit_pcos_s1  <= mbt_fit_pcos;
-      mbt_fit_psin_s1  <= mbt_fit_psin;
+      mbt_fit_solve_valid <= (mbt_fit_step == MBT_FIT_STEP_ROUND);
+      if (mbt_fit_sum_valid) begin
+        mbt_fit_step <= MBT_FIT_STEP_COF_A;
+      end else if (mbt_fit_step == MBT_FIT_STEP_ROUND) begin
+        mbt_fit_step <= MBT_FIT_STEP_IDLE;
+      end else if (mbt_fit_busy) begin
+        mbt_fit_step <= mbt_fit_step + 1'b1;
+      end
     end
   end
 
   // ==========================================================================
-  // Stage 2: one binary point, one scale
+  // Scaling, in the cycle of the sums
   // ==========================================================================
-  // The sums are read again here, one cycle after their valid. The next
-  // record changes them no earlier than MBT_FIT_II - 2 cycles later.
-  reg signed [OP_W-1:0] mbt_fit_a00_s2;
-  reg signed [OP_W-1:0] mbt_fit_a01_s2;
-  reg signed [OP_W-1:0] mbt_fit_a02_s2;
-  reg signed [OP_W-1:0] mbt_fit_a11_s2;
-  reg signed [OP_W-1:0] mbt_fit_a22_s2;
-  reg signed [OP_W-1:0] mbt_fit_a12_s2;
-  reg signed [OP_W-1:0] mbt_fit_b0_s2;
-  reg signed [OP_W-1:0] mbt_fit_b1_s2;
-  reg signed [OP_W-1:0] mbt_fit_b2_s2;
-  reg signed [MBT_TRIG_W-1:0] mbt_fit_pcos_s2;
-  reg signed [MBT_TRIG_W-1:0] mbt_fit_psin_s2;
+  reg signed [OP_W-1:0] mbt_fit_a00;
+  reg signed [OP_W-1:0] mbt_fit_a01;
+  reg signed [OP_W-1:0] mbt_fit_a02;
+  reg signed [OP_W-1:0] mbt_fit_a11;
+  reg signed [OP_W-1:0] mbt_fit_a22;
+  reg signed [OP_W-1:0] mbt_fit_a12;
+  reg signed [OP_W-1:0] mbt_fit_b0;
+  reg signed [OP_W-1:0] mbt_fit_b1;
+  reg signed [OP_W-1:0] mbt_fit_b2;
+  reg signed [OP_W-1:0] mbt_fit_t1;
+  reg signed [OP_W-1:0] mbt_fit_t2;
 
-  wire [4:0] mbt_fit_shift_n;
-  wire [4:0] mbt_fit_shift_trig;
-  wire [4:0] mbt_fit_shift_trig2;
-  wire [4:0] mbt_fit_shift_p;
-  wire [4:0] mbt_fit_shift_ptrig;
-  wire [OP_W-1:0] mbt_fit_a00;
+  // A 13-bit count has a length below 16.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [       6:0] mbt_fit_n_length;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [       3:0] mbt_fit_scale;
+  wire        [       4:0] mbt_fit_shift_n;
+  wire        [       4:0] mbt_fit_shift_trig;
+  wire        [       4:0] mbt_fit_shift_trig2;
+  wire        [       4:0] mbt_fit_shift_p;
+  wire        [       4:0] mbt_fit_shift_ptrig;
+  wire        [  OP_W-1:0] mbt_fit_a00_next;
   wire signed [WIDE_W-1:0] mbt_fit_wide_c;
   wire signed [WIDE_W-1:0] mbt_fit_wide_s;
   wire signed [WIDE_W-1:0] mbt_fit_wide_cc;
@@ -155,6 +152,9 @@ module mbt_fit_solve (
   wire signed [WIDE_W-1:0] mbt_fit_wide_p;
   wire signed [WIDE_W-1:0] mbt_fit_wide_pc;
   wire signed [WIDE_W-1:0] mbt_fit_wide_ps;
+
+  assign mbt_fit_n_length = bit_length({{(64 - MBT_FIT_N_W) {1'b0}}, mbt_fit_sum_n});
+  assign mbt_fit_scale = (mbt_fit_n_length < 7'd3) ? 4'd3 : mbt_fit_n_length[3:0];
 
   assign mbt_fit_wide_c = {
     {(WIDE_W - MBT_FIT_S1_W) {mbt_fit_sum_c[MBT_FIT_S1_W-1]}}, mbt_fit_sum_c
@@ -181,441 +181,445 @@ module mbt_fit_solve (
     {(WIDE_W - MBT_FIT_SPT_W) {mbt_fit_sum_ps[MBT_FIT_SPT_W-1]}}, mbt_fit_sum_ps
   };
 
-  assign mbt_fit_shift_n = 5'd17 - {1'b0, mbt_fit_scale_s1};
-  assign mbt_fit_shift_trig = {1'b0, mbt_fit_scale_s1} - 5'd3;
-  assign mbt_fit_shift_trig2 = {1'b0, mbt_fit_scale_s1} + 5'd11;
-  assign mbt_fit_shift_p = {1'b0, mbt_fit_scale_s1} - 5'd1;
-  assign mbt_fit_shift_ptrig = {1'b0, mbt_fit_scale_s1} + 5'd13;
-  assign mbt_fit_a00 = {{(OP_W - MBT_FIT_N_W) {1'b0}}, mbt_fit_sum_n} << mbt_fit_shift_n;
+  assign mbt_fit_shift_n = 5'd17 - {1'b0, mbt_fit_scale};
+  assign mbt_fit_shift_trig = {1'b0, mbt_fit_scale} - 5'd3;
+  assign mbt_fit_shift_trig2 = {1'b0, mbt_fit_scale} + 5'd11;
+  assign mbt_fit_shift_p = {1'b0, mbt_fit_scale} - 5'd1;
+  assign mbt_fit_shift_ptrig = {1'b0, mbt_fit_scale} + 5'd13;
+  assign mbt_fit_a00_next = {{(OP_W - MBT_FIT_N_W) {1'b0}}, mbt_fit_sum_n} << mbt_fit_shift_n;
 
   always @(posedge clk) begin
-    if (mbt_fit_valid[1]) begin
-      mbt_fit_a00_s2  <= $signed(mbt_fit_a00);
-      mbt_fit_a01_s2  <= round_shift(mbt_fit_wide_c, mbt_fit_shift_trig);
-      mbt_fit_a02_s2  <= round_shift(mbt_fit_wide_s, mbt_fit_shift_trig);
-      mbt_fit_a11_s2  <= round_shift(mbt_fit_wide_cc, mbt_fit_shift_trig2);
-      mbt_fit_a22_s2  <= round_shift(mbt_fit_wide_ss, mbt_fit_shift_trig2);
-      mbt_fit_a12_s2  <= round_shift(mbt_fit_wide_cs, mbt_fit_shift_trig2);
-      mbt_fit_b0_s2   <= round_shift(mbt_fit_wide_p, mbt_fit_shift_p);
-      mbt_fit_b1_s2   <= round_shift(mbt_fit_wide_pc, mbt_fit_shift_ptrig);
-      mbt_fit_b2_s2   <= round_shift(mbt_fit_wide_ps, mbt_fit_shift_ptrig);
-      mbt_fit_pcos_s2 <= mbt_fit_pcos_s1;
-      mbt_fit_psin_s2 <= mbt_fit_psin_s1;
+    if (mbt_fit_sum_valid) begin
+      mbt_fit_a00 <= $signed(mbt_fit_a00_next);
+      mbt_fit_a01 <= round_shift(mbt_fit_wide_c, mbt_fit_shift_trig);
+      mbt_fit_a02 <= round_shift(mbt_fit_wide_s, mbt_fit_shift_trig);
+      mbt_fit_a11 <= round_shift(mbt_fit_wide_cc, mbt_fit_shift_trig2);
+      mbt_fit_a22 <= round_shift(mbt_fit_wide_ss, mbt_fit_shift_trig2);
+      mbt_fit_a12 <= round_shift(mbt_fit_wide_cs, mbt_fit_shift_trig2);
+      mbt_fit_b0  <= round_shift(mbt_fit_wide_p, mbt_fit_shift_p);
+      mbt_fit_b1  <= round_shift(mbt_fit_wide_pc, mbt_fit_shift_ptrig);
+      mbt_fit_b2  <= round_shift(mbt_fit_wide_ps, mbt_fit_shift_ptrig);
+      mbt_fit_t1  <= {{(OP_W - MBT_TRIG_W) {mbt_fit_pcos[MBT_TRIG_W-1]}}, mbt_fit_pcos};
+      mbt_fit_t2  <= {{(OP_W - MBT_TRIG_W) {mbt_fit_psin[MBT_TRIG_W-1]}}, mbt_fit_psin};
     end
   end
 
   // ==========================================================================
-  // Stages 3 and 4: cofactors
+  // Shared multipliers
   // ==========================================================================
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m1122_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m1212_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0022_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0202_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0011_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0101_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0212_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0122_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0112_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0211_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0102_s3;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_m0012_s3;
+  // Every product is 18 x 18 bits signed, registered, and usable in the next
+  // step. Operands are zero outside the steps that use them.
+  reg signed [  OP_W-1:0] mbt_fit_mul0_a;
+  reg signed [  OP_W-1:0] mbt_fit_mul0_b;
+  reg signed [  OP_W-1:0] mbt_fit_mul1_a;
+  reg signed [  OP_W-1:0] mbt_fit_mul1_b;
+  reg signed [  OP_W-1:0] mbt_fit_mul2_a;
+  reg signed [  OP_W-1:0] mbt_fit_mul2_b;
+  reg signed [  OP_W-1:0] mbt_fit_mul3_a;
+  reg signed [  OP_W-1:0] mbt_fit_mul3_b;
+  reg signed [PROD_W-1:0] mbt_fit_prod0;
+  reg signed [PROD_W-1:0] mbt_fit_prod1;
+  reg signed [PROD_W-1:0] mbt_fit_prod2;
+  reg signed [PROD_W-1:0] mbt_fit_prod3;
 
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c00_s4;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c11_s4;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c22_s4;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c01_s4;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c02_s4;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c12_s4;
+  // normalized cofactors, vector and numerator, seed and reciprocal
+  reg signed [  OP_W-1:0] mbt_fit_n00;
+  reg signed [  OP_W-1:0] mbt_fit_n11;
+  reg signed [  OP_W-1:0] mbt_fit_n22;
+  reg signed [  OP_W-1:0] mbt_fit_n01;
+  reg signed [  OP_W-1:0] mbt_fit_n02;
+  reg signed [  OP_W-1:0] mbt_fit_n12;
+  reg signed [  OP_W-1:0] mbt_fit_v0;
+  reg signed [  OP_W-1:0] mbt_fit_v1;
+  reg signed [  OP_W-1:0] mbt_fit_v2;
+  reg signed [  OP_W-1:0] mbt_fit_numn;
+  reg signed [  OP_W-1:0] mbt_fit_resid;
+  reg [MBT_FIT_SEED_W-1:0] mbt_fit_mant_low;
+  reg [MBT_FIT_SEED_W-1:0] mbt_fit_seed;
+  reg [MBT_FIT_SEED_W-1:0] mbt_fit_recip;
 
-  // a00, a01, a02, b and t ride along to the stages that use them
-  reg signed [OP_W-1:0] mbt_fit_a00_d[3:6];
-  reg signed [OP_W-1:0] mbt_fit_a01_d[3:6];
-  reg signed [OP_W-1:0] mbt_fit_a02_d[3:6];
-  reg signed [OP_W-1:0] mbt_fit_b0_d[3:10];
-  reg signed [OP_W-1:0] mbt_fit_b1_d[3:10];
-  reg signed [OP_W-1:0] mbt_fit_b2_d[3:10];
-  reg signed [MBT_TRIG_W-1:0] mbt_fit_pcos_d[3:6];
-  reg signed [MBT_TRIG_W-1:0] mbt_fit_psin_d[3:6];
-  integer stage;
+  wire signed [OP_W-1:0] mbt_fit_seed_op;
+  wire signed [OP_W-1:0] mbt_fit_mant_op;
+  wire signed [OP_W-1:0] mbt_fit_recip_op;
+
+  assign mbt_fit_seed_op  = $signed({1'b0, mbt_fit_seed});
+  assign mbt_fit_mant_op  = $signed({1'b0, mbt_fit_mant_low});
+  assign mbt_fit_recip_op = $signed({1'b0, mbt_fit_recip});
+
+  always @(*) begin
+    mbt_fit_mul0_a = {OP_W{1'b0}};
+    mbt_fit_mul0_b = {OP_W{1'b0}};
+    mbt_fit_mul1_a = {OP_W{1'b0}};
+    mbt_fit_mul1_b = {OP_W{1'b0}};
+    mbt_fit_mul2_a = {OP_W{1'b0}};
+    mbt_fit_mul2_b = {OP_W{1'b0}};
+    mbt_fit_mul3_a = {OP_W{1'b0}};
+    mbt_fit_mul3_b = {OP_W{1'b0}};
+    case (mbt_fit_step)
+      MBT_FIT_STEP_COF_A: begin
+        mbt_fit_mul0_a = mbt_fit_a11;
+        mbt_fit_mul0_b = mbt_fit_a22;
+        mbt_fit_mul1_a = mbt_fit_a12;
+        mbt_fit_mul1_b = mbt_fit_a12;
+        mbt_fit_mul2_a = mbt_fit_a00;
+        mbt_fit_mul2_b = mbt_fit_a22;
+        mbt_fit_mul3_a = mbt_fit_a02;
+        mbt_fit_mul3_b = mbt_fit_a02;
+      end
+      MBT_FIT_STEP_COF_B: begin
+        mbt_fit_mul0_a = mbt_fit_a00;
+        mbt_fit_mul0_b = mbt_fit_a11;
+        mbt_fit_mul1_a = mbt_fit_a01;
+        mbt_fit_mul1_b = mbt_fit_a01;
+        mbt_fit_mul2_a = mbt_fit_a02;
+        mbt_fit_mul2_b = mbt_fit_a12;
+        mbt_fit_mul3_a = mbt_fit_a01;
+        mbt_fit_mul3_b = mbt_fit_a22;
+      end
+      MBT_FIT_STEP_COF_C: begin
+        mbt_fit_mul0_a = mbt_fit_a01;
+        mbt_fit_mul0_b = mbt_fit_a12;
+        mbt_fit_mul1_a = mbt_fit_a02;
+        mbt_fit_mul1_b = mbt_fit_a11;
+        mbt_fit_mul2_a = mbt_fit_a01;
+        mbt_fit_mul2_b = mbt_fit_a02;
+        mbt_fit_mul3_a = mbt_fit_a00;
+        mbt_fit_mul3_b = mbt_fit_a12;
+      end
+      MBT_FIT_STEP_DET_A: begin
+        mbt_fit_mul0_a = mbt_fit_a00;
+        mbt_fit_mul0_b = mbt_fit_n00;
+        mbt_fit_mul1_a = mbt_fit_a01;
+        mbt_fit_mul1_b = mbt_fit_n01;
+        mbt_fit_mul2_a = mbt_fit_a02;
+        mbt_fit_mul2_b = mbt_fit_n02;
+        mbt_fit_mul3_a = mbt_fit_t1;
+        mbt_fit_mul3_b = mbt_fit_n01;
+      end
+      MBT_FIT_STEP_DET_B: begin
+        mbt_fit_mul0_a = mbt_fit_t2;
+        mbt_fit_mul0_b = mbt_fit_n02;
+        mbt_fit_mul1_a = mbt_fit_t1;
+        mbt_fit_mul1_b = mbt_fit_n11;
+        mbt_fit_mul2_a = mbt_fit_t2;
+        mbt_fit_mul2_b = mbt_fit_n12;
+        mbt_fit_mul3_a = mbt_fit_t1;
+        mbt_fit_mul3_b = mbt_fit_n12;
+      end
+      MBT_FIT_STEP_SEED: begin
+        mbt_fit_mul0_a = mbt_fit_t2;
+        mbt_fit_mul0_b = mbt_fit_n22;
+      end
+      MBT_FIT_STEP_CHECK: begin
+        mbt_fit_mul0_a = mbt_fit_mant_op;
+        mbt_fit_mul0_b = mbt_fit_seed_op;
+      end
+      MBT_FIT_STEP_CORR: begin
+        mbt_fit_mul0_a = mbt_fit_seed_op;
+        mbt_fit_mul0_b = mbt_fit_resid;
+        mbt_fit_mul1_a = mbt_fit_v0;
+        mbt_fit_mul1_b = mbt_fit_b0;
+        mbt_fit_mul2_a = mbt_fit_v1;
+        mbt_fit_mul2_b = mbt_fit_b1;
+        mbt_fit_mul3_a = mbt_fit_v2;
+        mbt_fit_mul3_b = mbt_fit_b2;
+      end
+      MBT_FIT_STEP_FINAL: begin
+        mbt_fit_mul0_a = mbt_fit_numn;
+        mbt_fit_mul0_b = mbt_fit_recip_op;
+      end
+      default: begin
+      end
+    endcase
+  end
 
   always @(posedge clk) begin
-    if (mbt_fit_valid[2]) begin
-      mbt_fit_m1122_s3  <= mbt_fit_a11_s2 * mbt_fit_a22_s2;
-      mbt_fit_m1212_s3  <= mbt_fit_a12_s2 * mbt_fit_a12_s2;
-      mbt_fit_m0022_s3  <= mbt_fit_a00_s2 * mbt_fit_a22_s2;
-      mbt_fit_m0202_s3  <= mbt_fit_a02_s2 * mbt_fit_a02_s2;
-      mbt_fit_m0011_s3  <= mbt_fit_a00_s2 * mbt_fit_a11_s2;
-      mbt_fit_m0101_s3  <= mbt_fit_a01_s2 * mbt_fit_a01_s2;
-      mbt_fit_m0212_s3  <= mbt_fit_a02_s2 * mbt_fit_a12_s2;
-      mbt_fit_m0122_s3  <= mbt_fit_a01_s2 * mbt_fit_a22_s2;
-      mbt_fit_m0112_s3  <= mbt_fit_a01_s2 * mbt_fit_a12_s2;
-      mbt_fit_m0211_s3  <= mbt_fit_a02_s2 * mbt_fit_a11_s2;
-      mbt_fit_m0102_s3  <= mbt_fit_a01_s2 * mbt_fit_a02_s2;
-      mbt_fit_m0012_s3  <= mbt_fit_a00_s2 * mbt_fit_a12_s2;
-      mbt_fit_a00_d[3]  <= mbt_fit_a00_s2;
-      mbt_fit_a01_d[3]  <= mbt_fit_a01_s2;
-      mbt_fit_a02_d[3]  <= mbt_fit_a02_s2;
-      mbt_fit_b0_d[3]   <= mbt_fit_b0_s2;
-      mbt_fit_b1_d[3]   <= mbt_fit_b1_s2;
-      mbt_fit_b2_d[3]   <= mbt_fit_b2_s2;
-      mbt_fit_pcos_d[3] <= mbt_fit_pcos_s2;
-      mbt_fit_psin_d[3] <= mbt_fit_psin_s2;
-    end
-    if (mbt_fit_valid[3]) begin
-      mbt_fit_c00_s4 <= mbt_fit_m1122_s3 - mbt_fit_m1212_s3;
-      mbt_fit_c11_s4 <= mbt_fit_m0022_s3 - mbt_fit_m0202_s3;
-      mbt_fit_c22_s4 <= mbt_fit_m0011_s3 - mbt_fit_m0101_s3;
-      mbt_fit_c01_s4 <= mbt_fit_m0212_s3 - mbt_fit_m0122_s3;
-      mbt_fit_c02_s4 <= mbt_fit_m0112_s3 - mbt_fit_m0211_s3;
-      mbt_fit_c12_s4 <= mbt_fit_m0102_s3 - mbt_fit_m0012_s3;
-    end
-    for (stage = 4; stage <= 6; stage = stage + 1) begin
-      if (mbt_fit_valid[stage-1]) begin
-        mbt_fit_a00_d[stage]  <= mbt_fit_a00_d[stage-1];
-        mbt_fit_a01_d[stage]  <= mbt_fit_a01_d[stage-1];
-        mbt_fit_a02_d[stage]  <= mbt_fit_a02_d[stage-1];
-        mbt_fit_pcos_d[stage] <= mbt_fit_pcos_d[stage-1];
-        mbt_fit_psin_d[stage] <= mbt_fit_psin_d[stage-1];
-      end
-    end
-    for (stage = 4; stage <= 10; stage = stage + 1) begin
-      if (mbt_fit_valid[stage-1]) begin
-        mbt_fit_b0_d[stage] <= mbt_fit_b0_d[stage-1];
-        mbt_fit_b1_d[stage] <= mbt_fit_b1_d[stage-1];
-        mbt_fit_b2_d[stage] <= mbt_fit_b2_d[stage-1];
-      end
+    if (mbt_fit_busy) begin
+      mbt_fit_prod0 <= mbt_fit_mul0_a * mbt_fit_mul0_b;
+      mbt_fit_prod1 <= mbt_fit_mul1_a * mbt_fit_mul1_b;
+      mbt_fit_prod2 <= mbt_fit_mul2_a * mbt_fit_mul2_b;
+      mbt_fit_prod3 <= mbt_fit_mul3_a * mbt_fit_mul3_b;
     end
   end
 
   // ==========================================================================
-  // Stages 5 and 6: cofactor normalization
+  // Cofactors
   // ==========================================================================
-  reg [4:0] mbt_fit_q_s5;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c00_s5;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c11_s5;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c22_s5;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c01_s5;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c02_s5;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c12_s5;
-  wire [MBT_FIT_COF_W-1:0] mbt_fit_cof_bits;
+  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c00;
+  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c11;
+  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c22;
+  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c01;
+  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c02;
+  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c12;
+  reg        [              4:0] mbt_fit_q;
+
+  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_diff_lo;
+  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_diff_hi;
+  wire        [MBT_FIT_COF_W-1:0] mbt_fit_cof_bits;
+  wire        [              4:0] mbt_fit_q_next;
+
+  assign mbt_fit_diff_lo = mbt_fit_prod0 - mbt_fit_prod1;
+  assign mbt_fit_diff_hi = mbt_fit_prod2 - mbt_fit_prod3;
+
+  always @(posedge clk) begin
+    case (mbt_fit_step)
+      MBT_FIT_STEP_COF_B: begin
+        mbt_fit_c00 <= mbt_fit_diff_lo;
+        mbt_fit_c11 <= mbt_fit_diff_hi;
+      end
+      MBT_FIT_STEP_COF_C: begin
+        mbt_fit_c22 <= mbt_fit_diff_lo;
+        mbt_fit_c01 <= mbt_fit_diff_hi;
+      end
+      MBT_FIT_STEP_COF_D: begin
+        mbt_fit_c02 <= mbt_fit_diff_lo;
+        mbt_fit_c12 <= mbt_fit_diff_hi;
+      end
+      default: begin
+      end
+    endcase
+  end
 
   // -x - 1 is ~x, so one OR over the folded values gives the longest magnitude
   assign mbt_fit_cof_bits =
-      (mbt_fit_c00_s4[MBT_FIT_COF_W-1] ? ~mbt_fit_c00_s4 : mbt_fit_c00_s4) |
-      (mbt_fit_c11_s4[MBT_FIT_COF_W-1] ? ~mbt_fit_c11_s4 : mbt_fit_c11_s4) |
-      (mbt_fit_c22_s4[MBT_FIT_COF_W-1] ? ~mbt_fit_c22_s4 : mbt_fit_c22_s4) |
-      (mbt_fit_c01_s4[MBT_FIT_COF_W-1] ? ~mbt_fit_c01_s4 : mbt_fit_c01_s4) |
-      (mbt_fit_c02_s4[MBT_FIT_COF_W-1] ? ~mbt_fit_c02_s4 : mbt_fit_c02_s4) |
-      (mbt_fit_c12_s4[MBT_FIT_COF_W-1] ? ~mbt_fit_c12_s4 : mbt_fit_c12_s4);
-
-  reg signed [OP_W-1:0] mbt_fit_n00_s6;
-  reg signed [OP_W-1:0] mbt_fit_n11_s6;
-  reg signed [OP_W-1:0] mbt_fit_n22_s6;
-  reg signed [OP_W-1:0] mbt_fit_n01_s6;
-  reg signed [OP_W-1:0] mbt_fit_n02_s6;
-  reg signed [OP_W-1:0] mbt_fit_n12_s6;
-  reg [4:0] mbt_fit_q_d[6:9];
+      (mbt_fit_c00[MBT_FIT_COF_W-1] ? ~mbt_fit_c00 : mbt_fit_c00) |
+      (mbt_fit_c11[MBT_FIT_COF_W-1] ? ~mbt_fit_c11 : mbt_fit_c11) |
+      (mbt_fit_c22[MBT_FIT_COF_W-1] ? ~mbt_fit_c22 : mbt_fit_c22) |
+      (mbt_fit_c01[MBT_FIT_COF_W-1] ? ~mbt_fit_c01 : mbt_fit_c01) |
+      (mbt_fit_c02[MBT_FIT_COF_W-1] ? ~mbt_fit_c02 : mbt_fit_c02) |
+      (mbt_fit_c12[MBT_FIT_COF_W-1] ? ~mbt_fit_c12 : mbt_fit_c12);
+  assign mbt_fit_q_next = group_shift(bit_length({{(64 - MBT_FIT_COF_W) {1'b0}}, mbt_fit_cof_bits}));
 
   // Bits above 17 repeat the sign after the group shift.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n00;
-  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n11;
-  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n22;
-  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n01;
-  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n02;
-  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n12;
+  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n00_next;
+  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n11_next;
+  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n22_next;
+  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n01_next;
+  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n02_next;
+  wire signed [MBT_FIT_COF_W-1:0] mbt_fit_n12_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mbt_fit_n00 = mbt_fit_c00_s5 >>> mbt_fit_q_s5;
-  assign mbt_fit_n11 = mbt_fit_c11_s5 >>> mbt_fit_q_s5;
-  assign mbt_fit_n22 = mbt_fit_c22_s5 >>> mbt_fit_q_s5;
-  assign mbt_fit_n01 = mbt_fit_c01_s5 >>> mbt_fit_q_s5;
-  assign mbt_fit_n02 = mbt_fit_c02_s5 >>> mbt_fit_q_s5;
-  assign mbt_fit_n12 = mbt_fit_c12_s5 >>> mbt_fit_q_s5;
+  assign mbt_fit_n00_next = mbt_fit_c00 >>> mbt_fit_q_next;
+  assign mbt_fit_n11_next = mbt_fit_c11 >>> mbt_fit_q_next;
+  assign mbt_fit_n22_next = mbt_fit_c22 >>> mbt_fit_q_next;
+  assign mbt_fit_n01_next = mbt_fit_c01 >>> mbt_fit_q_next;
+  assign mbt_fit_n02_next = mbt_fit_c02 >>> mbt_fit_q_next;
+  assign mbt_fit_n12_next = mbt_fit_c12 >>> mbt_fit_q_next;
 
   always @(posedge clk) begin
-    if (mbt_fit_valid[4]) begin
-      mbt_fit_q_s5   <= group_shift(bit_length({{(64 - MBT_FIT_COF_W) {1'b0}}, mbt_fit_cof_bits}));
-      mbt_fit_c00_s5 <= mbt_fit_c00_s4;
-      mbt_fit_c11_s5 <= mbt_fit_c11_s4;
-      mbt_fit_c22_s5 <= mbt_fit_c22_s4;
-      mbt_fit_c01_s5 <= mbt_fit_c01_s4;
-      mbt_fit_c02_s5 <= mbt_fit_c02_s4;
-      mbt_fit_c12_s5 <= mbt_fit_c12_s4;
-    end
-    if (mbt_fit_valid[5]) begin
-      mbt_fit_n00_s6 <= mbt_fit_n00[OP_W-1:0];
-      mbt_fit_n11_s6 <= mbt_fit_n11[OP_W-1:0];
-      mbt_fit_n22_s6 <= mbt_fit_n22[OP_W-1:0];
-      mbt_fit_n01_s6 <= mbt_fit_n01[OP_W-1:0];
-      mbt_fit_n02_s6 <= mbt_fit_n02[OP_W-1:0];
-      mbt_fit_n12_s6 <= mbt_fit_n12[OP_W-1:0];
-      mbt_fit_q_d[6] <= mbt_fit_q_s5;
-    end
-    for (stage = 7; stage <= 9; stage = stage + 1) begin
-      if (mbt_fit_valid[stage-1]) begin
-        mbt_fit_q_d[stage] <= mbt_fit_q_d[stage-1];
-      end
+    if (mbt_fit_step == MBT_FIT_STEP_COF_N) begin
+      mbt_fit_q   <= mbt_fit_q_next;
+      mbt_fit_n00 <= mbt_fit_n00_next[OP_W-1:0];
+      mbt_fit_n11 <= mbt_fit_n11_next[OP_W-1:0];
+      mbt_fit_n22 <= mbt_fit_n22_next[OP_W-1:0];
+      mbt_fit_n01 <= mbt_fit_n01_next[OP_W-1:0];
+      mbt_fit_n02 <= mbt_fit_n02_next[OP_W-1:0];
+      mbt_fit_n12 <= mbt_fit_n12_next[OP_W-1:0];
     end
   end
 
   // ==========================================================================
-  // Stages 7 and 8: determinant and evaluation vector
+  // Determinant and evaluation vector
   // ==========================================================================
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_d0_s7;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_d1_s7;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_d2_s7;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_cos01_s7;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_sin02_s7;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_cos11_s7;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_sin12_s7;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_cos12_s7;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_sin22_s7;
-  reg signed [OP_W-1:0] mbt_fit_n00_s7;
-  reg signed [OP_W-1:0] mbt_fit_n01_s7;
-  reg signed [OP_W-1:0] mbt_fit_n02_s7;
-
-  reg signed [MBT_FIT_DET_W-1:0] mbt_fit_det_s8;
-  reg signed [MBT_FIT_U_W-1:0] mbt_fit_u0_s8;
-  reg signed [MBT_FIT_U_W-1:0] mbt_fit_u1_s8;
-  reg signed [MBT_FIT_U_W-1:0] mbt_fit_u2_s8;
+  reg signed [ MBT_FIT_DET_W-1:0] mbt_fit_det;
+  reg signed [        PROD_W-1:0] mbt_fit_cos01;
+  reg signed [        PROD_W-1:0] mbt_fit_cos12;
+  reg signed [   MBT_FIT_U_W-1:0] mbt_fit_u0;
+  reg signed [   MBT_FIT_U_W-1:0] mbt_fit_u1;
+  reg signed [   MBT_FIT_U_W-1:0] mbt_fit_u2;
 
   wire signed [MBT_FIT_DET_W-1:0] mbt_fit_det_sum;
-  // Bit 35 repeats the sign, see below.
+  // |u| stays below 2^34 for |t| <= 2^15, so the top sum bit is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MBT_FIT_PROD_W-1:0] mbt_fit_u0_sum;
-  wire signed [MBT_FIT_PROD_W-1:0] mbt_fit_u1_sum;
-  wire signed [MBT_FIT_PROD_W-1:0] mbt_fit_u2_sum;
+  wire signed [       PROD_W-1:0] mbt_fit_u0_sum;
+  wire signed [       PROD_W-1:0] mbt_fit_u1_sum;
+  wire signed [       PROD_W-1:0] mbt_fit_u2_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // |u| stays below 2^34 for |t| <= 2^15, so the top sum bit is dropped
-  assign mbt_fit_det_sum = {{(2){mbt_fit_d0_s7[MBT_FIT_PROD_W-1]}}, mbt_fit_d0_s7} +
-      {{(2){mbt_fit_d1_s7[MBT_FIT_PROD_W-1]}}, mbt_fit_d1_s7} +
-      {{(2){mbt_fit_d2_s7[MBT_FIT_PROD_W-1]}}, mbt_fit_d2_s7};
-  assign mbt_fit_u0_sum = {{(4){mbt_fit_n00_s7[OP_W-1]}}, mbt_fit_n00_s7, 14'd0} + mbt_fit_cos01_s7 + mbt_fit_sin02_s7;
-  assign mbt_fit_u1_sum = {{(4){mbt_fit_n01_s7[OP_W-1]}}, mbt_fit_n01_s7, 14'd0} + mbt_fit_cos11_s7 + mbt_fit_sin12_s7;
-  assign mbt_fit_u2_sum = {{(4){mbt_fit_n02_s7[OP_W-1]}}, mbt_fit_n02_s7, 14'd0} + mbt_fit_cos12_s7 + mbt_fit_sin22_s7;
+  assign mbt_fit_det_sum = {{(2){mbt_fit_prod0[PROD_W-1]}}, mbt_fit_prod0} +
+      {{(2){mbt_fit_prod1[PROD_W-1]}}, mbt_fit_prod1} +
+      {{(2){mbt_fit_prod2[PROD_W-1]}}, mbt_fit_prod2};
+  assign mbt_fit_u0_sum = {{(4){mbt_fit_n00[OP_W-1]}}, mbt_fit_n00, 14'd0} + mbt_fit_cos01 +
+      mbt_fit_prod0;
+  assign mbt_fit_u1_sum = {{(4){mbt_fit_n01[OP_W-1]}}, mbt_fit_n01, 14'd0} + mbt_fit_prod1 +
+      mbt_fit_prod2;
+  assign mbt_fit_u2_sum = {{(4){mbt_fit_n02[OP_W-1]}}, mbt_fit_n02, 14'd0} + mbt_fit_cos12 +
+      mbt_fit_prod0;
 
   always @(posedge clk) begin
-    if (mbt_fit_valid[6]) begin
-      mbt_fit_d0_s7    <= mbt_fit_a00_d[6] * mbt_fit_n00_s6;
-      mbt_fit_d1_s7    <= mbt_fit_a01_d[6] * mbt_fit_n01_s6;
-      mbt_fit_d2_s7    <= mbt_fit_a02_d[6] * mbt_fit_n02_s6;
-      mbt_fit_cos01_s7 <= mbt_fit_pcos_d[6] * mbt_fit_n01_s6;
-      mbt_fit_sin02_s7 <= mbt_fit_psin_d[6] * mbt_fit_n02_s6;
-      mbt_fit_cos11_s7 <= mbt_fit_pcos_d[6] * mbt_fit_n11_s6;
-      mbt_fit_sin12_s7 <= mbt_fit_psin_d[6] * mbt_fit_n12_s6;
-      mbt_fit_cos12_s7 <= mbt_fit_pcos_d[6] * mbt_fit_n12_s6;
-      mbt_fit_sin22_s7 <= mbt_fit_psin_d[6] * mbt_fit_n22_s6;
-      mbt_fit_n00_s7   <= mbt_fit_n00_s6;
-      mbt_fit_n01_s7   <= mbt_fit_n01_s6;
-      mbt_fit_n02_s7   <= mbt_fit_n02_s6;
-    end
-    if (mbt_fit_valid[7]) begin
-      mbt_fit_det_s8 <= mbt_fit_det_sum;
-      mbt_fit_u0_s8  <= mbt_fit_u0_sum[MBT_FIT_U_W-1:0];
-      mbt_fit_u1_s8  <= mbt_fit_u1_sum[MBT_FIT_U_W-1:0];
-      mbt_fit_u2_s8  <= mbt_fit_u2_sum[MBT_FIT_U_W-1:0];
-    end
+    case (mbt_fit_step)
+      MBT_FIT_STEP_DET_B: begin
+        mbt_fit_det   <= mbt_fit_det_sum;
+        mbt_fit_cos01 <= mbt_fit_prod3;
+      end
+      MBT_FIT_STEP_SEED: begin
+        mbt_fit_u0    <= mbt_fit_u0_sum[MBT_FIT_U_W-1:0];
+        mbt_fit_u1    <= mbt_fit_u1_sum[MBT_FIT_U_W-1:0];
+        mbt_fit_cos12 <= mbt_fit_prod3;
+      end
+      MBT_FIT_STEP_CHECK: begin
+        mbt_fit_u2 <= mbt_fit_u2_sum[MBT_FIT_U_W-1:0];
+      end
+      default: begin
+      end
+    endcase
   end
 
   // ==========================================================================
-  // Stages 9 and 10: normalize determinant and vector, floor test
+  // Reciprocal of the determinant
   // ==========================================================================
-  reg [5:0] mbt_fit_exp_s9;
-  reg mbt_fit_det_pos_s9;
-  reg [4:0] mbt_fit_q2_s9;
-  reg [MBT_FIT_DETQ_W-1:0] mbt_fit_detq_s9;
-  reg signed [MBT_FIT_DET_W-1:0] mbt_fit_det_s9;
-  reg signed [MBT_FIT_U_W-1:0] mbt_fit_u0_s9;
-  reg signed [MBT_FIT_U_W-1:0] mbt_fit_u1_s9;
-  reg signed [MBT_FIT_U_W-1:0] mbt_fit_u2_s9;
-  wire [MBT_FIT_U_W-1:0] mbt_fit_u_bits;
+  reg [                 5:0] mbt_fit_exp;
+  reg                        mbt_fit_det_pos;
+  reg                        mbt_fit_det_ok;
+  reg [  MBT_FIT_DETQ_W-1:0] mbt_fit_detq;
+
   // A 38-bit value has a length below 64.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [6:0] mbt_fit_det_length;
+  wire [                 6:0] mbt_fit_det_length;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MBT_FIT_DETQ_W-1:0] mbt_fit_det_wide;
-
-  assign mbt_fit_u_bits =
-      (mbt_fit_u0_s8[MBT_FIT_U_W-1] ? ~mbt_fit_u0_s8 : mbt_fit_u0_s8) |
-      (mbt_fit_u1_s8[MBT_FIT_U_W-1] ? ~mbt_fit_u1_s8 : mbt_fit_u1_s8) |
-      (mbt_fit_u2_s8[MBT_FIT_U_W-1] ? ~mbt_fit_u2_s8 : mbt_fit_u2_s8);
-  assign mbt_fit_det_wide = {{(MBT_FIT_DETQ_W - MBT_FIT_DET_W) {1'b0}}, mbt_fit_det_s8};
-  assign mbt_fit_det_length = bit_length({{(64 - MBT_FIT_DET_W) {1'b0}}, mbt_fit_det_s8});
-
-  reg [OP_W-1:0] mbt_fit_mant_s10;
-  reg [5:0] mbt_fit_exp_s10;
-  reg mbt_fit_det_pos_s10;
-  reg mbt_fit_det_ok_s10;
-  reg [4:0] mbt_fit_q2_s10;
-  reg signed [OP_W-1:0] mbt_fit_v0_s10;
-  reg signed [OP_W-1:0] mbt_fit_v1_s10;
-  reg signed [OP_W-1:0] mbt_fit_v2_s10;
-  // Only the 18 bits below the leading one and the sign survive.
+  wire [                 5:0] mbt_fit_exp_next;
+  wire [  MBT_FIT_DETQ_W-1:0] mbt_fit_det_wide;
+  // Only the 17 bits below the leading one survive.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MBT_FIT_DET_W-1:0] mbt_fit_mant_down;
-  wire [MBT_FIT_DET_W-1:0] mbt_fit_mant_up;
-  wire signed [MBT_FIT_U_W-1:0] mbt_fit_v0;
-  wire signed [MBT_FIT_U_W-1:0] mbt_fit_v1;
-  wire signed [MBT_FIT_U_W-1:0] mbt_fit_v2;
+  wire [   MBT_FIT_DET_W-1:0] mbt_fit_mant_down;
+  wire [   MBT_FIT_DET_W-1:0] mbt_fit_mant_up;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [MBT_FIT_SEED_W-1:0] mbt_fit_mant_next;
+  wire [MBT_FIT_SEED_W-1:0] mbt_fit_seed_next;
 
-  assign mbt_fit_mant_down = $unsigned(mbt_fit_det_s9) >> (mbt_fit_exp_s9 - 6'd17);
-  assign mbt_fit_mant_up   = $unsigned(mbt_fit_det_s9) << (6'd17 - mbt_fit_exp_s9);
-  assign mbt_fit_v0        = mbt_fit_u0_s9 >>> mbt_fit_q2_s9;
-  assign mbt_fit_v1        = mbt_fit_u1_s9 >>> mbt_fit_q2_s9;
-  assign mbt_fit_v2        = mbt_fit_u2_s9 >>> mbt_fit_q2_s9;
-
-  always @(posedge clk) begin
-    if (mbt_fit_valid[8]) begin
-      mbt_fit_exp_s9     <= mbt_fit_det_length[5:0] - 6'd1;
-      mbt_fit_det_pos_s9 <= !mbt_fit_det_s8[MBT_FIT_DET_W-1] && (mbt_fit_det_s8 != 0);
-      mbt_fit_q2_s9      <= group_shift(bit_length({{(64 - MBT_FIT_U_W) {1'b0}}, mbt_fit_u_bits}));
-      mbt_fit_detq_s9    <= mbt_fit_det_wide << mbt_fit_q_d[8];
-      mbt_fit_det_s9     <= mbt_fit_det_s8;
-      mbt_fit_u0_s9      <= mbt_fit_u0_s8;
-      mbt_fit_u1_s9      <= mbt_fit_u1_s8;
-      mbt_fit_u2_s9      <= mbt_fit_u2_s8;
-    end
-    if (mbt_fit_valid[9]) begin
-      mbt_fit_mant_s10 <= (mbt_fit_exp_s9 >= 6'd17) ? mbt_fit_mant_down[OP_W-1:0] :
-          mbt_fit_mant_up[OP_W-1:0];
-      mbt_fit_exp_s10 <= mbt_fit_exp_s9;
-      mbt_fit_det_pos_s10 <= mbt_fit_det_pos_s9;
-      mbt_fit_det_ok_s10 <= mbt_fit_det_pos_s9 &&
-          (mbt_fit_detq_s9 > {{(MBT_FIT_DETQ_W - 48) {1'b0}}, mbt_reg_cfg_fit_det_floor, 16'h0000});
-      mbt_fit_q2_s10 <= mbt_fit_q2_s9;
-      mbt_fit_v0_s10 <= mbt_fit_v0[OP_W-1:0];
-      mbt_fit_v1_s10 <= mbt_fit_v1[OP_W-1:0];
-      mbt_fit_v2_s10 <= mbt_fit_v2[OP_W-1:0];
-    end
-  end
-
-  // ==========================================================================
-  // Stages 11 to 15: reciprocal and numerator
-  // ==========================================================================
-  wire [MBT_FIT_SEED_W-1:0] mbt_fit_seed;
+  assign mbt_fit_det_length = bit_length({{(64 - MBT_FIT_DET_W) {1'b0}}, mbt_fit_det});
+  assign mbt_fit_exp_next = mbt_fit_det_length[5:0] - 6'd1;
+  assign mbt_fit_det_wide = {{(MBT_FIT_DETQ_W - MBT_FIT_DET_W) {1'b0}}, mbt_fit_det};
+  assign mbt_fit_mant_down = $unsigned(mbt_fit_det) >> (mbt_fit_exp_next - 6'd17);
+  assign mbt_fit_mant_up = $unsigned(mbt_fit_det) << (6'd17 - mbt_fit_exp_next);
+  assign mbt_fit_mant_next = (mbt_fit_exp_next >= 6'd17) ?
+      mbt_fit_mant_down[MBT_FIT_SEED_W-1:0] : mbt_fit_mant_up[MBT_FIT_SEED_W-1:0];
 
   mbt_fit_recip_rom u_recip_rom (
-      .index(mbt_fit_mant_s10[16:9]),
-      .seed (mbt_fit_seed)
+      .index(mbt_fit_mant_next[16:9]),
+      .seed (mbt_fit_seed_next)
   );
 
-  reg [OP_W-1:0] mbt_fit_mant_s11;
-  reg [MBT_FIT_SEED_W-1:0] mbt_fit_seed_s11;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_t0_s11;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_t1_s11;
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_t2_s11;
-
-  reg [MBT_FIT_PROD_W-1:0] mbt_fit_check_s12;
-  reg [MBT_FIT_SEED_W-1:0] mbt_fit_seed_s12;
-  reg signed [MBT_FIT_NUM_W-1:0] mbt_fit_num_s12;
-
-  reg signed [OP_W-1:0] mbt_fit_resid_s13;
-  reg [MBT_FIT_SEED_W-1:0] mbt_fit_seed_s13;
-  reg signed [MBT_FIT_NUM_W-1:0] mbt_fit_num_s13;
-  reg [4:0] mbt_fit_q3_s13;
-
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_corr_s14;
-  reg [MBT_FIT_SEED_W-1:0] mbt_fit_seed_s14;
-  reg signed [OP_W-1:0] mbt_fit_numn_s14;
-  reg signed [7:0] mbt_fit_k_s14;
-
-  reg [MBT_FIT_SEED_W-1:0] mbt_fit_recip_s15;
-  reg signed [OP_W-1:0] mbt_fit_numn_s15;
-  reg signed [7:0] mbt_fit_k_s15;
-
-  reg [5:0] mbt_fit_exp_d[11:13];
-  reg [4:0] mbt_fit_q2_d[11:13];
-  reg mbt_fit_det_pos_d[11:16];
-  reg mbt_fit_det_ok_d[11:16];
-
-  wire [MBT_FIT_PROD_W-1:0] mbt_fit_resid;
-  // Bits above 17 repeat the sign after the shifts.
+  // The mantissa M = 2^17 + mant_low is above the range of a signed 18-bit
+  // operand, so the product holds mant_low * Y0 and the 2^17 * Y0 part is
+  // subtracted here. Only the low 27 bits of R = 2^34 - M * Y0 are formed,
+  // which is all that R >>> 9 keeps.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MBT_FIT_PROD_W-1:0] mbt_fit_resid_shift;
-  wire [MBT_FIT_NUM_W-1:0] mbt_fit_num_bits;
-  wire signed [MBT_FIT_NUM_W-1:0] mbt_fit_numn;
-  wire [MBT_FIT_SEED_W:0] mbt_fit_recip_raw;
-  wire signed [MBT_FIT_PROD_W-1:0] mbt_fit_corr_shift;
+  wire [MBT_FIT_RESID_W-1:0] mbt_fit_resid_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mbt_fit_resid = MBT_FIT_RECIP_ONE - mbt_fit_check_s12;
-  assign mbt_fit_resid_shift = $signed(mbt_fit_resid) >>> 9;
-  assign mbt_fit_num_bits = mbt_fit_num_s12[MBT_FIT_NUM_W-1] ? ~mbt_fit_num_s12 : mbt_fit_num_s12;
-  assign mbt_fit_numn = mbt_fit_num_s13 >>> mbt_fit_q3_s13;
-  assign mbt_fit_corr_shift = mbt_fit_corr_s14 >>> 25;
-  assign mbt_fit_recip_raw = {1'b0, mbt_fit_seed_s14} + mbt_fit_corr_shift[MBT_FIT_SEED_W:0];
+  assign mbt_fit_resid_full = {MBT_FIT_RESID_W{1'b0}} - {mbt_fit_seed[9:0], 17'd0} -
+      mbt_fit_prod0[MBT_FIT_RESID_W-1:0];
+
+  // The correction keeps the bits that reach the 17-bit reciprocal.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [        PROD_W-1:0] mbt_fit_corr_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [MBT_FIT_SEED_W:0] mbt_fit_recip_raw;
+
+  assign mbt_fit_corr_shift = mbt_fit_prod0 >>> 25;
+  assign mbt_fit_recip_raw  = {1'b0, mbt_fit_seed} + mbt_fit_corr_shift[MBT_FIT_SEED_W:0];
 
   always @(posedge clk) begin
-    if (mbt_fit_valid[10]) begin
-      mbt_fit_mant_s11 <= mbt_fit_mant_s10;
-      mbt_fit_seed_s11 <= mbt_fit_seed;
-      mbt_fit_t0_s11 <= mbt_fit_v0_s10 * mbt_fit_b0_d[10];
-      mbt_fit_t1_s11 <= mbt_fit_v1_s10 * mbt_fit_b1_d[10];
-      mbt_fit_t2_s11 <= mbt_fit_v2_s10 * mbt_fit_b2_d[10];
-      mbt_fit_exp_d[11] <= mbt_fit_exp_s10;
-      mbt_fit_q2_d[11] <= mbt_fit_q2_s10;
-      mbt_fit_det_pos_d[11] <= mbt_fit_det_pos_s10;
-      mbt_fit_det_ok_d[11] <= mbt_fit_det_ok_s10;
-    end
-    if (mbt_fit_valid[11]) begin
-      mbt_fit_check_s12 <= mbt_fit_mant_s11 * mbt_fit_seed_s11;
-      mbt_fit_seed_s12 <= mbt_fit_seed_s11;
-      mbt_fit_num_s12 <= {{(2){mbt_fit_t0_s11[MBT_FIT_PROD_W-1]}}, mbt_fit_t0_s11} +
-          {{(2){mbt_fit_t1_s11[MBT_FIT_PROD_W-1]}}, mbt_fit_t1_s11} +
-          {{(2){mbt_fit_t2_s11[MBT_FIT_PROD_W-1]}}, mbt_fit_t2_s11};
-    end
-    if (mbt_fit_valid[12]) begin
-      mbt_fit_resid_s13 <= mbt_fit_resid_shift[OP_W-1:0];
-      mbt_fit_seed_s13 <= mbt_fit_seed_s12;
-      mbt_fit_num_s13 <= mbt_fit_num_s12;
-      mbt_fit_q3_s13 <= group_shift(bit_length({{(64 - MBT_FIT_NUM_W) {1'b0}}, mbt_fit_num_bits}));
-    end
-    if (mbt_fit_valid[13]) begin
-      mbt_fit_corr_s14 <= $signed({1'b0, mbt_fit_seed_s13}) * mbt_fit_resid_s13;
-      mbt_fit_seed_s14 <= mbt_fit_seed_s13;
-      mbt_fit_numn_s14 <= mbt_fit_numn[OP_W-1:0];
-      mbt_fit_k_s14 <= $signed(
-          {2'b00, mbt_fit_exp_d[13]}
-      ) + 8'sd15 - $signed(
-          {3'b000, mbt_fit_q2_d[13]}
-      ) - $signed(
-          {3'b000, mbt_fit_q3_s13}
-      );
-    end
-    if (mbt_fit_valid[14]) begin
-      mbt_fit_recip_s15 <= mbt_fit_recip_raw[MBT_FIT_SEED_W] ? MBT_FIT_Y_MAX :
-          mbt_fit_recip_raw[MBT_FIT_SEED_W-1:0];
-      mbt_fit_numn_s15 <= mbt_fit_numn_s14;
-      mbt_fit_k_s15 <= mbt_fit_k_s14;
-    end
-    for (stage = 12; stage <= 13; stage = stage + 1) begin
-      if (mbt_fit_valid[stage-1]) begin
-        mbt_fit_exp_d[stage] <= mbt_fit_exp_d[stage-1];
-        mbt_fit_q2_d[stage]  <= mbt_fit_q2_d[stage-1];
+    case (mbt_fit_step)
+      MBT_FIT_STEP_SEED: begin
+        mbt_fit_exp      <= mbt_fit_exp_next;
+        mbt_fit_det_pos  <= !mbt_fit_det[MBT_FIT_DET_W-1] && (mbt_fit_det != 0);
+        mbt_fit_detq     <= mbt_fit_det_wide << mbt_fit_q;
+        mbt_fit_mant_low <= mbt_fit_mant_next;
+        mbt_fit_seed     <= mbt_fit_seed_next;
       end
-    end
-    for (stage = 12; stage <= 16; stage = stage + 1) begin
-      if (mbt_fit_valid[stage-1]) begin
-        mbt_fit_det_pos_d[stage] <= mbt_fit_det_pos_d[stage-1];
-        mbt_fit_det_ok_d[stage]  <= mbt_fit_det_ok_d[stage-1];
+      MBT_FIT_STEP_CHECK: begin
+        mbt_fit_det_ok <= mbt_fit_det_pos &&
+            (mbt_fit_detq > {{(MBT_FIT_DETQ_W - 48) {1'b0}}, mbt_reg_cfg_fit_det_floor, 16'h0000});
       end
-    end
+      MBT_FIT_STEP_RESID: begin
+        mbt_fit_resid <= $signed(mbt_fit_resid_full[MBT_FIT_RESID_W-1:9]);
+      end
+      MBT_FIT_STEP_RECIP: begin
+        mbt_fit_recip <= mbt_fit_recip_raw[MBT_FIT_SEED_W] ? MBT_FIT_Y_MAX :
+            mbt_fit_recip_raw[MBT_FIT_SEED_W-1:0];
+      end
+      default: begin
+      end
+    endcase
   end
 
   // ==========================================================================
-  // Stages 16 and 17: fit value
+  // Numerator
   // ==========================================================================
-  reg signed [MBT_FIT_PROD_W-1:0] mbt_fit_value_s16;
-  reg signed [7:0] mbt_fit_k_s16;
-  wire signed [MBT_FIT_PROD_W:0] mbt_fit_value_wide;
-  wire [5:0] mbt_fit_k_amount;
-  reg signed [MBT_FIT_PROD_W:0] mbt_fit_value_round;
+  reg        [              4:0] mbt_fit_q2;
+  reg signed [MBT_FIT_NUM_W-1:0] mbt_fit_num;
+  reg signed [              7:0] mbt_fit_k;
 
-  assign mbt_fit_value_wide = {mbt_fit_value_s16[MBT_FIT_PROD_W-1], mbt_fit_value_s16};
-  assign mbt_fit_k_amount   = (mbt_fit_k_s16 > 8'sd40) ? 6'd40 : mbt_fit_k_s16[5:0];
+  wire       [  MBT_FIT_U_W-1:0] mbt_fit_u_bits;
+  wire       [              4:0] mbt_fit_q2_next;
+  wire       [MBT_FIT_NUM_W-1:0] mbt_fit_num_bits;
+  wire       [              4:0] mbt_fit_q3_next;
+  // Bits above 17 repeat the sign after the shifts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [  MBT_FIT_U_W-1:0] mbt_fit_v0_next;
+  wire signed [  MBT_FIT_U_W-1:0] mbt_fit_v1_next;
+  wire signed [  MBT_FIT_U_W-1:0] mbt_fit_v2_next;
+  wire signed [MBT_FIT_NUM_W-1:0] mbt_fit_numn_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [MBT_FIT_NUM_W-1:0] mbt_fit_num_sum;
+
+  assign mbt_fit_u_bits =
+      (mbt_fit_u0[MBT_FIT_U_W-1] ? ~mbt_fit_u0 : mbt_fit_u0) |
+      (mbt_fit_u1[MBT_FIT_U_W-1] ? ~mbt_fit_u1 : mbt_fit_u1) |
+      (mbt_fit_u2[MBT_FIT_U_W-1] ? ~mbt_fit_u2 : mbt_fit_u2);
+  assign mbt_fit_q2_next = group_shift(bit_length({{(64 - MBT_FIT_U_W) {1'b0}}, mbt_fit_u_bits}));
+  assign mbt_fit_v0_next = mbt_fit_u0 >>> mbt_fit_q2_next;
+  assign mbt_fit_v1_next = mbt_fit_u1 >>> mbt_fit_q2_next;
+  assign mbt_fit_v2_next = mbt_fit_u2 >>> mbt_fit_q2_next;
+
+  assign mbt_fit_num_sum = {{(2){mbt_fit_prod1[PROD_W-1]}}, mbt_fit_prod1} +
+      {{(2){mbt_fit_prod2[PROD_W-1]}}, mbt_fit_prod2} +
+      {{(2){mbt_fit_prod3[PROD_W-1]}}, mbt_fit_prod3};
+
+  assign mbt_fit_num_bits = mbt_fit_num[MBT_FIT_NUM_W-1] ? ~mbt_fit_num : mbt_fit_num;
+  assign mbt_fit_q3_next = group_shift(
+      bit_length({{(64 - MBT_FIT_NUM_W) {1'b0}}, mbt_fit_num_bits})
+  );
+  assign mbt_fit_numn_next = mbt_fit_num >>> mbt_fit_q3_next;
+
+  always @(posedge clk) begin
+    case (mbt_fit_step)
+      MBT_FIT_STEP_RESID: begin
+        mbt_fit_q2 <= mbt_fit_q2_next;
+        mbt_fit_v0 <= mbt_fit_v0_next[OP_W-1:0];
+        mbt_fit_v1 <= mbt_fit_v1_next[OP_W-1:0];
+        mbt_fit_v2 <= mbt_fit_v2_next[OP_W-1:0];
+      end
+      MBT_FIT_STEP_RECIP: begin
+        mbt_fit_num <= mbt_fit_num_sum;
+      end
+      MBT_FIT_STEP_NUM_N: begin
+        mbt_fit_numn <= mbt_fit_numn_next[OP_W-1:0];
+        mbt_fit_k <= $signed(
+            {2'b00, mbt_fit_exp}
+        ) + 8'sd15 - $signed(
+            {3'b000, mbt_fit_q2}
+        ) - $signed(
+            {3'b000, mbt_fit_q3_next}
+        );
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // Fit value
+  // ==========================================================================
+  wire signed [PROD_W:0] mbt_fit_value_wide;
+  wire        [     5:0] mbt_fit_k_amount;
+  reg signed  [PROD_W:0] mbt_fit_value_round;
+
+  assign mbt_fit_value_wide = {mbt_fit_prod0[PROD_W-1], mbt_fit_prod0};
+  assign mbt_fit_k_amount   = (mbt_fit_k > 8'sd40) ? 6'd40 : mbt_fit_k[5:0];
 
   always @(*) begin
     if (mbt_fit_k_amount == 6'd0) begin
@@ -626,22 +630,15 @@ module mbt_fit_solve (
     end
   end
 
-  always @(posedge clk) begin
-    if (mbt_fit_valid[15]) begin
-      mbt_fit_value_s16 <= mbt_fit_numn_s15 * $signed({1'b0, mbt_fit_recip_s15});
-      mbt_fit_k_s16 <= mbt_fit_k_s15;
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mbt_fit_solve_p      <= {MBT_P_W{1'b0}};
       mbt_fit_solve_det_ok <= 1'b0;
-    end else if (mbt_fit_valid[16]) begin
-      mbt_fit_solve_det_ok <= mbt_fit_det_ok_d[16];
-      if (!mbt_fit_det_pos_d[16] || (mbt_fit_value_s16 <= 0)) begin
+    end else if (mbt_fit_step == MBT_FIT_STEP_ROUND) begin
+      mbt_fit_solve_det_ok <= mbt_fit_det_ok;
+      if (!mbt_fit_det_pos || (mbt_fit_prod0 <= 0)) begin
         mbt_fit_solve_p <= {MBT_P_W{1'b0}};
-      end else if (mbt_fit_k_s16 < 0) begin
+      end else if (mbt_fit_k < 0) begin
         mbt_fit_solve_p <= {MBT_P_W{1'b1}};
       end else if (mbt_fit_value_round > 37'sh0FFFF) begin
         mbt_fit_solve_p <= {MBT_P_W{1'b1}};
@@ -652,4 +649,3 @@ module mbt_fit_solve (
   end
 
 endmodule
-

@@ -6,12 +6,12 @@
 // Timing
 // ----------------------------------------------------------------------------
 localparam MBT_FIT_SUM_LAT    = 7;   // record in to its updated sums
-localparam MBT_FIT_SOLVE_LAT  = 17;  // sums to fit value
+localparam MBT_FIT_SOLVE_LAT  = 16;  // sums to fit value
 localparam MBT_FIT_BLEND_LAT  = 2;   // fit value to record out
 localparam MBT_FIT_LAT        = MBT_FIT_SUM_LAT + MBT_FIT_SOLVE_LAT + MBT_FIT_BLEND_LAT;
-localparam MBT_FIT_II         = 8;   // smallest record spacing
-localparam MBT_FIT_QUEUE      = 4;   // records in flight
-localparam MBT_FIT_QUEUE_W    = 3;
+localparam MBT_FIT_II         = 16;  // smallest record spacing, one solve
+localparam MBT_FIT_QUEUE      = 2;   // records in flight
+localparam MBT_FIT_QUEUE_W    = 2;
 
 // ----------------------------------------------------------------------------
 // Ring entry
@@ -44,5 +44,26 @@ localparam MBT_FIT_NUM_W      = 38;
 localparam MBT_FIT_DETQ_W     = 58;  // D' * 2^q
 localparam MBT_FIT_SHIFT_W    = 6;
 localparam MBT_FIT_SEED_W     = 17;
-localparam MBT_FIT_RECIP_ONE  = 36'h4_0000_0000;  // 2^34
 localparam MBT_FIT_Y_MAX      = 17'h1FFFF;
+localparam MBT_FIT_RESID_W    = 27;  // low bits of 2^34 - M*Y0, |R| < 2^26
+
+// ----------------------------------------------------------------------------
+// Solve steps, one cycle each, started by the sums of a record
+// ----------------------------------------------------------------------------
+localparam MBT_FIT_STEP_W     = 4;
+localparam MBT_FIT_STEP_IDLE  = 4'd0;   // also the scaling cycle
+localparam MBT_FIT_STEP_COF_A = 4'd1;   // cofactor products
+localparam MBT_FIT_STEP_COF_B = 4'd2;
+localparam MBT_FIT_STEP_COF_C = 4'd3;
+localparam MBT_FIT_STEP_COF_D = 4'd4;   // last cofactor differences
+localparam MBT_FIT_STEP_COF_N = 4'd5;   // cofactor normalization
+localparam MBT_FIT_STEP_DET_A = 4'd6;   // determinant products
+localparam MBT_FIT_STEP_DET_B = 4'd7;   // determinant sum
+localparam MBT_FIT_STEP_SEED  = 4'd8;   // mantissa and reciprocal seed
+localparam MBT_FIT_STEP_CHECK = 4'd9;   // M * Y0
+localparam MBT_FIT_STEP_RESID = 4'd10;  // residual, vector normalization
+localparam MBT_FIT_STEP_CORR  = 4'd11;  // Newton-Raphson product, numerator products
+localparam MBT_FIT_STEP_RECIP = 4'd12;  // reciprocal, numerator sum
+localparam MBT_FIT_STEP_NUM_N = 4'd13;  // numerator normalization
+localparam MBT_FIT_STEP_FINAL = 4'd14;  // N' * Y
+localparam MBT_FIT_STEP_ROUND = 4'd15;  // fit value

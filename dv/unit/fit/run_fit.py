@@ -21,8 +21,8 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import fit_model  # noqa: E402
 
-LAT = 26
-II = 8
+LAT = 25
+II = 16
 FLG_PRED_ONLY = 1 << fit_model.FLG_PRED_ONLY
 FLG_COMMIT = 1 << fit_model.FLG_COMMIT
 
