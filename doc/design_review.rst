@@ -103,6 +103,32 @@ without the build suffix.
      - The sums are brought to one binary point, then scaled by one power of
        two chosen from the count, so 18-bit operands suffice.
      - ``top_axial``, ``top_prediction``, fit unit tests
+   * - DR-10
+     - Opposite view taken as the fan-beam conjugate of the target's peak
+       ray. Centred 300 × 120 mm ellipse, N = 1,200, d = 8. At view 95 the
+       target's peak is 3.892 at a fan angle of −1.28°, the conjugate view's
+       own maximum is 4.070 at −1.23°, and the ring holds only that maximum.
+       37 % of views fall within 0.05, against 100 % for the plain opposite
+       view, and at 40 mm off centre the held channel gives the correction
+       the wrong sign.
+     - Prediction target broken
+     - The plain opposite entry k + d − W is kept and corrected by the odd
+       part of the metric, measured on the newest entries and extrapolated
+       linearly over the lookahead (fit section 10.6.7). A weight of 0 gives
+       the plain opposite view.
+     - ``top_prediction`` (centred and off-centre ellipses)
+   * - DR-11
+     - An entry read for the opposite-view correction is CRC-bad, so its
+       metric was formed from corrupted samples, or was not written since
+       enable (first half rotation, an earlier scan, power-up contents).
+     - Prediction wrong by several line-integral units, current up to 18
+       times too high before the limiter
+     - The correction is applied only when the present record and every
+       entry it reads are valid and written since the load, otherwise the
+       plain opposite entry is used. The first W records after enable run
+       on the reference alone in any case.
+     - ``top_dr11_opposite`` (CRC-bad views at each entry read, one at the
+       ring wrap, the first records after the reference-only period)
    * - R-1
      - A history clear after a kV change reloaded the initial heat, so a hot
        anode was modelled as cold in both limiter and checker.

@@ -276,8 +276,8 @@ Rule                                                  Tests
 10.6.6: CRC-bad view at the ring wrap later read as   ``fit_opposite``, ``top_ring_wrap``
 opposite view
 10.6.6: first W records on the reference alone        ``fit_refonly``, every top-level test
-10.6.7: p_ref and beta switch with the commit record  ``fit_sums``, ``top_commit``
-10.6.8: reset in mid-traffic, W = 0 until a load      ``fit_reset``
+10.6.8: p_ref and beta switch with the commit record  ``fit_sums``, ``top_commit``
+10.6.9: reset in mid-traffic, W = 0 until a load      ``fit_reset``
 ====================================================  ===========================================
 
 4.7 Modulation

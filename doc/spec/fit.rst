@@ -13,7 +13,8 @@ sums over the last W = N/2 views, solves the normal equations of
 
 by Cramer's rule and evaluates the fit at the predicted angle of the target.
 The result is blended with the metric of the opposite view, which is the view
-that lay half a rotation before the target, and written to ``PPRED``.
+that lay half a rotation before the target, corrected by the odd part of the
+metric measured on the newest views, and written to ``PPRED``.
 
 Every sum is an integer that is updated with the terms of the entry that
 enters the window and the terms of the entry that leaves it. The leaving
@@ -41,6 +42,7 @@ Port                            Dir   Width  Description
 ``mbt_reg_drv_window``          in    12     window length W = N/2
 ``mbt_reg_shd_p_ref``           in    16     reference line integral, Q4.12, shadow
 ``mbt_reg_shd_blend``           in    16     opposite-view weight beta, Q1.15, shadow
+``mbt_reg_shd_opp_weight``      in    16     correction weight omega, Q1.15, shadow
 ``mbt_join_rec_valid``          in    1      input record valid, one-cycle pulse
 ``mbt_join_rec``                in    296    input record
 ``mbt_fit_rec_valid``           out   1      output record valid, one-cycle pulse
@@ -52,8 +54,9 @@ The following table lists the build parameters.
 ================  =======  =====================================================
 Parameter         Default  Meaning
 ================  =======  =====================================================
-``OPPOSITE_ON``   1        opposite-view predictor. At 0 the opposite entry is
-                           never read and never used, and beta is ignored
+``OPPOSITE_ON``   1        opposite-view predictor. At 0 the opposite and
+                           correction entries are never read or used, and
+                           beta and omega are ignored
 ``RING_DEPTH``    4096     ring entries D, a power of two, larger than W and at
                            most 4,096
 ``RING_AW``       12       log2(D)
@@ -76,10 +79,15 @@ Bits    Field  Content
 The record with sequence number k (field ``SEQ``) is written to address
 k mod D, once. In the same view slot the unit reads the leaving entry at
 (k - W) mod D and, with ``OPPOSITE_ON`` at 1, the opposite entry at
-(k + d - W) mod D. The read of the leaving entry takes place in cycle 1, the
-read of the opposite entry in cycle 2 and the write in cycle 3, counted from
-the cycle in which the record is valid at the input. The three addresses are
-distinct for every legal configuration (1 <= d < W < D).
+(k + d - W) mod D and the two correction entries at (k - d) mod D and
+(k - d - W) mod D (section 10.6.7). The read of the leaving entry takes place
+in cycle 1 and the read of the opposite entry in cycle 2, counted from the
+cycle in which the record is valid at the input. The correction entries are
+read after the opposite entry, and the write follows every read of the slot,
+so each read returns the entry as the earlier records left it. For every
+legal configuration (1 <= d < W < D) the write address differs from every
+read address except (k - d - W) mod D when d + W = D, which section 10.6.7
+excludes. The correction entry k - d is the opposite entry when W = 2d.
 
 The unit counts the records it has received since the latest
 ``mbt_reg_cfg_load`` in a views counter V, which includes the present record
@@ -233,11 +241,13 @@ is about a00^3 / 4, between 2^46 and 2^49. F = 0 accepts every positive
 determinant.
 
 The opposite entry (k + d - W) mod D is usable when ``OPPOSITE_ON`` is 1,
-V > W, d < W and its valid bit is set. Its metric is p_opp. The first W records
-after a load therefore always run on the reference alone.
+V > W, d < W and its valid bit is set. Its metric, corrected as section
+10.6.7 gives, is p_opp. The first W records after a load therefore always run
+on the reference alone.
 
-The prediction, with beta = the active blend weight (Q1.15, at most 0x8000)
-and p_ref the active reference, is selected as the following table shows.
+The prediction, with beta = the active blend weight (Q1.15, at most 0x8000,
+section 10.6.8) and p_ref the active reference, is selected as the following
+table shows.
 
 ==========  ==========  =====================================================  ==========================
 Fit         Opposite    PPRED                                                  Flags set
@@ -259,7 +269,84 @@ its entry contributes nothing when it enters or leaves the window. It still
 gets a prediction, from the sums of the earlier views and from the opposite
 entry, which belongs to an earlier view.
 
-10.6.7 Configuration
+10.6.7 Opposite-view correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a phantom centred on the rotation axis the metric repeats every half
+rotation, so the opposite entry equals the target. Off the axis the fan-beam
+geometry adds odd harmonics, and the metric of view j differs from that of
+the view half a rotation earlier by the odd part o(j) = p(j) - p(j - W). The
+opposite entry stands for the target once the odd part of the target,
+o(k + d), is added to it. The unit extrapolates that odd part linearly from
+o(k) of the newest record and o(k - d) one lookahead earlier:
+
+    p_opp = p(k + d - W) + omega * (2 * o(k) - o(k - d))
+
+For a centred phantom both odd parts are zero apart from noise, so the
+correction leaves the plain opposite entry.
+
+The following table lists the metrics that the correction reads. The present
+record's ``METRIC`` stands for p(k), because its own entry is written later
+in the slot. Every other value is the ``P`` field of a ring entry.
+
+======  ========================  ==========================================
+Name    Read from                 Valid when
+======  ========================  ==========================================
+P0      ``METRIC`` of record k    ``PRED_ONLY`` of the record is clear
+P1      entry (k - W) mod D       its valid bit is set (the leaving entry)
+P2      entry (k - d) mod D       its valid bit is set
+P3      entry (k - d - W) mod D   its valid bit is set
+Popp    entry (k + d - W) mod D   usable as the opposite entry (10.6.6)
+======  ========================  ==========================================
+
+With omega the active correction weight (Q1.15, at most 0x8000, section
+10.6.8) the corrected value is formed in exact two's complement arithmetic in
+the steps below.
+
+1. Odd parts, 17 bits signed::
+
+       o0 = P0 - P1
+       o1 = P2 - P3
+
+2. Extrapolated odd part, 19 bits signed, saturated to 18 bits signed::
+
+       e  = 2*o0 - o1
+       e' = min(max(e, -2^17), 2^17 - 1)
+
+3. Weighted correction, a product of at most 34 bits signed, rounded half up
+   to an integer of 18 bits signed::
+
+       c = rshr(omega*e', 15) = floor((omega*e' + 2^14) / 2^15)
+
+4. Corrected opposite value, clamped to the Q4.12 range::
+
+       p_opp = min(max(Popp + c, 0), 0xFFFF)
+
+The correction is applied only when every value it reads is a metric measured
+on a CRC-good view of the present scan. All of the following must hold for
+record k, and otherwise p_opp = Popp, the plain opposite entry:
+
+* the opposite entry is usable (section 10.6.6),
+* V > W + d, so the oldest entry read, k - d - W, was written since the load,
+* d + W < D, so that entry has not been overwritten in the ring,
+* P0, P1, P2 and P3 are valid as the table above gives.
+
+A CRC-bad or framing-error view therefore takes no part in the correction of
+any prediction that would read it, as the present record or as one of the
+three entries. After a load the first W records run on the reference alone,
+and the next d records (W < V <= W + d) use the plain opposite entry. No
+decision is taken from the angle of an entry, because the ring holds
+consecutive accepted views whose positions follow from the sequence numbers.
+
+With omega = 0 the correction c is 0 and p_opp is exactly the plain opposite
+entry, whatever the validity of the correction entries. With ``OPPOSITE_ON``
+= 0 no opposite or correction entry is read, omega does not exist and the
+prediction is the fit alone. The correction changes neither the flags nor the
+usability of the opposite entry, so ``OPP_USED`` is set as section 10.6.6
+gives.
+
+
+10.6.8 Configuration
 ~~~~~~~~~~~~~~~~~~~~
 
 The following table gives the configuration that the unit uses and when it
@@ -271,33 +358,37 @@ Input                            Taken
 ``mbt_reg_drv_window``           on ``mbt_reg_cfg_load``
 ``mbt_reg_shd_p_ref``            on ``mbt_reg_cfg_load`` and when a record with
                                  ``COMMIT`` set enters, which uses the new value
-``mbt_reg_shd_blend``            as ``mbt_reg_shd_p_ref``
+``mbt_reg_shd_blend``            as ``mbt_reg_shd_p_ref``, limited to 0x8000
+``mbt_reg_shd_opp_weight``       as ``mbt_reg_shd_p_ref``, limited to 0x8000
 ``mbt_reg_cfg_lookahead``        read directly, static
 ``mbt_reg_cfg_fit_det_floor``    read directly, static
 ===============================  ================================================
 
+The two weights are limited as they are loaded. The active copy is
+min(value, 0x8000), so a register value above 1.0 acts as 1.0.
+
 The window length depends only on N, which is static, so a commit does not
-reload it. The values of p_ref and beta that apply to a record travel with it
-through the pipeline, so a commit never changes the prediction of an earlier
-record still in flight.
+reload it. The values of p_ref, beta and omega that apply to a record travel
+with it through the pipeline, so a commit never changes the prediction of an
+earlier record still in flight.
 
 ``mbt_reg_cfg_load`` must arrive with no record in flight in the unit. A
 record that is valid in the same cycle as the load is the first record of the
 new scan.
 
-10.6.8 Reset and enable
+10.6.9 Reset and enable
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Reset clears the sums, V, the active window length, p_ref and beta, and every
-record in flight, which is lost. The ring contents are not reset and are never
+Reset clears the sums, V, the active window length, p_ref, beta and omega,
+and every record in flight, which is lost. The ring contents are not reset and are never
 trusted, because V restarts at 0. Records that arrive after reset and before
 the first load are processed with W = 0, leave the sums at zero and are
 reference-only with p_ref = 0. ``mbt_reg_cfg_load`` starts a new scan with
 empty sums. The unit has no disable input. It processes every record it
 receives, and ingest sends none while the block is disabled.
 
-10.6.9 Timing
-~~~~~~~~~~~~~
+10.6.10 Timing
+~~~~~~~~~~~~~~
 
 The following table gives the timing constants, which are defined in
 ``mbt_fit_defs.vh``.
@@ -316,7 +407,7 @@ cycles of a view slot, and the sums alone would accept a record every three
 cycles. The interval of 8 is set by the four-entry queue that holds the
 records in flight.
 
-10.6.10 Accuracy
+10.6.11 Accuracy
 ~~~~~~~~~~~~~~~~
 
 The arithmetic above is exact as specified, so the reference model reproduces
@@ -335,7 +426,7 @@ reciprocal. For the windows of a scan (W >= 300, evenly spread views) the
 largest error seen in the unit tests is below 4 LSB, about 10^-3 in line
 integral.
 
-10.6.11 Verification
+10.6.12 Verification
 ~~~~~~~~~~~~~~~~~~~~
 
 The unit tests in ``dv/unit/fit`` drive records from a stimulus file and

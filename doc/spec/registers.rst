@@ -190,6 +190,7 @@ Address     Name                    Access  Class  Feature             Fields
 0x023C      ``FALLBACK``            RW      D                          15:0 Q12.4
 0x0240      ``RB_TOL``              RW      D      READBACK_ON         15:0 Q12.4
 0x0244      ``RB_COUNT``            RW      D      READBACK_ON         7:0 views
+0x0248      ``OPP_WEIGHT``          RW      D      OPPOSITE_ON         15:0 Q1.15
 0x0300      ``DRV_PCAP_MA``         RO                                 15:0 power cap in setpoint units
 0x0304      ``DRV_HEAT_RECIP_LO``   RO                                 31:0 heat reciprocal, low
 0x0308      ``DRV_HEAT_RECIP_HI``   RO                                 15:0 heat reciprocal, bits 47:32
@@ -199,8 +200,11 @@ Address     Name                    Access  Class  Feature             Fields
 ==========  ======================  ======  =====  ==================  ==================================
 
 The beam-hardening coefficient formats are those of the log section. The
-register unit only stores them. Each static field drives ``mbt_reg_cfg_*`` and
-each shadow field drives ``mbt_reg_shd_*`` directly from its register. The
+register unit only stores them. ``BLEND`` is the opposite-view weight beta
+and ``OPP_WEIGHT`` the weight omega of the opposite-view correction (fit
+section 10.6.7). Both hold any 16-bit value, and the fit unit limits each to
+0x8000 as it loads it, so a value above 1.0 acts as 1.0. Each static field
+drives ``mbt_reg_cfg_*`` and each shadow field drives ``mbt_reg_shd_*`` directly from its register. The
 active kV entry, selected by ``KV_SEL``, drives ``mbt_reg_cfg_kv``,
 ``mbt_reg_cfg_ma_min`` and ``mbt_reg_cfg_ma_max``. A field of a left-out
 feature drives zero.
