@@ -12,6 +12,8 @@ check.
 
 import numpy as np
 
+import opposite as opp_corr
+
 RING_DEPTH = 4096
 V_MAX = 8191
 
@@ -106,21 +108,24 @@ class Fit:
         self.window = 0
         self.p_ref = 0
         self.beta = 0
+        self.omega = 0
         self.reset_sums()
 
     def reset_sums(self):
         self.v = 0
         self.sums = [0] * 9
 
-    def load(self, window, p_ref, beta):
+    def load(self, window, p_ref, beta, omega=0):
         self.window = window
         self.p_ref = p_ref
-        self.beta = beta
+        self.beta = opp_corr.limit_weight(beta)
+        self.omega = opp_corr.limit_weight(omega)
         self.reset_sums()
 
-    def commit(self, p_ref, beta):
+    def commit(self, p_ref, beta, omega=0):
         self.p_ref = p_ref
-        self.beta = beta
+        self.beta = opp_corr.limit_weight(beta)
+        self.omega = opp_corr.limit_weight(omega)
 
     def terms(self, p, angle):
         s, c = self.sincos(angle)
@@ -133,6 +138,8 @@ class Fit:
         self.v = min(self.v + 1, V_MAX)
         leaving = self.ring[(seq - w) % depth] if w > 0 else None
         opposite = self.ring[(seq + lookahead - w) % depth] if w > 0 else None
+        recent = self.ring[(seq - lookahead) % depth] if w > 0 else None
+        older = self.ring[(seq - lookahead - w) % depth] if w > 0 else None
         self.ring[seq % depth] = (metric, angle, valid)
 
         if valid:
@@ -148,14 +155,19 @@ class Fit:
             fit_ok = p_fit is not None and det > 0 and (det << q) > (det_floor << 16)
         opp_ok = (self.opposite_on and w > 0 and self.v > w and lookahead < w
                   and opposite is not None and opposite[2])
+        p_opp = opposite[0] if opp_ok else None
+        self.corrected = False
+        if opp_ok and opp_corr.applies(self.v, w, lookahead, depth, valid, leaving, recent, older):
+            p_opp = opp_corr.corrected(self.omega, p_opp, metric, leaving[0], recent[0], older[0])
+            self.corrected = True
 
         if fit_ok and opp_ok:
-            diff = opposite[0] - p_fit
+            diff = p_opp - p_fit
             ppred = min(max(p_fit + rshr(self.beta * diff, 15), 0), 0xFFFF)
         elif fit_ok:
             ppred = p_fit
         elif opp_ok:
-            ppred = opposite[0]
+            ppred = p_opp
         else:
             ppred = self.p_ref
         return ppred, fit_ok, opp_ok

@@ -58,7 +58,7 @@ def default_registers():
         "Z_ORIGIN": 0, "Z_SCALE": 0,
         "SLEW_UP": 0xFFFF, "SLEW_DOWN": 0xFFFF, "POWER_CAP": 0xFFFFFFFF,
         "HEAT_LIMIT": 0xFFFFFFFF, "BUDGET": 0xFFFFFFFF, "FALLBACK": 1600,
-        "RB_TOL": 0xFFFF, "RB_COUNT": 0,
+        "RB_TOL": 0xFFFF, "RB_COUNT": 0, "OPP_WEIGHT": 0,
     }
 
 
@@ -69,7 +69,8 @@ STATIC_NAMES = ["GEOMETRY", "NVIEWS", "LOOKAHEAD", "SCAN_MODE", "KV_SEL",
                 "ACK_DEADLINE", "LOOP_LATENCY", "VIEW_PERIOD", "FIT_DET_FLOOR"]
 SHADOW_NAMES = ["MA_REF", "GAMMA", "P_REF", "BLEND", "ORGAN_START", "ORGAN_WIDTH",
                 "ORGAN_RAMP", "ORGAN_FLOOR", "Z_ORIGIN", "Z_SCALE", "SLEW_UP", "SLEW_DOWN",
-                "POWER_CAP", "HEAT_LIMIT", "BUDGET", "FALLBACK", "RB_TOL", "RB_COUNT"]
+                "POWER_CAP", "HEAT_LIMIT", "BUDGET", "FALLBACK", "RB_TOL", "RB_COUNT",
+                "OPP_WEIGHT"]
 FIELD_MASKS = {
     "GEOMETRY": 0x000F07FF, "NVIEWS": 0x1FFF, "LOOKAHEAD": 0x1FF, "SCAN_MODE": 0x3,
     "KV_SEL": 0x3, "KV0": 0xFF, "KV1": 0xFF, "KV2": 0xFF, "KV3": 0xFF,
@@ -78,7 +79,7 @@ FIELD_MASKS = {
     "VIEW_PERIOD": 0xFFFFFF, "MA_REF": 0xFFFF, "GAMMA": 0xFFFF, "P_REF": 0xFFFF,
     "BLEND": 0xFFFF, "ORGAN_START": 0xFFFFF, "ORGAN_WIDTH": 0xFFFFF, "ORGAN_RAMP": 0xFFFFF,
     "ORGAN_FLOOR": 0xFFFF, "SLEW_UP": 0xFFFF, "SLEW_DOWN": 0xFFFF, "FALLBACK": 0xFFFF,
-    "RB_TOL": 0xFFFF, "RB_COUNT": 0xFF,
+    "RB_TOL": 0xFFFF, "RB_COUNT": 0xFF, "OPP_WEIGHT": 0xFFFF,
 }
 def visible(build, regs):
     """Register values as the block holds them: fields masked and the
@@ -189,7 +190,8 @@ class Block:
         self.hist_budget = r["BUDGET"]
         self.angle.load((1 << 32) // st.n)
         self.zref.load(r["Z_ORIGIN"], r["Z_SCALE"])
-        self.fit.load(st.n // 2, r["P_REF"], r["BLEND"] if self.build["OPPOSITE_ON"] else 0)
+        self.fit.load(st.n // 2, r["P_REF"], r["BLEND"] if self.build["OPPOSITE_ON"] else 0,
+                      r["OPP_WEIGHT"] if self.build["OPPOSITE_ON"] else 0)
         self.mod.load(r)
         self.chk_angle = None
         self.enabled = True
@@ -303,7 +305,8 @@ class Block:
 
     def load_commit(self, regs):
         self.zref.commit(regs["Z_ORIGIN"], regs["Z_SCALE"])
-        self.fit.commit(regs["P_REF"], regs["BLEND"] if self.build["OPPOSITE_ON"] else 0)
+        self.fit.commit(regs["P_REF"], regs["BLEND"] if self.build["OPPOSITE_ON"] else 0,
+                        regs["OPP_WEIGHT"] if self.build["OPPOSITE_ON"] else 0)
         self.mod.load(regs)
         self.active = Active(self.static, regs)
         self.hist_budget = max(self.hist_budget, regs["BUDGET"])

@@ -18,6 +18,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import regs as R                                                   # noqa: E402
 from angle import Angle, sincos                                    # noqa: E402
 from fit import Fit, lstsq_value, solve                            # noqa: E402
+import opposite as opp_corr                                         # noqa: E402
 from limits import Active, History, Static, check, limit, safe_setpoint  # noqa: E402
 from model import Block, DEFAULT_BUILD, default_registers          # noqa: E402
 from modulation import exp2_mantissa, exponent                     # noqa: E402
@@ -316,9 +317,63 @@ def test_block():
     report("block: one frame per accepted view, none for a runt", ok)
 
 
+def test_opposite():
+    rng = random.Random(7)
+    exact = True
+    for _ in range(20000):
+        omega = rng.choice([0, 1, 0x4000, 0x7FFF, 0x8000, rng.randrange(0x8001)])
+        p = [rng.choice([0, 0xFFFF, rng.randrange(0x10000)]) for _ in range(5)]
+        e = min(max(2.0 * (p[1] - p[2]) - (p[3] - p[4]), -131072.0), 131071.0)
+        c = math.floor(omega * e / 32768.0 + 0.5)
+        exact &= opp_corr.corrected(omega, *p) == min(max(p[0] + c, 0), 0xFFFF)
+    exact &= opp_corr.corrected(0, 1234, 0xFFFF, 0, 0, 0xFFFF) == 1234
+    exact &= opp_corr.limit_weight(0xFFFF) == 0x8000 and opp_corr.limit_weight(0x7FFF) == 0x7FFF
+    report("opposite correction against float64, saturation and weight limit", exact)
+
+    # noise-free fan-beam metric of an off-centre 2.5 ellipse, 256 channels
+    sc = Scanner(nch=256, nviews=1200, seed=3)
+    e = Ellipse(170.0, 68.0, 34.0, -20.0)
+    box = np.ones(9) / 9.0
+    metric = []
+    for v in range(1800):
+        theta = 2.0 * np.pi * sc.angle_of(v) / (1 << 20)
+        p = e.project(theta + sc.gamma, sc.t)
+        metric.append(int(round(np.convolve(p, box, mode="valid").max() * 4096)))
+    w, d = 600, 8
+    plain = hits = count = 0
+    for k in range(w + d, 1800 - d):
+        target = metric[k + d]
+        opp = metric[k + d - w]
+        c = opp_corr.corrected(0x8000, opp, metric[k], metric[k - w], metric[k - d],
+                               metric[k - d - w])
+        count += 1
+        plain += abs(opp - target) <= 0.05 * 4096
+        hits += abs(c - target) <= 0.05 * 4096
+    report("corrected opposite view on an off-centre ellipse, noise-free",
+           hits >= 0.95 * count and plain < 0.5 * count,
+           "%.1f %% within 0.05, plain %.1f %%" % (100.0 * hits / count, 100.0 * plain / count))
+
+    # an invalid correction entry leaves the plain opposite entry
+    fit = Fit(sincos, True)
+    fit.load(w, 0x3000, 0x8000, 0x8000)
+    bad = w + d
+    ok = True
+    for k in range(w + 3 * d):
+        views = k + 1
+        ppred, fit_ok, opp_ok = fit.record(k, 0x3000 + 7 * k, 0, k != bad, d, 0, 0, 0)
+        plain_value = 0x3000 + 7 * (k + d - w)
+        if views <= w:
+            ok &= not opp_ok
+        elif views <= w + d or k in (bad, bad + d):
+            ok &= opp_ok and ppred == plain_value and not fit.corrected
+        else:
+            ok &= opp_ok and fit.corrected and ppred == plain_value + 7 * w
+    report("correction only with every entry valid and written since the load", ok)
+
+
 def main():
     for test in (test_crc, test_log, test_exp, test_angle, test_fit, test_sample_path,
-                 test_limits, test_phantom, test_block):
+                 test_limits, test_phantom, test_block, test_opposite):
         test()
     failed = results.count(False)
     if failed:
