@@ -96,8 +96,9 @@ exp accuracy                             within 2^-11 relative                  
 budget ring                              8,192 entries                                 ``lim_history`` (N = 1,200),
                                                                                        ``top_random1`` to 3 (N drawn up
                                                                                        to 4,800)
-prediction                               within 0.05 for 95 % of views after the       ``top_prediction_default``
-                                         first half rotation, 1,200 views, d = 8
+prediction                               within 0.05 for 95 % of views after the       ``top_prediction_default`` (each of
+                                         first half rotation, 1,200 views, d = 8,      twelve ellipses)
+                                         axis ratio 1.0 to 2.5, anywhere in the field
 ingest ready                             never low at one sample per cycle             ``ing_full``, every top-level test
 =======================================  ============================================  ==========================================
 
@@ -276,6 +277,11 @@ Rule                                                  Tests
 10.6.6: CRC-bad view at the ring wrap later read as   ``fit_opposite``, ``top_ring_wrap``
 opposite view
 10.6.6: first W records on the reference alone        ``fit_refonly``, every top-level test
+10.6.7: corrected opposite value, rounding and        ``top_prediction_default``,
+saturation                                            ``top_dr11_opposite``, ``top_model_selftest``
+10.6.7: correction only when the record and every     ``top_dr11_opposite``
+entry read are valid and written since the load
+10.6.8: weights above 1.0 act as 1.0                  ``top_dr11_opposite``, ``top_model_selftest``
 10.6.8: p_ref and beta switch with the commit record  ``fit_sums``, ``top_commit``
 10.6.9: reset in mid-traffic, W = 0 until a load      ``fit_reset``
 ====================================================  ===========================================
@@ -449,6 +455,15 @@ CP-FIT-4  ``mbt_fit_sva.c_blend``                      blend of fit and opposite
 CP-FIT-5  ``mbt_fit_sva.c_bad_view``                   bad view predicted from earlier views
 CP-FIT-6  ``mbt_fit_sums_cov.c_bad_opposite_at_wrap``  CRC-bad entry at the ring wrap read as opposite
                                                        view
+CP-OPP-1  ``mbt_fit_opp_cov.c_corr_applied``           opposite view corrected, every value valid
+CP-OPP-2  ``mbt_fit_opp_cov.c_corr_bad_present``       correction refused, present record CRC-bad
+CP-OPP-3  ``mbt_fit_opp_cov.c_corr_bad_leaving``       correction refused, entry k - W invalid
+CP-OPP-4  ``mbt_fit_opp_cov.c_corr_bad_recent``        correction refused, entry k - d invalid
+CP-OPP-5  ``mbt_fit_opp_cov.c_corr_bad_older``         correction refused, entry k - d - W invalid
+CP-OPP-6  ``mbt_fit_opp_cov.c_corr_bad_at_wrap``       invalid correction entry at ring address 0 or
+                                                       D - 1
+CP-OPP-7  ``mbt_fit_opp_cov.c_corr_unwritten``         correction refused, entry k - d - W not written
+                                                       since the load
 CP-MOD-1  ``mbt_mod_sva.c_saturated``                  setpoint request saturated at 0xFFFF
 CP-MOD-2  ``mbt_mod_sva.c_window_inside``              target angle inside the organ sector
 ========  ===========================================  ==================================================

@@ -19,7 +19,9 @@ import numpy as np
 
 import regs as R
 from model import DEFAULT_BUILD, FIELD_MASKS, MINIMUM_BUILD, Block, default_registers
-from packets import FLG_COMMIT, FLG_FIT_USED, FLG_OPP_USED, FLG_REF_ONLY, FLG_ROT_START
+import opposite as opp_corr
+from packets import (FLG_COMMIT, FLG_FIT_USED, FLG_FRAME_ERR, FLG_OPP_USED, FLG_PRED_ONLY,
+                     FLG_REF_ONLY, FLG_ROT_START, crc32_words)
 from phantom import Ellipse, axis_ratio_phantom
 from scan import Scan
 from tbfiles import Case, Packet
@@ -774,23 +776,42 @@ def case_random_regs(t, seed):
     t.finish(check_slew=True, check_budget=True)
 
 
+def start_with_weight(t, values, scan, weight):
+    """As ``Top.start``, with the opposite-view correction weight written
+    before the enable. A build without the opposite view is not given the
+    register."""
+    t.reset()
+    t.tables(scan.table(), scan.nch, scan.nrg)
+    t.configure(values)
+    if t.build["OPPOSITE_ON"]:
+        t.write("OPP_WEIGHT", weight)
+    t.write("INT_ENABLE", 0x3E)
+    t.enable()
+    t.safe_clear()
+
+
+PREDICTION_RATIOS = [1.0, 1.5, 2.0, 2.5]
+PREDICTION_CENTRES = [(0.0, 0.0), (34.0, -20.0), (-28.0, 28.0)]
+
+
 def case_prediction(t):
-    """Prediction target on centred ellipses of axis ratio 1.0 to 2.5, 1,200
-    views per rotation, lookahead 8. Two off-centre ellipses are measured and
-    reported only."""
+    """Prediction target on ellipses of axis ratio 1.0 to 2.5, each centred
+    and at two positions about 40 mm off the axis in different directions,
+    1,200 views per rotation, lookahead 8, 64 channels. Each phantom must
+    reach the target in the default build. The minimum build has no opposite
+    view, and its figures are reported only."""
     t.config["prediction"] = {"window": 600, "lookahead": 8, "limit": 0.05,
                               "required": 0.95 if t.build_name == "default" else None}
-    values = wide_limits(NVIEWS=1200, LOOKAHEAD=8, MA_REF=1600, GAMMA=0x8000, P_REF=0x3000,
-                         BLEND=0x8000, KV0_LIMITS=(0xFFFF << 16) | 16, FALLBACK=16,
-                         VIEW_PERIOD=20000)
-    phantoms = [(1.0, (0.0, 0.0), True), (1.5, (0.0, 0.0), True), (2.0, (0.0, 0.0), True),
-                (2.5, (0.0, 0.0), True), (1.5, (35.0, -20.0), False), (2.5, (35.0, -20.0), False)]
+    values = wide_limits(GEOMETRY=(1 << 16) | 64, NVIEWS=1200, LOOKAHEAD=8, MA_REF=1600,
+                         GAMMA=0x8000, P_REF=0x3000, BLEND=0x8000,
+                         KV0_LIMITS=(0xFFFF << 16) | 16, FALLBACK=16, VIEW_PERIOD=20000)
+    phantoms = [(ratio, centre) for ratio in PREDICTION_RATIOS for centre in PREDICTION_CENTRES]
     scans = []
-    for i, (ratio, off, _) in enumerate(phantoms):
-        scans.append(Scan(nch=16, nrg=1, nviews=1200,
-                          phantom=axis_ratio_phantom(ratio, off_centre=off),
+    for i, (ratio, centre) in enumerate(phantoms):
+        scans.append(Scan(nch=64, nrg=1, nviews=1200,
+                          phantom=axis_ratio_phantom(ratio, off_centre=centre),
                           seed=40 + i, angle_start=i * 77777))
-    t.start(values, scans[0])
+    start_with_weight(t, values, scans[0], 0x8000)
     segments = []
     for i, scan in enumerate(scans):
         if i:
@@ -798,9 +819,119 @@ def case_prediction(t):
             t.enable()
         start = len(t.frames)
         t.play(packets(scan.views(0, 1800)))
-        ratio, off, required = phantoms[i]
-        segments.append([start, len(t.frames), ratio, list(off), required])
+        ratio, centre = phantoms[i]
+        segments.append([start, len(t.frames), ratio, list(centre), True])
     t.config["segments"] = segments
+    t.finish()
+
+
+def corrupted_view(words, scale=40):
+    """A view whose samples are divided by ``scale`` after the CRC was formed,
+    so its metric is far too high and its CRC fails."""
+    out = list(words)
+    for i in range(4, len(out) - 1):
+        out[i] = max(out[i] // scale, 1)
+    return out
+
+
+def record_corrections(t):
+    """Seq -> whether the model's fit applied the opposite-view correction."""
+    log = {}
+    fit = t.block.fit
+    plain_record = fit.record
+
+    def record(seq, *args):
+        result = plain_record(seq, *args)
+        log[seq] = fit.corrected
+        return result
+    fit.record = record
+    return log
+
+
+def correction_if_forced(t, k, w, d, weight):
+    """The corrected opposite value of record k if the validity rule were
+    ignored, from the metrics of the frames, which are in sequence order."""
+    m = [f["metric"] for f in t.frames]
+    return opp_corr.corrected(opp_corr.limit_weight(weight), m[k + d - w], m[k], m[k - w],
+                              m[k - d], m[k - d - w])
+
+
+def case_dr11_opposite(t):
+    """DR-11. CRC-bad views whose samples are corrupted, and one framing
+    error, each read by five later records in turn as the present record, a
+    correction entry and the opposite entry, one pair at the ring wrap. Then a second scan whose first
+    records after the reference-only period would read entries of the first
+    scan, and a third with both weights above 1.0."""
+    n, w, d = 600, 300, 8
+    values = wide_limits(NVIEWS=n, LOOKAHEAD=d, MA_REF=1600, GAMMA=0x8000, P_REF=0x3000,
+                         BLEND=0x8000, KV0_LIMITS=(0xFFFF << 16) | 16, FALLBACK=16,
+                         VIEW_PERIOD=20000)
+    first = Scan(nch=16, nrg=1, nviews=n, seed=61,
+                 phantom=axis_ratio_phantom(2.0, off_centre=(30.0, -25.0)))
+    start_with_weight(t, values, first, 0x8000)
+    corrected = record_corrections(t)
+
+    bad = [700, 1500, 2500, 4095, 4096]
+    views = first.views(0, 4500)
+    pk = packets(views)
+    for j in bad:
+        pk[j] = Packet(corrupted_view(views[j]))
+    # a framing error with a good CRC over the corrupted samples
+    body = corrupted_view(views[2500])[:-1]
+    pk[2500] = Packet(body + [crc32_words(body)], ctrl="L", arg=3)
+    t.play(pk)
+
+    # each bad view, and each record that reads it, takes the plain opposite entry
+    roles = {"present": 0, "recent": d, "opposite": w - d, "leaving": w, "older": w + d}
+    assert t.frames[2500]["flags"] & FLG_FRAME_ERR
+    for j in bad:
+        assert t.frames[j]["flags"] & FLG_PRED_ONLY
+        for role, offset in roles.items():
+            k = j + offset
+            if not t.build["OPPOSITE_ON"]:
+                continue
+            assert not corrected[k], "correction used at %d (%s entry bad)" % (k, role)
+            if role == "opposite":
+                assert not t.frames[k]["flags"] & FLG_OPP_USED
+                continue
+            plain = t.frames[k + d - w]["metric"]
+            assert t.frames[k]["ppred"] == plain
+            forced = correction_if_forced(t, k, w, d, 0x8000)
+            assert abs(forced - plain) > 400, "bad entry at %d not seen at %d" % (j, k)
+    if t.build["OPPOSITE_ON"]:
+        touched = set(j + offset for j in bad for offset in roles.values())
+        for j in bad:
+            for k in (j - 1, j + w + d + 1):
+                assert k in touched or corrected[k], "no correction at %d" % k
+
+    # second scan: the first records after the reference-only period would
+    # read the first scan's entries as k - d - W
+    t.disable()
+    t.write("BLEND", 0x5000)
+    if t.build["OPPOSITE_ON"]:
+        t.write("OPP_WEIGHT", 0xFFFF)
+    t.enable()
+    second = Scan(nch=16, nrg=1, nviews=n, seed=62,
+                  phantom=axis_ratio_phantom(1.2, major=60.0, off_centre=(-25.0, 10.0)))
+    base = len(t.frames)
+    t.play(packets(second.views(0, 700)))
+    if t.build["OPPOSITE_ON"]:
+        for v in range(w, w + d):
+            k = base + v
+            assert t.frames[k]["flags"] & FLG_OPP_USED and not corrected[k]
+            forced = correction_if_forced(t, k, w, d, 0x8000)
+            assert abs(forced - t.frames[k + d - w]["metric"]) > 400
+        assert corrected[base + w + d]
+
+    # third scan: weights above 1.0 act as 1.0
+    t.disable()
+    t.write("BLEND", 0xC000)
+    if t.build["OPPOSITE_ON"]:
+        t.write("OPP_WEIGHT", 0x6000)
+    t.enable()
+    third = Scan(nch=16, nrg=1, nviews=n, seed=63, angle_start=123456,
+                 phantom=axis_ratio_phantom(2.4, off_centre=(10.0, 35.0)))
+    t.play(packets(third.views(0, 700)))
     t.finish()
 
 
@@ -894,6 +1025,7 @@ CASES = {
     "random2": lambda t: case_random_regs(t, 202),
     "random3": lambda t: case_random_regs(t, 303),
     "prediction": case_prediction,
+    "dr11_opposite": case_dr11_opposite,
 }
 
 

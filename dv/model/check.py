@@ -96,23 +96,24 @@ def check_prediction(config, new):
             if abs(p - measured) <= pred["limit"]:
                 hits += 1
             else:
-                misses.append((expected["seq"], round(p - measured, 3)))
+                misses.append((expected["view"], round(p - measured, 3)))
         share = hits / count if count else 0.0
         lines.append("ratio %.1f centre (%g, %g) mm: %d of %d views within %.2f (%.1f %%)%s" % (
             ratio, off[0], off[1], hits, count, pred["limit"], 100.0 * share,
-            "" if required else ", reported only"))
+            "" if required and pred["required"] is not None else ", reported only"))
         if misses:
-            lines.append("  misses (seq, error): " + " ".join("%d:%+.3f" % m for m in misses[:40])
-                         + (" ..." if len(misses) > 40 else ""))
+            lines.append("  misses (view, error): " + " ".join("%d:%+.3f" % m for m in misses))
         if required:
             total_hits += hits
             total += count
+        if count == 0:
+            fail("no views measured at ratio %.1f" % ratio)
         if required and pred["required"] is not None and share < pred["required"]:
             fail("prediction target missed at ratio %.1f: %.1f %%" % (ratio, 100.0 * share))
     for line in lines:
         print(line)
     if total:
-        print("prediction on centred ellipses %d of %d views within %.2f (%.1f %%)" % (
+        print("prediction on every required ellipse %d of %d views within %.2f (%.1f %%)" % (
             total_hits, total, pred["limit"], 100.0 * total_hits / total))
 
 
