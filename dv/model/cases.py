@@ -935,6 +935,45 @@ def case_dr11_opposite(t):
     t.finish()
 
 
+def case_opposite_random(t, seed):
+    """Opposite-view correction with drawn geometry, lookahead up to 256,
+    both weights over their whole 16-bit range, scattered CRC-bad views with
+    corrupted samples, and a commit that changes both weights."""
+    rng = np.random.default_rng(seed)
+    nch = int(rng.choice([16, 32, 64]))
+    nrg = int(rng.integers(1, 3))
+    n = int(rng.integers(300, 1201)) * 2
+    d = int(rng.integers(1, 257))
+    values = wide_limits(
+        GEOMETRY=(nrg << 16) | nch, NVIEWS=n, LOOKAHEAD=d, MA_REF=1600, GAMMA=0x8000,
+        P_REF=int(rng.integers(0x2000, 0x4000)), BLEND=int(rng.integers(0, 0x10000)),
+        KV0_LIMITS=(0xFFFF << 16) | 16, FALLBACK=16, VIEW_PERIOD=20000)
+    centre = (float(rng.uniform(-40, 40)), float(rng.uniform(-40, 40)))
+    ph = axis_ratio_phantom(float(rng.uniform(1.0, 2.5)), off_centre=centre,
+                            phi=float(rng.uniform(0, np.pi)))
+    scan = Scan(nch=nch, nrg=nrg, nviews=n, phantom=ph, seed=seed, jitter=2,
+                angle_start=int(rng.integers(0, 1 << 20)))
+    start_with_weight(t, values, scan, int(rng.integers(0, 0x10000)))
+
+    total = 2 * n + n // 2
+    views = scan.views(0, total)
+    pk = packets(views)
+    for j in rng.choice(np.arange(1, total), size=total // 60, replace=False):
+        pk[j] = Packet(corrupted_view(views[j], int(rng.integers(2, 60))))
+    first = n + n // 4
+    t.play(pk[:first])
+
+    t.write("BLEND", int(rng.integers(0, 0x10000)))
+    if t.build["OPPOSITE_ON"]:
+        t.write("OPP_WEIGHT", int(rng.integers(0, 0x10000)))
+    t.command(R.CMD_COMMIT)
+    t.case.poll(R.REGS["STATUS"], R.ST_ARMED, R.ST_ARMED | R.ST_VBUSY, 200)
+    assert t.block.arm_commit(first) == 0
+    t.play(pk[first:])
+    t.read("COMMIT_COUNT", 1)
+    t.finish(check_slew=True, check_budget=True)
+
+
 def case_apb_map(t):
     """Register map seen from APB: feature bits, reset values, refusals,
     left-out registers, table read-back and the derived constants."""
@@ -1026,6 +1065,8 @@ CASES = {
     "random3": lambda t: case_random_regs(t, 303),
     "prediction": case_prediction,
     "dr11_opposite": case_dr11_opposite,
+    "opposite_random1": lambda t: case_opposite_random(t, 404),
+    "opposite_random2": lambda t: case_opposite_random(t, 505),
 }
 
 

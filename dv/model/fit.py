@@ -83,7 +83,7 @@ def solve(sums, pcos, psin):
     m = det >> (e - 17) if e >= 17 else det << (17 - e)
     y0 = recip_rom((m >> 9) & 0xFF)
     r = (1 << 34) - m * y0
-    y1 = y0 + ((y0 * (r >> 8)) >> 26)
+    y1 = y0 + ((y0 * (r >> 9)) >> 25)
     y = min(y1, (1 << 17) - 1)
 
     g = num * y
