@@ -974,6 +974,43 @@ def case_opposite_random(t, seed):
     t.finish(check_slew=True, check_budget=True)
 
 
+def flat_view(words, level):
+    """The view with every sample at ``level`` and its CRC formed again."""
+    body = words[:4] + [level] * (len(words) - 5)
+    return body + [crc32_words(body)]
+
+
+def case_opposite_limits(t):
+    """Opposite-view correction at the limits of its arithmetic: flat views
+    whose metric jumps between 0 and about 15.2, so the extrapolated odd part
+    saturates both ways and the corrected value clamps at both ends. W = 2d,
+    so the entry k - d is also the opposite entry. One scan per weight."""
+    n, w, d = 600, 300, 150
+    values = wide_limits(NVIEWS=n, LOOKAHEAD=d, MA_REF=1600, GAMMA=0x0800, P_REF=0x8000,
+                         BLEND=0x8000, KV0_LIMITS=(0xFFFF << 16) | 16, FALLBACK=16,
+                         VIEW_PERIOD=20000)
+    scan = Scan(nch=16, nrg=1, nviews=n, seed=71)
+    i0 = 1 << 22
+    levels = [i0, i0 * 2, 1, 2, 40, 3000, 200000]
+    rng = np.random.default_rng(71)
+    start_with_weight(t, values, scan, 0x2000)
+    first = True
+    for weight in (0x2000, 0x0001, 0x7FFF, 0x8000):
+        if not first:
+            t.disable()
+            if t.build["OPPOSITE_ON"]:
+                t.write("OPP_WEIGHT", weight)
+            t.enable()
+        first = False
+        views = scan.views(0, 760)
+        pk = [Packet(flat_view(v, int(rng.choice(levels)))) for v in views]
+        t.play(pk)
+    if t.build["OPPOSITE_ON"]:
+        m = [f["metric"] for f in t.frames]
+        assert max(m) > 0xF000 and min(m) == 0
+    t.finish()
+
+
 def case_apb_map(t):
     """Register map seen from APB: feature bits, reset values, refusals,
     left-out registers, table read-back and the derived constants."""
@@ -1067,6 +1104,7 @@ CASES = {
     "dr11_opposite": case_dr11_opposite,
     "opposite_random1": lambda t: case_opposite_random(t, 404),
     "opposite_random2": lambda t: case_opposite_random(t, 505),
+    "opposite_limits": case_opposite_limits,
 }
 
 
