@@ -7,9 +7,9 @@ TOP_CASES    := axial helical large errors ring_wrap lookahead_wrap ack_deadline
                 safe_queue watchdog_idle halt_timeout reset_traffic enable_disable \
                 commit commit_budget dr1_budget dr6_readback dr7_heat heat_cooling \
                 dr8_slew disable_drain zref_bad_view apb_map random1 random2 random3 \
-                prediction dr11_opposite opposite_random1 opposite_random2 \
-                opposite_limits
+                prediction
 TOP_BUILDS   := default minimum
+TOP_CASES    += dr11_opposite opposite_random1 opposite_random2 opposite_limits
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 TOP_DIR      := $(BUILD)/top
 TOP_TB       := dv/top/mbt_tb_if.sv dv/top/mbt_tb_pkg.sv dv/top/tb_top.sv
