@@ -277,15 +277,16 @@ Rule                                                  Tests
 10.6.6: CRC-bad view at the ring wrap later read as   ``fit_opposite``, ``top_ring_wrap``
 opposite view
 10.6.6: first W records on the reference alone        ``fit_refonly``, every top-level test
-10.6.7: corrected opposite value and its rounding     ``top_prediction_default``,
+10.6.7: corrected opposite value and its rounding     ``fit_correct``, ``top_prediction_default``,
                                                       ``top_opposite_random1`` and 2,
                                                       ``top_model_selftest``
-10.6.7: saturation of the odd part and clamp of the   ``top_opposite_limits``
+10.6.7: saturation of the odd part and clamp of the   ``fit_correct``, ``top_opposite_limits``
 corrected value, W = 2d
-10.6.7: correction only when the record and every     ``top_dr11_opposite``, ``top_opposite_random1``
-entry read are valid and written since the load       and 2
-10.6.8: weights above 1.0 act as 1.0, weights         ``top_dr11_opposite``, ``top_opposite_random1``
-changed by a commit                                   and 2
+10.6.7: correction only when the record and every     ``fit_correct``, ``top_dr11_opposite``,
+entry read are valid and written since the load,      ``top_opposite_random1`` and 2
+correction entries at the ring wrap, d + W = D
+10.6.8: weights above 1.0 act as 1.0, weights         ``fit_correct``, ``top_dr11_opposite``,
+changed by a commit                                   ``top_opposite_random1`` and 2
 10.6.8: p_ref and beta switch with the commit record  ``fit_sums``, ``top_commit``
 10.6.9: reset in mid-traffic, W = 0 until a load      ``fit_reset``
 ====================================================  ===========================================

@@ -82,6 +82,7 @@
 #define MBT_FALLBACK               0x023Cu
 #define MBT_RB_TOL                 0x0240u
 #define MBT_RB_COUNT               0x0244u
+#define MBT_OPP_WEIGHT             0x0248u
 
 #define MBT_DRV_PCAP_MA            0x0300u
 #define MBT_DRV_HEAT_RECIP_LO      0x0304u
@@ -239,7 +240,7 @@
  * Shadow register fields
  * ---------------------------------------------------------------------------- */
 #define MBT_MA_MASK                0x0000FFFFu  /* Q12.4 setpoints */
-#define MBT_Q15_MASK               0x0000FFFFu  /* gamma, blend, floor */
+#define MBT_Q15_MASK               0x0000FFFFu  /* gamma, blend, floor, opposite weight */
 #define MBT_P_REF_MASK             0x0000FFFFu  /* Q4.12 */
 #define MBT_ANGLE_MASK             0x000FFFFFu  /* organ start, width, ramp */
 #define MBT_RB_COUNT_MASK          0x000000FFu

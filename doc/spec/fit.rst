@@ -427,8 +427,8 @@ receives, and ingest sends none while the block is disabled.
 The following table gives the timing constants, which are defined in
 ``mbt_fit_defs.vh``.
 
-===================  =====  ==================================================
-Constant             Value  Meaning
+=====================  =====  ================================================
+Constant               Value  Meaning
 =====================  =====  ================================================
 ``MBT_FIT_LAT``        25     input record valid to output record valid
 ``MBT_FIT_II``         16     smallest spacing of input records
@@ -437,10 +437,12 @@ Constant             Value  Meaning
 =====================  =====  ================================================
 
 Records arrive at least 21 cycles apart, so the interval is met with margin.
-The ring accesses and the two angles through ``mbt_sincos`` take three
-cycles of a view slot. The interval of 16 is set by the solve, which takes
-one record through its 16 steps before the next. At most two records are in
-flight, and they are held in a two-entry queue.
+The ring accesses take cycles 1 to 5 of a view slot (four reads and the
+write), and the two angles through ``mbt_sincos`` cycles 1 and 2. The
+corrected opposite value is ready one cycle after the sums and waits for the
+solve, so the correction adds no latency. The interval of 16 is set by the
+solve, which takes one record through its 16 steps before the next. At most
+two records are in flight, and they are held in a two-entry queue.
 
 10.6.11 Accuracy
 ~~~~~~~~~~~~~~~~
@@ -485,19 +487,29 @@ Test                Content
                     first cycle after reset, records before any load
 ``fit_noopp``       the ``fit_lstsq`` stimulus on the build with
                     ``OPPOSITE_ON`` = 0
+``fit_correct``     off-centre metrics with a first harmonic, CRC-bad views at
+                    ring addresses 4,095, 0 and 1 read as the present record,
+                    as entry k - W, k - d, k - d - W and as the opposite entry,
+                    lookahead across 360 degrees, omega of 0, 0.5, 0.75 and
+                    1.0 and a register value above 1.0, commits of omega,
+                    d + W equal to D and one below, W = 2d, saturated odd
+                    parts
 ==================  ===========================================================
 
 Every test compares the nine sums with a recomputation of the window after
 every record, P_fit and ``PPRED`` and the three flags with the model, and the
-other record fields and the latency with the input. The sin and cos of each
+other record fields and the latency with the input. The opposite value of
+every record, corrected or plain, is compared with the model before the
+blend. The sin and cos of each
 angle come from a second ``mbt_sincos`` instance in the testbench and are
 checked against float64 to within 2.5 LSB. The bound checker ``mbt_fit_sva``
 asserts the same window sums on every record, the leaving entry on the shared
 term path, the latency, the record spacing, an idle solve whenever the sums
-of a record arrive, the queues and the flags.
+of a record arrive, the opposite value ready with its side entry, the queues
+and the flags.
 
 The exact window sums are proved with SymbiYosys on ``mbt_fit_sums`` at an
-8-view window and a 16-entry ring, with records three cycles apart or more,
+8-view window and a 16-entry ring, with records five cycles apart or more,
 loads between records and reset at any time. The harness keeps its own copy
 of every stored entry. The following table lists the tasks.
 
@@ -515,7 +527,7 @@ Task        Kind                   Property
                                    metric and valid bit they were stored with
 ``metric``  k-induction, depth 12  Sp equals the sum of the metrics of the
                                    valid entries of the stored window
-``reach``   cover, 40 steps        a full window that has crossed the end of
+``reach``   cover, 56 steps        a full window that has crossed the end of
                                    the ring, with one invalid entry inside
 ==========  =====================  ===========================================
 

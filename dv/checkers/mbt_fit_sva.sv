@@ -20,7 +20,9 @@ module mbt_fit_sva #(
     input wire         queue_pop,
     input wire         side_empty,
     input wire         side_full,
+    input wire         side_push,
     input wire         side_pop,
+    input wire         opp_valid,
     input wire         sum_valid,
     input wire         solve_valid,
     input wire [  3:0] solve_step,
@@ -86,8 +88,17 @@ module mbt_fit_sva #(
   else $error("fit: record queue underflow");
 
   a_side_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> !side_full || side_pop)
+  assert property (@(posedge clk) disable iff (!rst_n) side_push |-> !side_full || side_pop)
   else $error("fit: side queue overflow");
+
+  a_side_push :
+  assert property (@(posedge clk) disable iff (!rst_n) side_push == $past(sum_valid))
+  else $error("fit: side entry not one cycle after the sums");
+
+  a_opp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (OPPOSITE_ON != 0) |-> opp_valid == side_push)
+  else $error("fit: opposite value not ready with the side entry");
 
   a_side_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) side_pop |-> !side_empty)
@@ -330,7 +341,9 @@ bind mbt_fit mbt_fit_sva #(
     .queue_pop         (mbt_fit_queue_pop),
     .side_empty        (mbt_fit_side_empty),
     .side_full         (mbt_fit_side_full),
+    .side_push         (mbt_fit_side_push),
     .side_pop          (mbt_fit_solve_valid),
+    .opp_valid         (mbt_fit_opp_valid),
     .sum_valid         (mbt_fit_sum_valid),
     .solve_valid       (mbt_fit_solve_valid),
     .solve_step        (u_solve.mbt_fit_step),
@@ -391,4 +404,39 @@ bind mbt_fit_sums mbt_fit_sums_cov #(
     .opp_allowed_s3 (mbt_fit_opp_allowed_s3),
     .opp_addr       (mbt_fit_addr_opp_s2),
     .opp_entry_valid(mbt_fit_ram_rdata[MBT_FIT_ENT_VALID])
+);
+
+// ----------------------------------------------------------------------------
+// Opposite-view correction
+// ----------------------------------------------------------------------------
+module mbt_fit_opp_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        valid_s6,
+    input wire        valid_s7,
+    input wire [15:0] weight,
+    input wire [15:0] popp_s7,
+    input wire [18:0] corr_sum
+);
+
+  a_weight_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |-> weight <= 16'h8000)
+  else $error("fit: correction weight above 1.0");
+
+  // A weight of zero leaves the plain opposite entry, bit for bit.
+  a_weight_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s7 && (weight == 16'd0) |-> corr_sum == {3'b000, popp_s7})
+  else $error("fit: zero weight changed the opposite entry");
+
+endmodule
+
+bind mbt_fit_opp mbt_fit_opp_sva u_mbt_fit_opp_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .valid_s6(mbt_fit_valid_s6),
+    .valid_s7(mbt_fit_valid_s7),
+    .weight  (mbt_fit_weight),
+    .popp_s7 (mbt_fit_popp_s7),
+    .corr_sum(mbt_fit_corr_sum)
 );

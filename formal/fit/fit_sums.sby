@@ -10,7 +10,7 @@ reach
 
 [options]
 reach: mode cover
-reach: depth 40
+reach: depth 56
 
 ~reach: mode prove
 ~reach: depth 12

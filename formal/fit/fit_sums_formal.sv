@@ -18,9 +18,9 @@ module fit_sums_formal #(
   localparam DEPTH = 16;
   localparam AW = 4;
   localparam WINDOW = 8;
-  localparam SPACING = 3;
+  localparam SPACING = 5;
   localparam SUM_LAT = 7;
-  localparam WRITE_AT = 3;
+  localparam WRITE_AT = 5;
   localparam LEAVE_AT = 2;
   localparam ENTRY_W = 37;
 
@@ -81,8 +81,13 @@ module fit_sums_formal #(
   wire signed [42:0] sum_ps;
   wire        [11:0] sum_window;
   wire               sum_full;
-  wire               opp_ok;
-  wire        [15:0] opp_metric;
+  wire        [36:0] ring_rdata;
+  wire               rd_leave;
+  wire               rd_opp;
+  wire               rd_recent;
+  wire               rd_older;
+  wire               opp_allowed;
+  wire               corr_allowed;
 
   mbt_fit_sums #(
       .OPPOSITE_ON(1),
@@ -111,8 +116,13 @@ module fit_sums_formal #(
       .mbt_fit_sum_ps       (sum_ps),
       .mbt_fit_sum_window   (sum_window),
       .mbt_fit_sum_full     (sum_full),
-      .mbt_fit_opp_ok       (opp_ok),
-      .mbt_fit_opp_metric   (opp_metric)
+      .mbt_fit_ring_rdata   (ring_rdata),
+      .mbt_fit_rd_leave     (rd_leave),
+      .mbt_fit_rd_opp       (rd_opp),
+      .mbt_fit_rd_recent    (rd_recent),
+      .mbt_fit_rd_older     (rd_older),
+      .mbt_fit_opp_allowed  (opp_allowed),
+      .mbt_fit_corr_allowed (corr_allowed)
   );
 
   // ==========================================================================
@@ -160,6 +170,8 @@ module fit_sums_formal #(
       assert (u_sums.mbt_fit_valid_s1 == live_pipe[1]);
       assert (u_sums.mbt_fit_valid_s2 == live_pipe[2]);
       assert (u_sums.mbt_fit_valid_s3 == live_pipe[3]);
+      assert (u_sums.mbt_fit_valid_s4 == live_pipe[4]);
+      assert (u_sums.mbt_fit_valid_s5 == live_pipe[5]);
       assert (u_sums.mbt_fit_done_pipe == live_pipe[SUM_LAT:4]);
       assert (sum_valid == live_pipe[SUM_LAT]);
     end
@@ -245,7 +257,7 @@ module fit_sums_formal #(
     if (rst_n) begin
       assert ((window == 4'd0) || (window == WINDOW));
       for (slot = 0; slot < WINDOW; slot = slot + 1) begin
-        if ((slot < window) && (slot < views) && ((slot != 0) || (live_pipe[WRITE_AT:1] == 3'b000))) begin
+        if ((slot < window) && (slot < views) && ((slot != 0) || (live_pipe[WRITE_AT:1] == {WRITE_AT{1'b0}}))) begin
           assert (shadow_written[seq[AW-1:0]-1'b1-slot[AW-1:0]]);
         end
       end

@@ -11,6 +11,7 @@ module mbt_fit (
     mbt_reg_drv_window,
     mbt_reg_shd_p_ref,
     mbt_reg_shd_blend,
+    mbt_reg_shd_opp_weight,
     mbt_join_rec_valid,
     mbt_join_rec,
     mbt_fit_rec_valid,
@@ -35,6 +36,7 @@ module mbt_fit (
   input wire [MBT_WINDOW_W-1:0] mbt_reg_drv_window;
   input wire [MBT_P_W-1:0] mbt_reg_shd_p_ref;
   input wire [MBT_Q15_W-1:0] mbt_reg_shd_blend;
+  input wire [MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
   input wire mbt_join_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_join_rec;
   output reg mbt_fit_rec_valid;
@@ -48,24 +50,38 @@ module mbt_fit (
   // ==========================================================================
   reg  [  MBT_P_W-1:0] mbt_fit_p_ref;
   reg  [MBT_Q15_W-1:0] mbt_fit_blend;
+  reg  [MBT_Q15_W-1:0] mbt_fit_weight;
   wire                 mbt_fit_commit;
   wire                 mbt_fit_take;
+  wire [MBT_Q15_W-1:0] mbt_fit_blend_limit;
+  wire [MBT_Q15_W-1:0] mbt_fit_weight_limit;
   wire [  MBT_P_W-1:0] mbt_fit_p_ref_use;
   wire [MBT_Q15_W-1:0] mbt_fit_blend_use;
+  wire [MBT_Q15_W-1:0] mbt_fit_weight_use;
 
   assign mbt_fit_commit = mbt_join_rec_valid && mbt_join_rec[MBT_REC_FLAGS_LSB+MBT_FLG_COMMIT];
   assign mbt_fit_take = mbt_reg_cfg_load || mbt_fit_commit;
+
+  // weights above 1.0 act as 1.0
+  assign mbt_fit_blend_limit = (mbt_reg_shd_blend > MBT_Q15_ONE) ? MBT_Q15_ONE : mbt_reg_shd_blend;
+  assign mbt_fit_weight_limit = (mbt_reg_shd_opp_weight > MBT_Q15_ONE) ? MBT_Q15_ONE :
+      mbt_reg_shd_opp_weight;
+
   assign mbt_fit_p_ref_use = mbt_fit_take ? mbt_reg_shd_p_ref : mbt_fit_p_ref;
   assign mbt_fit_blend_use = (OPPOSITE_ON == 0) ? {MBT_Q15_W{1'b0}} :
-      mbt_fit_take ? mbt_reg_shd_blend : mbt_fit_blend;
+      mbt_fit_take ? mbt_fit_blend_limit : mbt_fit_blend;
+  assign mbt_fit_weight_use = (OPPOSITE_ON == 0) ? {MBT_Q15_W{1'b0}} :
+      mbt_fit_take ? mbt_fit_weight_limit : mbt_fit_weight;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_fit_p_ref <= {MBT_P_W{1'b0}};
-      mbt_fit_blend <= {MBT_Q15_W{1'b0}};
+      mbt_fit_p_ref  <= {MBT_P_W{1'b0}};
+      mbt_fit_blend  <= {MBT_Q15_W{1'b0}};
+      mbt_fit_weight <= {MBT_Q15_W{1'b0}};
     end else begin
-      mbt_fit_p_ref <= mbt_fit_p_ref_use;
-      mbt_fit_blend <= mbt_fit_blend_use;
+      mbt_fit_p_ref  <= mbt_fit_p_ref_use;
+      mbt_fit_blend  <= mbt_fit_blend_use;
+      mbt_fit_weight <= mbt_fit_weight_use;
     end
   end
 
@@ -116,8 +132,13 @@ module mbt_fit (
   wire signed [MBT_FIT_SPT_W-1:0] mbt_fit_sum_ps;
   wire        [ MBT_WINDOW_W-1:0] mbt_fit_sum_window;
   wire                            mbt_fit_sum_full;
-  wire                            mbt_fit_opp_ok;
-  wire        [      MBT_P_W-1:0] mbt_fit_opp_metric;
+  wire        [MBT_FIT_ENTRY_W-1:0] mbt_fit_ring_rdata;
+  wire                            mbt_fit_rd_leave;
+  wire                            mbt_fit_rd_opp;
+  wire                            mbt_fit_rd_recent;
+  wire                            mbt_fit_rd_older;
+  wire                            mbt_fit_opp_allowed;
+  wire                            mbt_fit_corr_allowed;
 
   mbt_fit_sums #(
       .OPPOSITE_ON(OPPOSITE_ON),
@@ -146,9 +167,64 @@ module mbt_fit (
       .mbt_fit_sum_ps       (mbt_fit_sum_ps),
       .mbt_fit_sum_window   (mbt_fit_sum_window),
       .mbt_fit_sum_full     (mbt_fit_sum_full),
-      .mbt_fit_opp_ok       (mbt_fit_opp_ok),
-      .mbt_fit_opp_metric   (mbt_fit_opp_metric)
+      .mbt_fit_ring_rdata   (mbt_fit_ring_rdata),
+      .mbt_fit_rd_leave     (mbt_fit_rd_leave),
+      .mbt_fit_rd_opp       (mbt_fit_rd_opp),
+      .mbt_fit_rd_recent    (mbt_fit_rd_recent),
+      .mbt_fit_rd_older     (mbt_fit_rd_older),
+      .mbt_fit_opp_allowed  (mbt_fit_opp_allowed),
+      .mbt_fit_corr_allowed (mbt_fit_corr_allowed)
   );
+
+  // ==========================================================================
+  // Opposite view
+  // ==========================================================================
+  // The ready strobe is watched by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               mbt_fit_opp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               mbt_fit_opp_ok;
+  wire [MBT_P_W-1:0] mbt_fit_opp_metric;
+
+  generate
+    if (OPPOSITE_ON != 0) begin : g_opposite
+      mbt_fit_opp u_opp (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .mbt_fit_in_valid    (mbt_join_rec_valid),
+          .mbt_fit_in_metric   (mbt_join_rec[MBT_REC_METRIC_LSB+:MBT_P_W]),
+          .mbt_fit_in_pred_only(mbt_join_rec[MBT_REC_FLAGS_LSB+MBT_FLG_PRED_ONLY]),
+          .mbt_fit_in_weight   (mbt_fit_weight_use),
+          .mbt_fit_ring_rdata  (mbt_fit_ring_rdata),
+          .mbt_fit_rd_leave    (mbt_fit_rd_leave),
+          .mbt_fit_rd_opp      (mbt_fit_rd_opp),
+          .mbt_fit_rd_recent   (mbt_fit_rd_recent),
+          .mbt_fit_rd_older    (mbt_fit_rd_older),
+          .mbt_fit_opp_allowed (mbt_fit_opp_allowed),
+          .mbt_fit_corr_allowed(mbt_fit_corr_allowed),
+          .mbt_fit_opp_valid   (mbt_fit_opp_valid),
+          .mbt_fit_opp_ok      (mbt_fit_opp_ok),
+          .mbt_fit_opp_metric  (mbt_fit_opp_metric)
+      );
+    end else begin : g_no_opposite
+      // The ring read data and strobes serve the opposite view only.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MBT_FIT_ENTRY_W+5:0] opp_unused = {
+        mbt_fit_ring_rdata,
+        mbt_fit_rd_leave,
+        mbt_fit_rd_opp,
+        mbt_fit_rd_recent,
+        mbt_fit_rd_older,
+        mbt_fit_opp_allowed,
+        mbt_fit_corr_allowed
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign mbt_fit_opp_valid  = 1'b0;
+      assign mbt_fit_opp_ok     = 1'b0;
+      assign mbt_fit_opp_metric = {MBT_P_W{1'b0}};
+    end
+  endgenerate
 
   // solve results
   wire               mbt_fit_solve_valid;
@@ -159,11 +235,27 @@ module mbt_fit (
   // Window and opposite verdicts
   // ==========================================================================
   wire               mbt_fit_half_valid;
-  wire               mbt_fit_window_ok;
   wire [ SIDE_W-1:0] mbt_fit_side_head;
+  reg                mbt_fit_side_push;
+  reg                mbt_fit_window_ok;
 
   assign mbt_fit_half_valid = ({mbt_fit_sum_n, 1'b0} >= {2'b00, mbt_fit_sum_window});
-  assign mbt_fit_window_ok  = mbt_fit_sum_full && mbt_fit_half_valid;
+
+  // The corrected opposite value is ready one cycle after the sums, so the
+  // window verdict waits for it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_fit_side_push <= 1'b0;
+    end else begin
+      mbt_fit_side_push <= mbt_fit_sum_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mbt_fit_sum_valid) begin
+      mbt_fit_window_ok <= mbt_fit_sum_full && mbt_fit_half_valid;
+    end
+  end
 
   mbt_fifo #(
       .WIDTH  (SIDE_W),
@@ -172,7 +264,7 @@ module mbt_fit (
   ) u_side (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (mbt_fit_sum_valid),
+      .push     (mbt_fit_side_push),
       .push_data({mbt_fit_window_ok, mbt_fit_opp_ok, mbt_fit_opp_metric}),
       .pop      (mbt_fit_solve_valid),
       .pop_data (mbt_fit_side_head),

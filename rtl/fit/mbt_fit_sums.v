@@ -25,8 +25,13 @@ module mbt_fit_sums (
     mbt_fit_sum_ps,
     mbt_fit_sum_window,
     mbt_fit_sum_full,
-    mbt_fit_opp_ok,
-    mbt_fit_opp_metric
+    mbt_fit_ring_rdata,
+    mbt_fit_rd_leave,
+    mbt_fit_rd_opp,
+    mbt_fit_rd_recent,
+    mbt_fit_rd_older,
+    mbt_fit_opp_allowed,
+    mbt_fit_corr_allowed
 );
 
   parameter OPPOSITE_ON = 1;
@@ -64,8 +69,13 @@ module mbt_fit_sums (
   output reg signed [MBT_FIT_SPT_W-1:0] mbt_fit_sum_ps;
   output reg [MBT_WINDOW_W-1:0] mbt_fit_sum_window;
   output reg mbt_fit_sum_full;
-  output wire mbt_fit_opp_ok;
-  output wire [MBT_P_W-1:0] mbt_fit_opp_metric;
+  output wire [MBT_FIT_ENTRY_W-1:0] mbt_fit_ring_rdata;
+  output wire mbt_fit_rd_leave;
+  output wire mbt_fit_rd_opp;
+  output wire mbt_fit_rd_recent;
+  output wire mbt_fit_rd_older;
+  output wire mbt_fit_opp_allowed;
+  output wire mbt_fit_corr_allowed;
 
   // ==========================================================================
   // Views since load
@@ -76,6 +86,8 @@ module mbt_fit_sums (
   wire [   MBT_WINDOW_W-1:0] mbt_fit_window_next;
   wire                       mbt_fit_full_next;
   wire                       mbt_fit_lookahead_ok;
+  wire [MBT_FIT_VIEWS_W-1:0] mbt_fit_reach;
+  wire                       mbt_fit_corr_next;
 
   // A record in the cycle of the load is the first view of the new scan.
   assign mbt_fit_views_base = mbt_reg_cfg_load ? {MBT_FIT_VIEWS_W{1'b0}} : mbt_fit_views;
@@ -84,6 +96,12 @@ module mbt_fit_sums (
   assign mbt_fit_window_next = mbt_reg_cfg_load ? mbt_reg_drv_window : mbt_fit_sum_window;
   assign mbt_fit_full_next = (mbt_fit_views_next > {1'b0, mbt_fit_window_next});
   assign mbt_fit_lookahead_ok = ({3'b000, mbt_reg_cfg_lookahead} < mbt_fit_window_next);
+
+  // The oldest correction entry, k - d - W, must be written since the load
+  // and must not have been overwritten in the ring.
+  assign mbt_fit_reach = {1'b0, mbt_fit_window_next} + {4'b0000, mbt_reg_cfg_lookahead};
+  assign mbt_fit_corr_next = (mbt_fit_views_next > mbt_fit_reach) &&
+      (mbt_fit_reach < RING_DEPTH[MBT_FIT_VIEWS_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,12 +124,15 @@ module mbt_fit_sums (
   reg  [     RING_AW-1:0] mbt_fit_addr_new_s1;
   reg  [     RING_AW-1:0] mbt_fit_addr_leave_s1;
   reg  [     RING_AW-1:0] mbt_fit_addr_opp_s1;
+  reg  [     RING_AW-1:0] mbt_fit_addr_recent_s1;
+  reg  [     RING_AW-1:0] mbt_fit_addr_older_s1;
   reg  [ MBT_ANGLE_W-1:0] mbt_fit_angle_s1;
   reg  [     MBT_P_W-1:0] mbt_fit_metric_s1;
   reg                     mbt_fit_entry_ok_s1;
   reg                     mbt_fit_active_s1;
   reg                     mbt_fit_full_s1;
   reg                     mbt_fit_opp_allowed_s1;
+  reg                     mbt_fit_corr_allowed_s1;
 
   wire [     RING_AW-1:0] mbt_fit_seq_addr;
   wire [     RING_AW-1:0] mbt_fit_window_addr;
@@ -141,33 +162,53 @@ module mbt_fit_sums (
       mbt_fit_addr_new_s1    <= mbt_fit_seq_addr;
       mbt_fit_addr_leave_s1  <= mbt_fit_seq_addr - mbt_fit_window_addr;
       mbt_fit_addr_opp_s1    <= mbt_fit_seq_addr + mbt_fit_lookahead_addr - mbt_fit_window_addr;
+      mbt_fit_addr_recent_s1 <= mbt_fit_seq_addr - mbt_fit_lookahead_addr;
+      mbt_fit_addr_older_s1  <= mbt_fit_seq_addr - mbt_fit_lookahead_addr - mbt_fit_window_addr;
       mbt_fit_angle_s1       <= mbt_fit_in_angle;
       mbt_fit_metric_s1      <= mbt_fit_in_metric;
       mbt_fit_entry_ok_s1    <= !mbt_fit_in_pred_only;
       mbt_fit_active_s1      <= (mbt_fit_window_next != {MBT_WINDOW_W{1'b0}});
       mbt_fit_full_s1        <= mbt_fit_full_next;
       mbt_fit_opp_allowed_s1 <= mbt_fit_full_next && mbt_fit_lookahead_ok;
+      mbt_fit_corr_allowed_s1 <= mbt_fit_corr_next;
     end
   end
 
   // ==========================================================================
-  // Stages 2 and 3: ring accesses
+  // Stages 2 to 5: ring accesses
   // ==========================================================================
   reg                        mbt_fit_valid_s2;
   reg                        mbt_fit_valid_s3;
+  reg                        mbt_fit_valid_s4;
+  reg                        mbt_fit_valid_s5;
   reg  [        RING_AW-1:0] mbt_fit_addr_new_s2;
   reg  [        RING_AW-1:0] mbt_fit_addr_new_s3;
+  reg  [        RING_AW-1:0] mbt_fit_addr_new_s4;
+  reg  [        RING_AW-1:0] mbt_fit_addr_new_s5;
   reg  [        RING_AW-1:0] mbt_fit_addr_opp_s2;
+  reg  [        RING_AW-1:0] mbt_fit_addr_recent_s2;
+  reg  [        RING_AW-1:0] mbt_fit_addr_recent_s3;
+  reg  [        RING_AW-1:0] mbt_fit_addr_older_s2;
+  reg  [        RING_AW-1:0] mbt_fit_addr_older_s3;
+  reg  [        RING_AW-1:0] mbt_fit_addr_older_s4;
   reg  [    MBT_ANGLE_W-1:0] mbt_fit_angle_s2;
   reg  [    MBT_ANGLE_W-1:0] mbt_fit_angle_s3;
+  reg  [    MBT_ANGLE_W-1:0] mbt_fit_angle_s4;
+  reg  [    MBT_ANGLE_W-1:0] mbt_fit_angle_s5;
   reg  [        MBT_P_W-1:0] mbt_fit_metric_s2;
   reg  [        MBT_P_W-1:0] mbt_fit_metric_s3;
+  reg  [        MBT_P_W-1:0] mbt_fit_metric_s4;
+  reg  [        MBT_P_W-1:0] mbt_fit_metric_s5;
   reg                        mbt_fit_entry_ok_s2;
   reg                        mbt_fit_entry_ok_s3;
+  reg                        mbt_fit_entry_ok_s4;
+  reg                        mbt_fit_entry_ok_s5;
   reg                        mbt_fit_active_s2;
   reg                        mbt_fit_leave_ok_s2;
   reg                        mbt_fit_opp_allowed_s2;
   reg                        mbt_fit_opp_allowed_s3;
+  reg                        mbt_fit_corr_allowed_s2;
+  reg                        mbt_fit_corr_allowed_s3;
   reg                        mbt_fit_full_s2;
   reg                        mbt_fit_full_s3;
 
@@ -181,37 +222,62 @@ module mbt_fit_sums (
     if (!rst_n) begin
       mbt_fit_valid_s2 <= 1'b0;
       mbt_fit_valid_s3 <= 1'b0;
+      mbt_fit_valid_s4 <= 1'b0;
+      mbt_fit_valid_s5 <= 1'b0;
     end else begin
       mbt_fit_valid_s2 <= mbt_fit_valid_s1;
       mbt_fit_valid_s3 <= mbt_fit_valid_s2;
+      mbt_fit_valid_s4 <= mbt_fit_valid_s3;
+      mbt_fit_valid_s5 <= mbt_fit_valid_s4;
     end
   end
 
   always @(posedge clk) begin
     if (mbt_fit_valid_s1) begin
-      mbt_fit_addr_new_s2    <= mbt_fit_addr_new_s1;
-      mbt_fit_addr_opp_s2    <= mbt_fit_addr_opp_s1;
-      mbt_fit_angle_s2       <= mbt_fit_angle_s1;
-      mbt_fit_metric_s2      <= mbt_fit_metric_s1;
-      mbt_fit_entry_ok_s2    <= mbt_fit_entry_ok_s1;
-      mbt_fit_active_s2      <= mbt_fit_active_s1;
-      mbt_fit_leave_ok_s2    <= mbt_fit_full_s1 && mbt_fit_active_s1;
-      mbt_fit_opp_allowed_s2 <= mbt_fit_opp_allowed_s1;
-      mbt_fit_full_s2        <= mbt_fit_full_s1;
+      mbt_fit_addr_new_s2     <= mbt_fit_addr_new_s1;
+      mbt_fit_addr_opp_s2     <= mbt_fit_addr_opp_s1;
+      mbt_fit_addr_recent_s2  <= mbt_fit_addr_recent_s1;
+      mbt_fit_addr_older_s2   <= mbt_fit_addr_older_s1;
+      mbt_fit_angle_s2        <= mbt_fit_angle_s1;
+      mbt_fit_metric_s2       <= mbt_fit_metric_s1;
+      mbt_fit_entry_ok_s2     <= mbt_fit_entry_ok_s1;
+      mbt_fit_active_s2       <= mbt_fit_active_s1;
+      mbt_fit_leave_ok_s2     <= mbt_fit_full_s1 && mbt_fit_active_s1;
+      mbt_fit_opp_allowed_s2  <= mbt_fit_opp_allowed_s1;
+      mbt_fit_corr_allowed_s2 <= mbt_fit_corr_allowed_s1;
+      mbt_fit_full_s2         <= mbt_fit_full_s1;
     end
     if (mbt_fit_valid_s2) begin
-      mbt_fit_addr_new_s3    <= mbt_fit_addr_new_s2;
-      mbt_fit_angle_s3       <= mbt_fit_angle_s2;
-      mbt_fit_metric_s3      <= mbt_fit_metric_s2;
-      mbt_fit_entry_ok_s3    <= mbt_fit_entry_ok_s2;
-      mbt_fit_opp_allowed_s3 <= mbt_fit_opp_allowed_s2;
-      mbt_fit_full_s3        <= mbt_fit_full_s2;
+      mbt_fit_addr_new_s3     <= mbt_fit_addr_new_s2;
+      mbt_fit_addr_recent_s3  <= mbt_fit_addr_recent_s2;
+      mbt_fit_addr_older_s3   <= mbt_fit_addr_older_s2;
+      mbt_fit_angle_s3        <= mbt_fit_angle_s2;
+      mbt_fit_metric_s3       <= mbt_fit_metric_s2;
+      mbt_fit_entry_ok_s3     <= mbt_fit_entry_ok_s2;
+      mbt_fit_opp_allowed_s3  <= mbt_fit_opp_allowed_s2;
+      mbt_fit_corr_allowed_s3 <= mbt_fit_corr_allowed_s2;
+      mbt_fit_full_s3         <= mbt_fit_full_s2;
+    end
+    if (mbt_fit_valid_s3) begin
+      mbt_fit_addr_new_s4   <= mbt_fit_addr_new_s3;
+      mbt_fit_addr_older_s4 <= mbt_fit_addr_older_s3;
+      mbt_fit_angle_s4      <= mbt_fit_angle_s3;
+      mbt_fit_metric_s4     <= mbt_fit_metric_s3;
+      mbt_fit_entry_ok_s4   <= mbt_fit_entry_ok_s3;
+    end
+    if (mbt_fit_valid_s4) begin
+      mbt_fit_addr_new_s5   <= mbt_fit_addr_new_s4;
+      mbt_fit_angle_s5      <= mbt_fit_angle_s4;
+      mbt_fit_metric_s5     <= mbt_fit_metric_s4;
+      mbt_fit_entry_ok_s5   <= mbt_fit_entry_ok_s4;
     end
   end
 
-  // Leaving entry read in stage 1, opposite entry in stage 2, new entry
-  // written in stage 3. Records are at least three cycles apart, so the
-  // slots of two records never meet on the port.
+  // Leaving entry read in stage 1, opposite entry in stage 2, correction
+  // entries k - d and k - d - W in stages 3 and 4, and the new entry written
+  // last, in stage 5, so every read sees the ring as the earlier records
+  // left it. Records are at least five cycles apart, so the slots of two
+  // records never meet on the port.
   always @(*) begin
     mbt_fit_ram_en   = 1'b0;
     mbt_fit_ram_we   = 1'b0;
@@ -222,14 +288,20 @@ module mbt_fit_sums (
     end else if (mbt_fit_valid_s2 && (OPPOSITE_ON != 0)) begin
       mbt_fit_ram_en   = 1'b1;
       mbt_fit_ram_addr = mbt_fit_addr_opp_s2;
-    end else if (mbt_fit_valid_s3) begin
+    end else if (mbt_fit_valid_s3 && (OPPOSITE_ON != 0)) begin
+      mbt_fit_ram_en   = 1'b1;
+      mbt_fit_ram_addr = mbt_fit_addr_recent_s3;
+    end else if (mbt_fit_valid_s4 && (OPPOSITE_ON != 0)) begin
+      mbt_fit_ram_en   = 1'b1;
+      mbt_fit_ram_addr = mbt_fit_addr_older_s4;
+    end else if (mbt_fit_valid_s5) begin
       mbt_fit_ram_en   = 1'b1;
       mbt_fit_ram_we   = 1'b1;
-      mbt_fit_ram_addr = mbt_fit_addr_new_s3;
+      mbt_fit_ram_addr = mbt_fit_addr_new_s5;
     end
   end
 
-  assign mbt_fit_ram_wdata = {mbt_fit_entry_ok_s3, mbt_fit_angle_s3, mbt_fit_metric_s3};
+  assign mbt_fit_ram_wdata = {mbt_fit_entry_ok_s5, mbt_fit_angle_s5, mbt_fit_metric_s5};
 
   mbt_ram_sp #(
       .DEPTH (RING_DEPTH),
@@ -245,35 +317,16 @@ module mbt_fit_sums (
   );
 
   // ==========================================================================
-  // Opposite entry
+  // Entries read for the opposite view
   // ==========================================================================
-  generate
-    if (OPPOSITE_ON != 0) begin : g_opposite
-      reg               opp_ok_q;
-      reg [MBT_P_W-1:0] opp_metric_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          opp_ok_q     <= 1'b0;
-          opp_metric_q <= {MBT_P_W{1'b0}};
-        end else if (mbt_fit_valid_s3) begin
-          opp_ok_q     <= mbt_fit_opp_allowed_s3 && mbt_fit_ram_rdata[MBT_FIT_ENT_VALID];
-          opp_metric_q <= mbt_fit_ram_rdata[MBT_FIT_ENT_P_LSB+:MBT_P_W];
-        end
-      end
-
-      assign mbt_fit_opp_ok     = opp_ok_q;
-      assign mbt_fit_opp_metric = opp_metric_q;
-    end else begin : g_no_opposite
-      // The opposite stage flags are left for synthesis to remove.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire opp_unused = mbt_fit_opp_allowed_s3;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign mbt_fit_opp_ok     = 1'b0;
-      assign mbt_fit_opp_metric = {MBT_P_W{1'b0}};
-    end
-  endgenerate
+  // Each strobe marks the cycle in which the read data holds that entry.
+  assign mbt_fit_ring_rdata   = mbt_fit_ram_rdata;
+  assign mbt_fit_rd_leave     = mbt_fit_valid_s2;
+  assign mbt_fit_rd_opp       = mbt_fit_valid_s3 && (OPPOSITE_ON != 0);
+  assign mbt_fit_rd_recent    = mbt_fit_valid_s4 && (OPPOSITE_ON != 0);
+  assign mbt_fit_rd_older     = mbt_fit_valid_s5 && (OPPOSITE_ON != 0);
+  assign mbt_fit_opp_allowed  = mbt_fit_opp_allowed_s3;
+  assign mbt_fit_corr_allowed = mbt_fit_corr_allowed_s3;
 
   // ==========================================================================
   // Shared sin and cos

@@ -54,6 +54,7 @@ module mbt_reg (
     mbt_reg_shd_fallback,
     mbt_reg_shd_rb_tol,
     mbt_reg_shd_rb_count,
+    mbt_reg_shd_opp_weight,
     mbt_reg_drv_pcap_ma,
     mbt_reg_drv_heat_recip,
     mbt_reg_drv_nom_incr,
@@ -173,6 +174,7 @@ module mbt_reg (
   output wire [MBT_MA_W-1:0] mbt_reg_shd_fallback;
   output wire [MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   output wire [7:0] mbt_reg_shd_rb_count;
+  output wire [MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
 
   // derived constants
   output wire [MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
@@ -337,6 +339,7 @@ module mbt_reg (
   reg     [       MBT_MA_W-1:0] fallback;
   reg     [       MBT_MA_W-1:0] rb_tol;
   reg     [                7:0] rb_count;
+  reg     [      MBT_Q15_W-1:0] opp_weight;
 
   integer                       e;
 
@@ -383,6 +386,7 @@ module mbt_reg (
       fallback      <= {MBT_MA_W{1'b0}};
       rb_tol        <= {MBT_MA_W{1'b0}};
       rb_count      <= 8'd0;
+      opp_weight    <= {MBT_Q15_W{1'b0}};
     end else if (reg_we) begin
       case (reg_waddr)
         MBT_RA_GEOMETRY: begin
@@ -445,6 +449,7 @@ module mbt_reg (
         MBT_RA_FALLBACK:      fallback <= reg_wdata[MBT_MA_W-1:0];
         MBT_RA_RB_TOL:        if (RB_EN) rb_tol <= reg_wdata[MBT_MA_W-1:0];
         MBT_RA_RB_COUNT:      if (RB_EN) rb_count <= reg_wdata[7:0];
+        MBT_RA_OPP_WEIGHT:    if (OPP_EN) opp_weight <= reg_wdata[MBT_Q15_W-1:0];
         default:              ;
       endcase
     end
@@ -492,6 +497,7 @@ module mbt_reg (
   assign mbt_reg_shd_fallback      = fallback;
   assign mbt_reg_shd_rb_tol        = RB_EN ? rb_tol : {MBT_MA_W{1'b0}};
   assign mbt_reg_shd_rb_count      = RB_EN ? rb_count : 8'd0;
+  assign mbt_reg_shd_opp_weight    = OPP_EN ? opp_weight : {MBT_Q15_W{1'b0}};
 
   assign mbt_reg_enable            = enabled;
   assign mbt_reg_commit_armed      = armed;
@@ -574,6 +580,7 @@ module mbt_reg (
       MBT_RA_FALLBACK: reg_rdata = {16'd0, fallback};
       MBT_RA_RB_TOL: reg_rdata = {16'd0, mbt_reg_shd_rb_tol};
       MBT_RA_RB_COUNT: reg_rdata = {24'd0, mbt_reg_shd_rb_count};
+      MBT_RA_OPP_WEIGHT: reg_rdata = {16'd0, mbt_reg_shd_opp_weight};
       MBT_RA_DRV_PCAP_MA: reg_rdata = {16'd0, mbt_reg_drv_pcap_ma};
       MBT_RA_DRV_HEAT_RECIP_LO: reg_rdata = mbt_reg_drv_heat_recip[31:0];
       MBT_RA_DRV_HEAT_RECIP_HI: reg_rdata = {16'd0, mbt_reg_drv_heat_recip[47:32]};

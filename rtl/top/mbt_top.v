@@ -107,6 +107,7 @@ module mbt_top #(
   wire [   MBT_MA_W-1:0] mbt_reg_shd_fallback;
   wire [   MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   wire [            7:0] mbt_reg_shd_rb_count;
+  wire [  MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
 
   // configuration, derived constants
   wire [   MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
@@ -267,6 +268,7 @@ module mbt_top #(
       .mbt_reg_shd_fallback    (mbt_reg_shd_fallback),
       .mbt_reg_shd_rb_tol      (mbt_reg_shd_rb_tol),
       .mbt_reg_shd_rb_count    (mbt_reg_shd_rb_count),
+      .mbt_reg_shd_opp_weight  (mbt_reg_shd_opp_weight),
       .mbt_reg_drv_pcap_ma     (mbt_reg_drv_pcap_ma),
       .mbt_reg_drv_heat_recip  (mbt_reg_drv_heat_recip),
       .mbt_reg_drv_nom_incr    (mbt_reg_drv_nom_incr),
@@ -445,6 +447,7 @@ module mbt_top #(
       .mbt_reg_drv_window       (mbt_reg_drv_window),
       .mbt_reg_shd_p_ref        (mbt_reg_shd_p_ref),
       .mbt_reg_shd_blend        (mbt_reg_shd_blend),
+      .mbt_reg_shd_opp_weight   (mbt_reg_shd_opp_weight),
       .mbt_join_rec_valid       (mbt_join_rec_valid),
       .mbt_join_rec             (mbt_join_rec),
       .mbt_fit_rec_valid        (mbt_fit_rec_valid),

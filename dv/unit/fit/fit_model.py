@@ -11,6 +11,7 @@ FLG_OPP_USED = 10
 FLG_FIT_USED = 11
 
 V_MAX = 8191
+WEIGHT_ONE = 0x8000
 
 
 def rshr(x, k):
@@ -87,6 +88,17 @@ def solve(sums, pcos, psin):
     return p_fit, det, q
 
 
+def limit_weight(value):
+    return min(value, WEIGHT_ONE)
+
+
+def opposite_corrected(omega, p_opp, p0, p1, p2, p3):
+    """Opposite value plus the weighted, extrapolated odd part."""
+    extrapolated = 2 * (p0 - p1) - (p2 - p3)
+    extrapolated = min(max(extrapolated, -(1 << 17)), (1 << 17) - 1)
+    return min(max(p_opp + rshr(omega * extrapolated, 15), 0), 0xFFFF)
+
+
 def fit_usable(v, w, n, det, q, floor):
     return v > w and 2 * n >= w and det > 0 and (det << q) > (floor << 16)
 
@@ -130,13 +142,15 @@ class FitModel:
         self.w = 0
         self.p_ref = 0
         self.beta = 0
+        self.omega = 0
         self.sums = [0] * 9
 
-    def load(self, w, p_ref, beta):
+    def load(self, w, p_ref, beta, omega=0):
         self.v = 0
         self.w = w
         self.p_ref = p_ref
-        self.beta = beta if self.opposite_on else 0
+        self.beta = limit_weight(beta) if self.opposite_on else 0
+        self.omega = limit_weight(omega) if self.opposite_on else 0
         self.sums = [0] * 9
 
     @staticmethod
@@ -148,16 +162,19 @@ class FitModel:
                 int(self.ring_s[address]), int(self.ring_p[address]))
 
     def record(self, seq, c, s, metric, flags, pcos, psin, d, floor,
-               shd_p_ref, shd_beta):
+               shd_p_ref, shd_beta, shd_omega=0):
         """c, s: mbt_sincos of the record's ANGLE. Returns a result dict."""
         if (flags >> FLG_COMMIT) & 1:
             self.p_ref = shd_p_ref
-            self.beta = shd_beta if self.opposite_on else 0
+            self.beta = limit_weight(shd_beta) if self.opposite_on else 0
+            self.omega = limit_weight(shd_omega) if self.opposite_on else 0
         self.v = min(self.v + 1, V_MAX)
         valid = not ((flags >> FLG_PRED_ONLY) & 1)
         w = self.w
         leave = self.entry((seq - w) % self.depth)
         opp = self.entry((seq + d - w) % self.depth)
+        recent = self.entry((seq - d) % self.depth)
+        older = self.entry((seq - d - w) % self.depth)
         address = seq % self.depth
         self.ring_valid[address] = valid
         self.ring_c[address] = c
@@ -173,10 +190,17 @@ class FitModel:
         fit_ok = fit_usable(self.v, w, self.sums[0], det, q, floor)
         opp_ok = bool(self.opposite_on and self.v > w and d < w and opp[0])
         p_opp = opp[3] if opp_ok else 0
+        corrected = (opp_ok and self.v > w + d and d + w < self.depth and valid
+                     and leave[0] and recent[0] and older[0])
+        if corrected:
+            p_opp = opposite_corrected(self.omega, p_opp, metric, leave[3],
+                                       recent[3], older[3])
         ppred, ref_only, opp_used, fit_used = blend(
             fit_ok, p_fit, opp_ok, p_opp, self.beta, self.p_ref)
         return dict(sums=list(self.sums), p_fit=p_fit, det=det, q=q,
-                    fit_ok=fit_ok, opp_ok=opp_ok, ppred=ppred,
+                    fit_ok=fit_ok, opp_ok=opp_ok, p_opp=p_opp, corrected=corrected,
+                    roles_bad=(not valid, not leave[0], not recent[0], not older[0]),
+                    ppred=ppred,
                     ref_only=ref_only, opp_used=opp_used, fit_used=fit_used)
 
     def window(self, seq):

@@ -39,8 +39,8 @@ class Stimulus:
     def cfg(self, window, lookahead, floor):
         self.lines.append(f"cfg {window} {lookahead} {floor}")
 
-    def shadow(self, p_ref, blend):
-        self.lines.append(f"shadow {p_ref} {blend}")
+    def shadow(self, p_ref, blend, opp_weight=0):
+        self.lines.append(f"shadow {p_ref} {blend} {opp_weight}")
 
     def load(self):
         self.lines.append("load")
@@ -191,6 +191,54 @@ def scenario_reset(st):
         st.idle(20)
 
 
+def scenario_correct(st):
+    """Opposite-view correction: off-centre metrics with a first harmonic,
+    CRC-bad views at ring addresses 4,095, 0 and 1 reached in each role of
+    the correction (present record, k - W, k - d, k - d - W and the opposite
+    entry), lookahead across 360 degrees, weights of 0 to 1.0 and above,
+    commits of the weight, d + W at and just below the ring depth, and
+    W = 2d, where entry k - d is also the opposite entry."""
+    cases = ((300, 64, 0x8000, 0x4000), (300, 8, 0x8000, 0x8000),
+             (600, 256, 0x4000, 0xFFFF), (300, 64, 0x8000, 0x0000),
+             (2400, 256, 0x8000, 0x6000), (3900, 196, 0x8000, 0x8000),
+             (3899, 196, 0x8000, 0x8000), (128, 64, 0x8000, 0x8000))
+    for window, lookahead, blend, weight in cases:
+        st.cfg(window, lookahead, 0)
+        st.shadow(20000, blend, weight)
+        # the bad entries at the wrap are written after W + d records
+        st.seq = (4096 * int(st.rng.integers(1, 16)) - window - lookahead - 40) & 0xFFFF
+        st.load()
+        start_seq = st.seq
+        n_views = 2 * window
+        incr = (1 << 20) / n_views
+        start = int(st.rng.integers(0, 1 << 20))
+        phase = st.rng.random() * 2 * math.pi
+        views = 2 * window + 2 * lookahead + 120
+        for k in range(views):
+            seq = (start_seq + k) & 0xFFFF
+            angle = (start + int(k * incr)) % (1 << 20)
+            theta = 2 * math.pi * angle / (1 << 20)
+            p = 6 + 2 * math.cos(2 * theta) + 0.8 * math.cos(theta - phase) \
+                + st.rng.normal(0.0, 0.01)
+            metric = int(min(max(round(p * 4096), 0), 0xFFFF))
+            flags = FLG_PRED_ONLY if (seq % 4096) in (4095, 0, 1) else 0
+            if k == 2 * window + lookahead + 60:
+                flags |= FLG_COMMIT
+                st.shadow(20000, blend, (weight + 0x3000) & 0xFFFF)
+            target = (angle + int(lookahead * incr)) % (1 << 20)
+            st.record(angle, metric, flags, target, st.gap())
+        st.idle(40)
+    # full-range metrics drive the extrapolated odd part into saturation
+    st.cfg(64, 20, 0)
+    st.shadow(1000, 0x8000, 0x8000)
+    st.load()
+    for k in range(400):
+        metric = 0xFFFF if (k // 21) % 2 else 0
+        st.record(int(st.rng.integers(0, 1 << 20)), metric, 0,
+                  int(st.rng.integers(0, 1 << 20)), st.gap())
+    st.idle(40)
+
+
 SCENARIOS = {
     "lstsq": (scenario_lstsq, 11),
     "sums": (scenario_sums, 12),
@@ -198,6 +246,7 @@ SCENARIOS = {
     "refonly": (scenario_refonly, 14),
     "reset": (scenario_reset, 15),
     "noopp": (scenario_lstsq, 16),
+    "correct": (scenario_correct, 17),
 }
 
 # counts a scenario must reach, so that its case is known to have occurred
@@ -207,6 +256,10 @@ SCENARIO_MIN = {
     "lstsq": (("lstsq", 5000),),
     "sums": (("sums", 4000),),
     "reset": (("out", 2000),),
+    "correct": (("corrected", 4000), ("corr_changed", 2000), ("corr_saturated", 20),
+                ("bad_present", 3), ("bad_leaving", 3), ("bad_recent", 3),
+                ("bad_older", 3), ("bad_opposite", 3), ("corr_target_wrap", 20),
+                ("corr_refused_depth", 100)),
 }
 
 
@@ -226,7 +279,11 @@ class Checker:
         self.views_since_load = 0
         self.stats = {"usable": 0, "lstsq": 0, "worst": 0.0, "ref_only": 0,
                       "opp_used": 0, "fit_used": 0, "out": 0, "sums": 0,
-                      "opp_bad_seen": 0, "opp_bad_wrap": 0}
+                      "opp_bad_seen": 0, "opp_bad_wrap": 0, "corrected": 0,
+                      "corr_changed": 0, "corr_saturated": 0, "bad_present": 0,
+                      "bad_leaving": 0, "bad_recent": 0, "bad_older": 0,
+                      "bad_opposite": 0, "corr_target_wrap": 0, "corr_refused_depth": 0}
+        self.opp_expected = {}
 
     def fail(self, text):
         self.errors += 1
@@ -248,11 +305,12 @@ class Checker:
                 self.model.reset()
                 self.expected.clear()
                 self.sum_expected.clear()
+                self.opp_expected.clear()
                 self.views_since_load = 0
             elif tag == "CFG":
                 self.cfg = (int(f[1]), int(f[2]), int(f[3]))
             elif tag == "SHADOW":
-                self.shadow = (int(f[1]), int(f[2]))
+                self.shadow = (int(f[1]), int(f[2]), int(f[3]))
             elif tag == "LOAD":
                 self.model.load(self.cfg[0], *self.shadow)
                 self.views_since_load = 0
@@ -262,6 +320,8 @@ class Checker:
                 self.check_sum(f)
             elif tag == "FITP":
                 self.check_fit(f)
+            elif tag == "OPPV":
+                self.check_opp(f)
             elif tag == "OUT":
                 self.check_out(f)
         if self.expected:
@@ -292,6 +352,8 @@ class Checker:
                                    floor, *self.shadow)
         result["views"] = self.views_since_load
         result["window"] = self.model.w
+        self.count_correction(result, seq, lookahead, angle, metric)
+        self.opp_expected[seq] = (result["opp_ok"], result["p_opp"])
         self.sum_expected[seq] = result["sums"]
         self.expected[seq] = result
         if result["fit_ok"]:
@@ -310,6 +372,47 @@ class Checker:
                     if err > bound:
                         self.fail(f"seq {seq}: fit {result['p_fit']} against lstsq "
                                   f"{exact:.2f}, W {window}, n {n}, det(A/n) {spread:.4f}")
+
+    def count_correction(self, result, seq, lookahead, angle, metric):
+        """Counts the cases of the correction that the record reaches."""
+        model = self.model
+        depth = model.depth
+        if not model.opposite_on or model.v <= model.w + lookahead:
+            return
+        opp_slot = (seq + lookahead - model.w) % depth
+        if not model.ring_valid[opp_slot] and opp_slot in (depth - 1, 0):
+            self.stats["bad_opposite"] += 1
+        if not result["opp_ok"]:
+            return
+        if lookahead + model.w >= depth:
+            self.stats["corr_refused_depth"] += 1
+            return
+        roles = ("bad_present", "bad_leaving", "bad_recent", "bad_older")
+        slots = (seq, seq - model.w, seq - lookahead, seq - lookahead - model.w)
+        for role, bad, slot in zip(roles, result["roles_bad"], slots):
+            if bad and slot % model.depth in (model.depth - 1, 0):
+                self.stats[role] += 1
+        if result["corrected"]:
+            self.stats["corrected"] += 1
+            plain = int(model.ring_p[(seq + lookahead - model.w) % model.depth])
+            if result["p_opp"] != plain:
+                self.stats["corr_changed"] += 1
+            p = model.ring_p
+            odd = 2 * (metric - int(p[(seq - model.w) % depth])) - (
+                int(p[(seq - lookahead) % depth]) - int(p[(seq - lookahead - model.w) % depth]))
+            if not -(1 << 17) <= odd < (1 << 17):
+                self.stats["corr_saturated"] += 1
+            if angle + lookahead * (1 << 20) / (2 * model.w) >= (1 << 20):
+                self.stats["corr_target_wrap"] += 1
+
+    def check_opp(self, f):
+        seq, ok, value = int(f[1]), int(f[2]), int(f[3])
+        want = self.opp_expected.pop(seq, None)
+        if want is None:
+            self.fail(f"opposite value for unknown seq {seq}")
+            return
+        if ok != int(want[0]) or (ok and value != want[1]):
+            self.fail(f"seq {seq}: opposite {ok} {value}, model {int(want[0])} {want[1]}")
 
     def check_sum(self, f):
         seq = int(f[1])
@@ -392,6 +495,11 @@ def main():
             checker.fail(f"only {st[key]} of {key}, at least {least} expected")
     print(f"opposite entries bad {st['opp_bad_seen']}, of them at the ring wrap "
           f"{st['opp_bad_wrap']}")
+    print(f"corrected {st['corrected']}, changed {st['corr_changed']}, saturated "
+          f"{st['corr_saturated']}, bad at the wrap: present {st['bad_present']}, leaving "
+          f"{st['bad_leaving']}, k-d {st['bad_recent']}, k-d-W {st['bad_older']}, "
+          f"opposite {st['bad_opposite']}, target across 360 degrees "
+          f"{st['corr_target_wrap']}, refused for d + W >= D {st['corr_refused_depth']}")
     sim_failed = any(line.startswith("FAIL") for line in proc.stdout.splitlines())
     if checker.errors or sim_failed:
         print(f"FAIL fit_{args.scenario}: {checker.errors} mismatches")

@@ -27,6 +27,7 @@ module tb_fit;
   reg  [   MBT_WINDOW_W-1:0] window;
   reg  [        MBT_P_W-1:0] shd_p_ref;
   reg  [      MBT_Q15_W-1:0] shd_blend;
+  reg  [      MBT_Q15_W-1:0] shd_opp_weight;
   reg                        in_valid;
   reg  [      MBT_REC_W-1:0] in_rec;
   wire                       out_valid;
@@ -48,6 +49,7 @@ module tb_fit;
       .mbt_reg_drv_window       (window),
       .mbt_reg_shd_p_ref        (shd_p_ref),
       .mbt_reg_shd_blend        (shd_blend),
+      .mbt_reg_shd_opp_weight   (shd_opp_weight),
       .mbt_join_rec_valid       (in_valid),
       .mbt_join_rec             (in_rec),
       .mbt_fit_rec_valid        (out_valid),
@@ -125,6 +127,20 @@ module tb_fit;
       $fdisplay(log_fd, "FITP %0d %0d %0d", fit_seq_q[0], u_dut.mbt_fit_solve_p,
                 u_dut.mbt_fit_solve_det_ok);
       void'(fit_seq_q.pop_front());
+    end
+  end
+
+  // opposite value of every record, probed inside the unit
+  reg [15:0] opp_seq_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid) begin
+      opp_seq_q.push_back(in_rec[MBT_REC_SEQ_LSB+:MBT_SEQ_W]);
+    end
+    if (rst_n && u_dut.mbt_fit_side_push) begin
+      $fdisplay(log_fd, "OPPV %0d %0d %0d", opp_seq_q[0], u_dut.mbt_fit_opp_ok,
+                u_dut.mbt_fit_opp_metric);
+      void'(opp_seq_q.pop_front());
     end
   end
 
@@ -223,6 +239,7 @@ module tb_fit;
     window    = 12'd0;
     shd_p_ref = 16'd0;
     shd_blend = 16'd0;
+    shd_opp_weight = 16'd0;
     repeat (4) @(posedge clk);
     #0.1;
     rst_n     = 1'b1;
@@ -242,10 +259,12 @@ module tb_fit;
         det_floor = value[2];
         $fdisplay(log_fd, "CFG %0d %0d %0d", value[0], value[1], value[2]);
       end else if (command == "shadow") begin
-        code = $fscanf(stim_fd, "%d %d", value[0], value[1]);
+        // shadow p_ref blend opp_weight
+        code = $fscanf(stim_fd, "%d %d %d", value[0], value[1], value[2]);
         shd_p_ref = value[0][15:0];
         shd_blend = value[1][15:0];
-        $fdisplay(log_fd, "SHADOW %0d %0d", value[0], value[1]);
+        shd_opp_weight = value[2][15:0];
+        $fdisplay(log_fd, "SHADOW %0d %0d %0d", value[0], value[1], value[2]);
       end else if (command == "load") begin
         // load: pulse alone, then idle one cycle
         cfg_load = 1'b1;
@@ -309,6 +328,7 @@ module tb_fit;
     in_rec_q.delete();
     sum_seq_q.delete();
     fit_seq_q.delete();
+    opp_seq_q.delete();
   end
 
   initial begin

@@ -71,6 +71,7 @@ module tb_reg;
   localparam logic [15:0] A_FALLBACK = 16'h023C;
   localparam logic [15:0] A_RB_TOL = 16'h0240;
   localparam logic [15:0] A_RB_COUNT = 16'h0244;
+  localparam logic [15:0] A_OPP_WEIGHT = 16'h0248;
   localparam logic [15:0] A_DRV_PCAP_MA = 16'h0300;
   localparam logic [15:0] A_DRV_RECIP_LO = 16'h0304;
   localparam logic [15:0] A_DRV_RECIP_HI = 16'h0308;
@@ -179,6 +180,7 @@ module tb_reg;
   wire  [15:0] shd_fallback;
   wire  [15:0] shd_rb_tol;
   wire  [ 7:0] shd_rb_count;
+  wire  [15:0] shd_opp_weight;
   wire  [15:0] drv_pcap_ma;
   wire  [47:0] drv_heat_recip;
   wire  [31:0] drv_nom_incr;
@@ -272,6 +274,7 @@ module tb_reg;
       .mbt_reg_shd_fallback     (shd_fallback),
       .mbt_reg_shd_rb_tol       (shd_rb_tol),
       .mbt_reg_shd_rb_count     (shd_rb_count),
+      .mbt_reg_shd_opp_weight   (shd_opp_weight),
       .mbt_reg_drv_pcap_ma      (drv_pcap_ma),
       .mbt_reg_drv_heat_recip   (drv_heat_recip),
       .mbt_reg_drv_nom_incr     (drv_nom_incr),
@@ -1016,6 +1019,7 @@ module tb_reg;
     rw_list.push_back('{A_FALLBACK, 32'hFFFF, 1, 0});
     rw_list.push_back('{A_RB_TOL, 32'hFFFF, RB != 0, 0});
     rw_list.push_back('{A_RB_COUNT, 32'hFF, RB != 0, 0});
+    rw_list.push_back('{A_OPP_WEIGHT, 32'hFFFF, OPP != 0, 0});
   endfunction
 
   logic [15:0] ro_list[] = '{
@@ -1079,7 +1083,7 @@ module tb_reg;
     if (RB == 0)
       check(cfg_loop_latency == 0 && shd_rb_tol == 0 && shd_rb_count == 0, "readback outputs zero");
     if (ORG == 0) check(shd_organ_start == 0 && shd_organ_floor == 0, "organ outputs zero");
-    if (OPP == 0) check(shd_blend == 0, "blend output zero");
+    if (OPP == 0) check(shd_blend == 0 && shd_opp_weight == 0, "opposite-view outputs zero");
 
     // wait states of register accesses
     apb(1'b0, A_NVIEWS, 0, 0, r, err, ws);
