@@ -50,38 +50,38 @@ module mbt_fit (
   // ==========================================================================
   reg  [  MBT_P_W-1:0] mbt_fit_p_ref;
   reg  [MBT_Q15_W-1:0] mbt_fit_blend;
-  reg  [MBT_Q15_W-1:0] mbt_fit_weight;
+  reg  [MBT_Q15_W-1:0] mbt_fit_omega;
   wire                 mbt_fit_commit;
   wire                 mbt_fit_take;
   wire [MBT_Q15_W-1:0] mbt_fit_blend_limit;
-  wire [MBT_Q15_W-1:0] mbt_fit_weight_limit;
+  wire [MBT_Q15_W-1:0] mbt_fit_omega_limit;
   wire [  MBT_P_W-1:0] mbt_fit_p_ref_use;
   wire [MBT_Q15_W-1:0] mbt_fit_blend_use;
-  wire [MBT_Q15_W-1:0] mbt_fit_weight_use;
+  wire [MBT_Q15_W-1:0] mbt_fit_omega_use;
 
   assign mbt_fit_commit = mbt_join_rec_valid && mbt_join_rec[MBT_REC_FLAGS_LSB+MBT_FLG_COMMIT];
   assign mbt_fit_take = mbt_reg_cfg_load || mbt_fit_commit;
 
   // weights above 1.0 act as 1.0
   assign mbt_fit_blend_limit = (mbt_reg_shd_blend > MBT_Q15_ONE) ? MBT_Q15_ONE : mbt_reg_shd_blend;
-  assign mbt_fit_weight_limit = (mbt_reg_shd_opp_weight > MBT_Q15_ONE) ? MBT_Q15_ONE :
+  assign mbt_fit_omega_limit = (mbt_reg_shd_opp_weight > MBT_Q15_ONE) ? MBT_Q15_ONE :
       mbt_reg_shd_opp_weight;
 
   assign mbt_fit_p_ref_use = mbt_fit_take ? mbt_reg_shd_p_ref : mbt_fit_p_ref;
   assign mbt_fit_blend_use = (OPPOSITE_ON == 0) ? {MBT_Q15_W{1'b0}} :
       mbt_fit_take ? mbt_fit_blend_limit : mbt_fit_blend;
-  assign mbt_fit_weight_use = (OPPOSITE_ON == 0) ? {MBT_Q15_W{1'b0}} :
-      mbt_fit_take ? mbt_fit_weight_limit : mbt_fit_weight;
+  assign mbt_fit_omega_use = (OPPOSITE_ON == 0) ? {MBT_Q15_W{1'b0}} :
+      mbt_fit_take ? mbt_fit_omega_limit : mbt_fit_omega;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_fit_p_ref  <= {MBT_P_W{1'b0}};
-      mbt_fit_blend  <= {MBT_Q15_W{1'b0}};
-      mbt_fit_weight <= {MBT_Q15_W{1'b0}};
+      mbt_fit_p_ref <= {MBT_P_W{1'b0}};
+      mbt_fit_blend <= {MBT_Q15_W{1'b0}};
+      mbt_fit_omega <= {MBT_Q15_W{1'b0}};
     end else begin
-      mbt_fit_p_ref  <= mbt_fit_p_ref_use;
-      mbt_fit_blend  <= mbt_fit_blend_use;
-      mbt_fit_weight <= mbt_fit_weight_use;
+      mbt_fit_p_ref <= mbt_fit_p_ref_use;
+      mbt_fit_blend <= mbt_fit_blend_use;
+      mbt_fit_omega <= mbt_fit_omega_use;
     end
   end
 
@@ -194,7 +194,7 @@ module mbt_fit (
           .mbt_fit_in_valid    (mbt_join_rec_valid),
           .mbt_fit_in_metric   (mbt_join_rec[MBT_REC_METRIC_LSB+:MBT_P_W]),
           .mbt_fit_in_pred_only(mbt_join_rec[MBT_REC_FLAGS_LSB+MBT_FLG_PRED_ONLY]),
-          .mbt_fit_in_weight   (mbt_fit_weight_use),
+          .mbt_fit_in_weight   (mbt_fit_omega_use),
           .mbt_fit_ring_rdata  (mbt_fit_ring_rdata),
           .mbt_fit_rd_leave    (mbt_fit_rd_leave),
           .mbt_fit_rd_opp      (mbt_fit_rd_opp),
