@@ -231,8 +231,9 @@ record, runs the fixed sequence below, one step per cycle, and holds one
 record at a time. The operands of M * Y0 are M - 2^17 and Y0, and 2^17 * Y0
 is subtracted with the residual, so every operand fits 18 bits signed. The
 order of the steps does not change any value above. The following table
-gives the schedule (M0 to M3 are the multipliers, and a product is used in
-the step after the one that issues it).
+gives the schedule. The products of a step are issued on multipliers M0 to
+M3 in the order listed, and each is used in the step after the one that
+issues it.
 
 =====  ==================================  =======================================
 Step   Products issued                     Other work
@@ -252,7 +253,7 @@ Step   Products issued                     Other work
 11     Y0*R', u'_0*b0, u'_1*b1, u'_2*b2
 12                                         Y, num
 13                                         N', k
-14     N'*Y
+14     N' x Y
 15                                         P_fit
 =====  ==================================  =======================================
 
