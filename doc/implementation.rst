@@ -136,7 +136,7 @@ mbt_log    make synth-unit           11,768   0       832.9     26
 mbt_red    make synth-unit           4,651    0       1,722.0   7
 mbt_ang    make synth-unit           12,740   0       816.3     22
 mbt_zrf    make synth-unit           19,844   2       786.3     28
-mbt_fit    make synth-unit           99,740   2       1,071.7   26
+mbt_fit    make synth-unit           50,532   2       865.7     31
 mbt_mod    make synth-unit           24,206   0       1,392.5   32
 mbt_lim    make synth-unit           34,871   4       473.6     34
 mbt_chk    make synth-unit           42,176   4       584.1     30
@@ -159,7 +159,7 @@ mbt_log    ``mbt_reg_cfg_bhc_c3``               Horner accumulator in ``mbt_log_
 mbt_red    ``mbt_reg_cfg_lead_last``            leading row-group select
 mbt_ang    ``mbt_reg_cfg_lookahead``            target view number
 mbt_zrf    ``mbt_reg_cfg_lookahead``            couch step product in ``mbt_zrf_core``
-mbt_fit    ``mbt_reg_cfg_load``                 opposite-view enable in ``mbt_fit_sums``
+mbt_fit    ``mbt_reg_cfg_load``                 correction enable in ``mbt_fit_sums``
 mbt_mod    organ window weight                  product stage ``mbt_mod_q2_s14``
 mbt_lim    ``mbt_reg_cfg_nviews``               window sum in ``mbt_lim_hist``
 mbt_chk    ``mbt_reg_cfg_heat_kcool``           cooling partial product in ``mbt_chk_decay``
@@ -240,7 +240,7 @@ The following checks were not run, and no result is claimed for them.
 
 * Layouts of ``mbt_ang``, ``mbt_zrf``, ``mbt_fit``, ``mbt_mod``,
   ``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and ``mbt_reg``, and therefore
-  ``make pnr`` as a whole. ``mbt_fit`` (99,740 cells) and
+  ``make pnr`` as a whole. ``mbt_fit`` (50,532 cells) and
   ``mbt_chk`` (42,176 cells) are themselves past 40,000 cells and would
   be laid out at reduced sizes.
 * A top-level test on the synthesized netlist. Only the reset check of
