@@ -46,6 +46,7 @@ module mbt_fit_sva #(
     input wire [ 16:0] add_p,
     input wire [ 32:0] add_pc,
     input wire [ 32:0] add_ps,
+    input wire [  4:0] ring_slot,
     input wire         leave_valid,
     input wire         leave_trusted,
     input wire         trig_in_valid,
@@ -110,6 +111,11 @@ module mbt_fit_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sum_valid |-> solve_step == MBT_FIT_STEP_IDLE)
   else $error("fit: sums of a record while the solve is busy");
+
+  // The ring port serves one record's slot at a time.
+  a_ring_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ring_slot))
+  else $error("fit: ring accesses of two records in one cycle");
 
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_cfg_load |-> queue_empty)
@@ -367,6 +373,13 @@ bind mbt_fit mbt_fit_sva #(
     .add_p             (u_sums.mbt_fit_add_p),
     .add_pc            (u_sums.mbt_fit_add_pc),
     .add_ps            (u_sums.mbt_fit_add_ps),
+    .ring_slot         ({
+      u_sums.mbt_fit_valid_s1,
+      u_sums.mbt_fit_valid_s2,
+      u_sums.mbt_fit_valid_s3,
+      u_sums.mbt_fit_valid_s4,
+      u_sums.mbt_fit_valid_s5
+    }),
     .leave_valid       (u_sums.mbt_fit_valid_s2),
     .leave_trusted     (u_sums.mbt_fit_leave_ok_s2),
     .trig_in_valid     (u_sums.mbt_fit_trig_in_valid),
