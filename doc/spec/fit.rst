@@ -494,7 +494,8 @@ Test                Content
                     lookahead across 360 degrees, omega of 0, 0.5, 0.75 and
                     1.0 and a register value above 1.0, commits of omega,
                     d + W equal to D and one below, W = 2d, saturated odd
-                    parts
+                    parts, the d records after the reference-only ones, reset
+                    with a corrected record in flight
 ==================  ===========================================================
 
 Every test compares the nine sums with a recomputation of the window after

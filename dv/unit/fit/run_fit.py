@@ -228,6 +228,16 @@ def scenario_correct(st):
             target = (angle + int(lookahead * incr)) % (1 << 20)
             st.record(angle, metric, flags, target, st.gap())
         st.idle(40)
+    # reset with a corrected record in flight, then a load in the cycle of
+    # the first record after it
+    st.cfg(300, 64, 0)
+    st.shadow(15000, 0x8000, 0x8000)
+    st.load()
+    st.scan(2 * 300 + 64 + 30, 300, 64, bad=0.02, ratio=1.8)
+    st.record(5000, 24000, 0, 9000, 6)
+    st.reset(2)
+    st.scan(2 * 300 + 64 + 30, 300, 64, bad=0.02, ratio=1.8, first_with_load=True)
+    st.idle(40)
     # full-range metrics drive the extrapolated odd part into saturation
     st.cfg(64, 20, 0)
     st.shadow(1000, 0x8000, 0x8000)
@@ -259,7 +269,7 @@ SCENARIO_MIN = {
     "correct": (("corrected", 4000), ("corr_changed", 2000), ("corr_saturated", 20),
                 ("bad_present", 3), ("bad_leaving", 3), ("bad_recent", 3),
                 ("bad_older", 3), ("bad_opposite", 3), ("corr_target_wrap", 20),
-                ("corr_refused_depth", 100)),
+                ("corr_refused_depth", 100), ("plain_after_refonly", 500)),
 }
 
 
@@ -282,7 +292,8 @@ class Checker:
                       "opp_bad_seen": 0, "opp_bad_wrap": 0, "corrected": 0,
                       "corr_changed": 0, "corr_saturated": 0, "bad_present": 0,
                       "bad_leaving": 0, "bad_recent": 0, "bad_older": 0,
-                      "bad_opposite": 0, "corr_target_wrap": 0, "corr_refused_depth": 0}
+                      "bad_opposite": 0, "corr_target_wrap": 0, "corr_refused_depth": 0,
+                      "plain_after_refonly": 0}
         self.opp_expected = {}
 
     def fail(self, text):
@@ -377,7 +388,12 @@ class Checker:
         """Counts the cases of the correction that the record reaches."""
         model = self.model
         depth = model.depth
-        if not model.opposite_on or model.v <= model.w + lookahead:
+        if not model.opposite_on:
+            return
+        if model.w < model.v <= model.w + lookahead:
+            self.stats["plain_after_refonly"] += result["opp_ok"] and not result["corrected"]
+            return
+        if model.v <= model.w:
             return
         opp_slot = (seq + lookahead - model.w) % depth
         if not model.ring_valid[opp_slot] and opp_slot in (depth - 1, 0):
@@ -499,7 +515,8 @@ def main():
           f"{st['corr_saturated']}, bad at the wrap: present {st['bad_present']}, leaving "
           f"{st['bad_leaving']}, k-d {st['bad_recent']}, k-d-W {st['bad_older']}, "
           f"opposite {st['bad_opposite']}, target across 360 degrees "
-          f"{st['corr_target_wrap']}, refused for d + W >= D {st['corr_refused_depth']}")
+          f"{st['corr_target_wrap']}, refused for d + W >= D {st['corr_refused_depth']}, "
+          f"plain in the d records after the reference-only ones {st['plain_after_refonly']}")
     sim_failed = any(line.startswith("FAIL") for line in proc.stdout.splitlines())
     if checker.errors or sim_failed:
         print(f"FAIL fit_{args.scenario}: {checker.errors} mismatches")
