@@ -283,7 +283,10 @@ o(k) of the newest record and o(k - d) one lookahead earlier:
     p_opp = p(k + d - W) + omega * (2 * o(k) - o(k - d))
 
 For a centred phantom both odd parts are zero apart from noise, so the
-correction leaves the plain opposite entry.
+correction leaves the plain opposite entry. The error of the extrapolation
+grows with the square of the lookahead angle, so the correction serves short
+lookaheads. At long lookaheads it can predict worse than the plain opposite
+entry, and software should then set omega to 0.
 
 The following table lists the metrics that the correction reads. The present
 record's ``METRIC`` stands for p(k), because its own entry is written later
