@@ -8,7 +8,7 @@ case table of ``cases.py`` and use its ``Top`` driver."""
 import regs as R
 from model import default_registers
 from packets import FLG_COMMIT, FLG_ROT_START
-from phantom import axis_ratio_phantom
+from phantom import Ellipse, axis_ratio_phantom
 from scan import Scan
 from tbfiles import Packet
 
@@ -183,6 +183,46 @@ def case_stats_acks(t):
     end(t)
 
 
+def case_stats_helical(t):
+    """Helical scan of 64 channels by four row groups with z reference,
+    organ window and beam-hardening correction, and the command link ready
+    only 70 % of the time and held at one rotation start. The record that
+    waits there behind a stalled frame leaves its close uncertain, so the
+    frame counts of the two rotations are checked within bounds and by
+    their sum."""
+    ph = Ellipse(160.0, 90.0, 10.0, 5.0, 0.2, taper=0.25, taper_period=300.0)
+    scan = Scan(nch=64, nrg=4, nviews=600, phantom=ph, couch_step=150, couch_start=-20000,
+                seed=62)
+    ztab = {i: 0x3000 + (i * 37) % 0x2000 for i in range(0, 1200)}
+    values = values_with(GEOMETRY=(4 << 16) | 64, NVIEWS=600, LOOKAHEAD=16, SCAN_MODE=3,
+                         MA_REF=2400, GAMMA=0x8000, P_REF=0x2800, BLEND=0x4000,
+                         Z_ORIGIN=-30000, Z_SCALE=int(round(1100 * (1 << 24) / 270000.0)),
+                         ORGAN_START=0xF0000, ORGAN_WIDTH=0x30000, ORGAN_RAMP=0x8000,
+                         ORGAN_FLOOR=0x5000, BHC_C1=0x4100, BHC_C2=0x0200, BHC_C3=0xFF80)
+    t.config["stats"] = {"exact": True, "weak_fields": ["FRAMES_NEW", "RESENDS"],
+                         "all_sets": True, "expect": []}
+    t.start(values, scan, ztab)
+    t.write("INT_ENABLE", INT_ALL)
+    t.case.cmd("stat_poll", POLL_GAP)
+    t.case.cmd("gen_ready_pct", 30)
+    pk = packets(scan.views(0, 1300))
+    pk[598].ctrl = "C"
+
+    # the link held for 300 cycles from shortly after view 599, so the
+    # record of view 600 waits behind the frame of 599 and its close is
+    # known only within an interval that holds that frame's first byte
+    pk[599].mark = 30
+    t.play(pk, wait=False)
+    t.case.cmd("wait_mark", 30)
+    t.case.cmd("wait_cycles", 80)
+    t.case.cmd("gen_hold", 300)
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_frames", t.arrivals, 400000)
+    t.case.cmd("wait_cycles", 300)
+    t.disable()
+    end(t)
+
+
 def case_stats_caps(t):
     """Power cap and floor in the first rotation, max and budget after a
     commit that raises the request, heat after a commit that lowers the
@@ -245,18 +285,25 @@ def case_stats_dr13(t):
     """The ack of the last frame of the first rotation is lost. Its resend
     starts about 1,000 cycles later and is counted in the second rotation.
     Views are 101 cycles apart, so the ack table holds a frame for 1,616
-    cycles before its entry is taken again."""
+    cycles before its entry is taken again. In the third rotation a first
+    copy is acknowledged after its resend started, and the resend after
+    that, which counts neither a late nor an unknown ack."""
     scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=57)
     deadline = 1000
     values = values_with(NVIEWS=600, ACK_DEADLINE=deadline, VIEW_PERIOD=20000)
     begin(t, values, scan)
     t.case.cmd("gen_drop", 599, 1)
+    # the first copy of 1250 acknowledged after its resend started (ACKRS),
+    # then the resend acknowledged: no late or unknown ack
+    t.case.cmd("gen_copy", 1250, deadline + 20)
     t.play(packets(scan.views(0, 1300), idle=80))
     assert rot_start_seqs(t)[0] == 600
     t.case.cmd("wait_cycles", 300)
     t.disable()
     expect(t, 1, "RESENDS", 0)
     expect(t, 2, "RESENDS", 1)
+    expect(t, 3, "RESENDS", 1)
+    expect(t, 3, "ACKS_UNKNOWN", 0)
     end(t)
 
 
@@ -295,6 +342,94 @@ def case_stats_dr14(t):
     assert rot_start_seqs(t) == [600, 1200, 1800, 2400]
     t.config["stats"]["expect"].append({"epoch": 1, "retry": True})
     end(t)
+
+
+def case_stats_edges(t):
+    """Per-cycle facts in the last cycle before and the first cycle after a
+    close, a partial close after a late disable, an enable, and a partial
+    close after a disable decided while the last record is on its way:
+    unknown acks, counted two cycles after their word, placed around each
+    boundary."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=61)
+    values = values_with(NVIEWS=600, VIEW_PERIOD=20000)
+    begin(t, values, scan)
+    words = scan.views(0, 1300)
+    unknown = 40000
+
+    # close at view 600: words taken 3 and 2 cycles before the close cycle,
+    # and a runt whose fact falls in the cycle before the close with the
+    # record latency of the design (first frame byte 89 cycles after the
+    # trailer, 85 in the minimum build)
+    latency = 89 if t.build_name == "default" else 85
+    pk = packets(words[:601]) + [runt_after(words[601], latency - 8)]
+    pk[590].mark = 10
+    pk[600].mark = 12
+    t.case.cmd("sb_mark_first", 590, 11)
+    t.play(pk, wait=False)
+    t.case.cmd("stat_ack_close", 10, 11, 12, -3, unknown)
+    t.case.cmd("stat_ack_close", 10, 11, 12, -2, unknown)
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_frames", t.arrivals, 400000)
+    t.play(packets(words[601:900]))
+
+    # partial close at the end of the cycle after the disable decision
+    t.case.cmd("stat_poll", 0)
+    t.case.cmd("wait_cycles", 300)
+    t.case.cmd("mark", 20)
+    t.case.cmd("stat_ack_at", 20, 100, unknown)
+    t.case.cmd("stat_ack_at", 20, 101, unknown)
+    t.case.cmd("stat_write_at", 20, 102, "%04x" % R.REGS["CMD"], "%08x" % R.CMD_DISABLE)
+    t.block.disable()
+
+    # enable decided in e clears the live set at the end of e + 151
+    t.case.cmd("wait_cycles", 300)
+    t.case.cmd("mark", 21)
+    t.case.cmd("stat_ack_at", 21, 100 + 151 - 2, unknown)
+    t.case.cmd("stat_ack_at", 21, 100 + 151 - 1, unknown)
+    t.case.cmd("stat_write_at", 21, 100, "%04x" % R.REGS["CMD"], "%08x" % R.CMD_ENABLE)
+    t.case.poll(R.REGS["STATUS"], 0, R.ST_VBUSY, 200)
+    assert t.block.enable() == 0
+    t.read("STATUS", R.ST_ENABLED, R.ST_ENABLED)
+    t.case.cmd("stat_poll", POLL_GAP)
+    # a runt whose fact falls in the cycle of the close at view 1200
+    pk = packets(words[900:1201]) + [runt_after(words[1201], latency - 7)]
+    t.play(pk)
+    t.play(packets(words[1201:1290]))
+
+    # a disable decided while the last record is on its way: the partial
+    # close ends cycle r + 16 of that record
+    t.case.cmd("stat_poll", 0)
+    t.case.cmd("wait_cycles", 200)
+    pk = packets(words[1290:1300])
+    pk[0].mark = 23
+    pk[9].mark = 22
+    t.case.cmd("sb_mark_first", 1290, 24)
+    t.play(pk, wait=False)
+    t.case.cmd("stat_ack_close", 23, 24, 22, 12, unknown)
+    t.case.cmd("stat_ack_close", 23, 24, 22, 13, unknown)
+    t.case.cmd("stat_write_at", 22, 10, "%04x" % R.REGS["CMD"], "%08x" % R.CMD_DISABLE)
+    t.block.disable()
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_frames", t.arrivals, 400000)
+    t.case.cmd("stat_poll", POLL_GAP)
+    expect(t, 1, "ACKS_UNKNOWN", 1)
+    expect(t, 2, "ACKS_UNKNOWN", 2)
+    expect(t, 3, "ACKS_UNKNOWN", 1)
+    expect(t, 4, "ACKS_UNKNOWN", 1)
+    expect(t, 4, "INFO", 2)
+
+    # these hold only while the runts sit on their boundaries
+    expect(t, 1, "RUNTS", 1)
+    expect(t, 3, "RUNTS", 0)
+    expect(t, 4, "RUNTS", 1)
+    end(t)
+
+
+def runt_after(words, idle):
+    """A runt of the first five words of a view, after ``idle`` cycles."""
+    p = Packet(words[:5], idle=idle)
+    p.ctrl, p.arg = "T", 5
+    return p
 
 
 def case_stats_reset(t):
@@ -360,9 +495,11 @@ STATS_CASES = {
     "stats_errors": case_stats_errors,
     "stats_acks": case_stats_acks,
     "stats_caps": case_stats_caps,
+    "stats_helical": case_stats_helical,
     "stats_dr12": case_stats_dr12,
     "stats_dr13": case_stats_dr13,
     "stats_dr14": case_stats_dr14,
     "stats_reset": case_stats_reset,
     "stats_saturate": case_stats_saturate,
+    "stats_edges": case_stats_edges,
 }
