@@ -10,7 +10,9 @@ PYTHON      ?= python3
 SYN_CONFIG  := $(abspath syn/config.mk)
 SYN_UNITS   := mbt_ing mbt_log mbt_red mbt_ang mbt_zrf mbt_fit mbt_mod \
                mbt_lim mbt_chk mbt_glk mbt_reg
-PNR_UNITS   ?= $(SYN_UNITS)
+# A unit past the memory of one layout run here is laid out in its parts
+SYN_PARTS   := mbt_fit_sums mbt_fit_solve mbt_fit_opp
+PNR_UNITS   ?= $(filter-out mbt_fit,$(SYN_UNITS)) $(SYN_PARTS)
 
 export TMPDIR := /tmp
 
@@ -82,7 +84,7 @@ pnr: gl-reset $(addprefix pnr-,$(PNR_UNITS)) $(if $(filter mbt_red,$(PNR_UNITS))
 
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr $*: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(filter $*,$(SYN_UNITS))" || { echo "FAIL pnr $*: not one of $(SYN_UNITS)"; exit 1; }
+	@test -n "$(filter $*,$(SYN_UNITS) $(SYN_PARTS))" || { echo "FAIL pnr $*: not one of $(SYN_UNITS) $(SYN_PARTS)"; exit 1; }
 	rm -rf $(SYN_BUILD)/pnr_$*
 	mkdir -p $(SYN_BUILD)/pnr_$*
 	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
