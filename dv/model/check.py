@@ -113,8 +113,9 @@ def check_prediction(config, new):
     for line in lines:
         print(line)
     if total:
-        print("prediction on every required ellipse %d of %d views within %.2f (%.1f %%)" % (
-            total_hits, total, pred["limit"], 100.0 * total_hits / total))
+        print("prediction on every ellipse %d of %d views within %.2f (%.1f %%)%s" % (
+            total_hits, total, pred["limit"], 100.0 * total_hits / total,
+            "" if pred["required"] is not None else ", reported only"))
 
 
 def main():
