@@ -178,6 +178,8 @@ class Top:
         self.config.update(config)
         self.config["regs"] = self.regs
         self.config["frames"] = self.frames
+        if "stats" in self.config:
+            self.config["stats"]["epochs"] = self.block.stats.export()
         with open(os.path.join(self.folder, "config.json"), "w") as f:
             json.dump(self.config, f)
 
@@ -289,7 +291,10 @@ def case_errors(t):
     t.read("EVT_STATUS", len(events))
     t.read("INT_STATUS", R.INT_EVT_PENDING, 0x3F)
     for code, seq, data in events:
-        t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
+        if seq is None:
+            t.read("EVT_HEAD", (1 << 31) | code, 0x800000FF)
+        else:
+            t.read("EVT_HEAD", (1 << 31) | (seq << 8) | code)
         t.read("EVT_DATA", data)
     t.read("EVT_HEAD", 0)
     t.finish()
@@ -1028,7 +1033,7 @@ def case_apb_map(t):
     t.write("FEATURE", 0, err=1)
     t.write("STATUS", 0, err=1)
     t.read(0x1000, 0, err=1)
-    t.read(0x0400, 0, err=1)
+    t.read(0x0448, 0, err=1)
     t.read(0x0FFC, 0, err=1)
     t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000003", 1, -1)   # two commands
     t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000008", 1, -1)   # cancel, nothing armed
@@ -1106,6 +1111,11 @@ CASES = {
     "opposite_random2": lambda t: case_opposite_random(t, 505),
     "opposite_limits": case_opposite_limits,
 }
+
+
+from stats_cases import STATS_CASES  # noqa: E402
+
+CASES.update(STATS_CASES)
 
 
 def main():
