@@ -357,10 +357,11 @@ def case_stats_edges(t):
     unknown = 40000
 
     # close at view 600: words taken 3 and 2 cycles before the close cycle,
-    # and a runt whose fact falls in the cycle before the close with the
-    # record latency of the design (first frame byte 89 cycles after the
-    # trailer, 85 in the minimum build)
-    latency = 89 if t.build_name == "default" else 85
+    # and a runt whose fact falls in the cycle before the close. The first
+    # frame byte follows the trailer by a fixed sum of unit latencies, 88
+    # cycles with the link idle and 84 in the minimum build, so this case
+    # must follow every change of a unit latency.
+    latency = 88 if t.build_name == "default" else 84
     pk = packets(words[:601]) + [runt_after(words[601], latency - 8)]
     pk[590].mark = 10
     pk[600].mark = 12
