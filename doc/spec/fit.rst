@@ -383,7 +383,6 @@ prediction is the fit alone. The correction changes neither the flags nor the
 usability of the opposite entry, so ``OPP_USED`` is set as section 10.6.6
 gives.
 
-
 10.6.8 Configuration
 ~~~~~~~~~~~~~~~~~~~~
 
