@@ -805,15 +805,26 @@ def case_prediction(t):
     1,200 views per rotation, lookahead 8, 64 channels. Each phantom must
     reach the target in the default build. The minimum build has no opposite
     view, and its figures are reported only."""
+    prediction_scans(t, 64)
+
+
+def case_prediction16(t):
+    """The same phantoms on a detector of 16 channels, where the 9-channel
+    boxcar spans more than half the field and its maximum jumps as the
+    ellipse edges cross channels. The target is required as above."""
+    prediction_scans(t, 16)
+
+
+def prediction_scans(t, nch):
     t.config["prediction"] = {"window": 600, "lookahead": 8, "limit": 0.05,
                               "required": 0.95 if t.build_name == "default" else None}
-    values = wide_limits(GEOMETRY=(1 << 16) | 64, NVIEWS=1200, LOOKAHEAD=8, MA_REF=1600,
+    values = wide_limits(GEOMETRY=(1 << 16) | nch, NVIEWS=1200, LOOKAHEAD=8, MA_REF=1600,
                          GAMMA=0x8000, P_REF=0x3000, BLEND=0x8000,
                          KV0_LIMITS=(0xFFFF << 16) | 16, FALLBACK=16, VIEW_PERIOD=20000)
     phantoms = [(ratio, centre) for ratio in PREDICTION_RATIOS for centre in PREDICTION_CENTRES]
     scans = []
     for i, (ratio, centre) in enumerate(phantoms):
-        scans.append(Scan(nch=64, nrg=1, nviews=1200,
+        scans.append(Scan(nch=nch, nrg=1, nviews=1200,
                           phantom=axis_ratio_phantom(ratio, off_centre=centre),
                           seed=40 + i, angle_start=i * 77777))
     start_with_weight(t, values, scans[0], 0x8000)
@@ -1106,6 +1117,7 @@ CASES = {
     "random2": lambda t: case_random_regs(t, 202),
     "random3": lambda t: case_random_regs(t, 303),
     "prediction": case_prediction,
+    "prediction16": case_prediction16,
     "dr11_opposite": case_dr11_opposite,
     "opposite_random1": lambda t: case_opposite_random(t, 404),
     "opposite_random2": lambda t: case_opposite_random(t, 505),
