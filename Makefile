@@ -13,6 +13,13 @@ JOBS         ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
+# ccache, where present, lets the testbenches share the compiled Verilator
+# runtime. A cache folder given by the caller is kept.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE   := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 # ----------------------------------------------------------------------------
 # Builds
 # ----------------------------------------------------------------------------
@@ -22,13 +29,25 @@ MIN_PARAMS  := ORGAN_WINDOW_ON=0 ZREF_ON=0 OPPOSITE_ON=0 BEAM_HARDENING_ON=0 REA
 VL_MIN      := $(addprefix -G,$(MIN_PARAMS))
 
 # Simulation flags shared by every Verilator testbench. Testbench code is not
-# linted here; make lint covers the RTL.
-VL_SIM      := --binary --timing --assert --x-assign unique --x-initial unique \
-               -Wno-fatal -Wno-lint -Wno-style -Irtl/include -j 2
-VL_RUN      := +verilator+rand+reset+2
-
+# linted here; make lint covers the RTL. With COVERAGE=1 every simulator is
+# built with line and cover-point coverage and every test writes its data
+# file, so make coverage reports on the run of make test and builds nothing.
+COVERAGE    ?= 1
 RUN_TEST    := dv/scripts/run_test.sh
 RESULTS     := $(BUILD)/results
+COV_DATA    := $(BUILD)/cov/data
+
+# Each test names its data file after itself. The rules expand VL_RUN either
+# in the recipe, where $@ is the test target, or in $(call) before $(eval),
+# where $@ is still empty. The second case emits a reference to $@ that the
+# recipe expands later.
+COV_FILE     = $(if $@,$(@:test-%=%),$$(@:test-%=%)).dat
+
+VL_SIM      := --binary --timing --assert --x-assign unique --x-initial unique \
+               -Wno-fatal -Wno-lint -Wno-style -Irtl/include -j 2 \
+               $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+VL_RUN       = +verilator+rand+reset+2 \
+               $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(COV_FILE))
 
 TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk))
@@ -66,10 +85,13 @@ lint:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+# The summary is kept for make coverage, which merges the data of the tests
+# that passed.
 test:
-	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@rm -rf $(RESULTS) $(COV_DATA) && mkdir -p $(RESULTS) $(COV_DATA)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)) || true
-	@$(PYTHON) dv/scripts/summarize.py $(RESULTS) dv/known_issues.txt $(TESTS)
+	@$(PYTHON) dv/scripts/summarize.py $(RESULTS) dv/known_issues.txt $(TESTS) \
+	    > $(BUILD)/summary.txt; rc=$$?; cat $(BUILD)/summary.txt; exit $$rc
 
 # ----------------------------------------------------------------------------
 # Elaboration check

@@ -6,14 +6,23 @@
                  [--jobs N] [--build DIR] [--timeout SECONDS]
 
 Every row is applied to its own copy of the repository under the build
-folder and run against the test it names. A killed mutant passes, and so
-does a survivor that the eqy proof of its id in equivalence/ shows to be
-equivalent. Any other survivor fails unless it is waived. A mutant that
-does not build, has lost its line, times out or ends without a verdict
-fails as well."""
+folder and run against the test it names, built without coverage. A killed
+mutant passes, and so does a survivor that the eqy proof of its id in
+equivalence/ shows to be equivalent. Any other survivor fails unless it is
+waived. A mutant that does not build, has lost its line, times out or ends
+without a verdict fails as well.
+
+A passing eqy proof leaves a record of the SHA-256 of every file it read
+(its configuration, and the design and include files of both sides) in
+the build folder, and with --record also in equivalence/ID.proof. A row
+whose committed record matches the hashes of its files exactly is reported
+as equivalent without building or running anything, and the report says
+that the result was reused. Any changed, added or missing file makes the
+record void, and the row is run and proved again."""
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import pathlib
 import re
@@ -120,7 +129,7 @@ def environment(build):
 def run_make(folder, test, timeout, build):
     """Builds and runs one test in a copy. Returns (outcome, detail)."""
     command = ["make", "--no-print-directory", "-C", str(folder), "BUILD=build",
-               f"TEST_TIMEOUT={timeout}", f"test-{test}"]
+               "COVERAGE=0", f"TEST_TIMEOUT={timeout}", f"test-{test}"]
     log = folder / "make.log"
     with log.open("w") as out:
         process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT,
@@ -162,19 +171,85 @@ def baseline(test, args):
 
 
 def mutant(row, bases, args):
-    base_outcome, base_detail = bases[row[6]].result()
-    if base_outcome != "survived":
-        return "error", f"test {row[6]} fails on the design itself: {base_detail}"
     folder = args.build / row[0]
     make_copy(folder)
     try:
         note = apply(folder, row)
     except LookupError as gone:
         return "line-gone", str(gone)
+    reused = reuse(row, folder)
+    if reused:
+        return "equivalent", reused + note
+    base_outcome, base_detail = bases[row[6]].result()
+    if base_outcome != "survived":
+        return "error", f"test {row[6]} fails on the design itself: {base_detail}"
     outcome, detail = run_make(folder, row[6], args.timeout, args.build)
     if outcome == "survived" and (EQUIVALENCE / f"{row[0]}.eqy").exists():
         outcome, detail = prove(row, folder, args)
     return outcome, detail + note
+
+
+# ----------------------------------------------------------------------------
+# Equivalence records
+# ----------------------------------------------------------------------------
+READ_LINE = re.compile(r"^\s*read_verilog\b(.*)$")
+
+
+def proof_inputs(row, folder):
+    """Lists (side, path, file) for every file the eqy proof of a row reads."""
+    config = EQUIVALENCE / f"{row[0]}.eqy"
+    inputs = [("config", f"{row[0]}.eqy", config)]
+    section = None
+    for line in config.read_text().splitlines():
+        head = re.match(r"^\[(\w+)", line)
+        if head:
+            section = head.group(1)
+            continue
+        match = READ_LINE.match(line)
+        if section not in ("gold", "gate") or not match:
+            continue
+        base = ROOT if section == "gold" else folder
+        for word in match.group(1).split():
+            if word.startswith("-I"):
+                include = word[2:].split("/", 1)[1]
+                for path in sorted((base / include).glob("*.vh")):
+                    inputs.append((section, str(path.relative_to(base)), path))
+            elif not word.startswith("-"):
+                path = word.split("/", 1)[1]
+                inputs.append((section, path, base / path))
+    return inputs
+
+
+def digest(inputs):
+    lines = []
+    for side, path, file in inputs:
+        if not file.exists():
+            return None
+        lines.append(f"{hashlib.sha256(file.read_bytes()).hexdigest()}  {side} {path}")
+    return lines
+
+
+def reuse(row, folder):
+    """Returns a note when the committed record of a row still holds."""
+    record = EQUIVALENCE / f"{row[0]}.proof"
+    if not record.exists() or not (EQUIVALENCE / f"{row[0]}.eqy").exists():
+        return ""
+    kept = [l for l in record.read_text().splitlines() if l and not l.startswith("#")]
+    now = digest(proof_inputs(row, folder))
+    if now is None or kept != ["eqy PASS"] + now:
+        return ""
+    return f"eqy result reused from {row[0]}.proof, the hashes of its {len(now)} files are unchanged"
+
+
+def write_record(row, folder, args):
+    lines = digest(proof_inputs(row, folder))
+    if lines is None:
+        return
+    text = (f"# {row[0]}.proof : eqy result of {row[0]}, valid while every hash matches\n"
+            + "\n".join(["eqy PASS"] + lines) + "\n")
+    (folder / f"{row[0]}.proof").write_text(text)
+    if args.record:
+        (EQUIVALENCE / f"{row[0]}.proof").write_text(text)
 
 
 def prove(row, folder, args):
@@ -194,6 +269,7 @@ def prove(row, folder, args):
         return "time-out", f"eqy ran past {2 * args.timeout} s"
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        write_record(row, folder, args)
         return "equivalent", f"test passed, eqy proves {row[0]}.eqy"
     return "survived", f"test passed and eqy fails on {row[0]}.eqy"
 
@@ -206,6 +282,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--record", action="store_true",
+                        help="write the record of every passing eqy proof to equivalence/")
     args = parser.parse_args()
     args.build = pathlib.Path(args.build).resolve()
 
@@ -220,6 +298,8 @@ def main():
         failed += 1
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        # A test whose rows all reuse an equivalence record is still run once,
+        # so that a broken test cannot hide behind a record.
         tests = sorted({row[6] for row in rows})
         bases = {test: pool.submit(baseline, test, args) for test in tests}
         jobs = [(row, pool.submit(mutant, row, bases, args)) for row in rows]
