@@ -3,10 +3,16 @@
 # draw.py : draws mutant lines and faults for units
 # ============================================================================
 """Usage: draw.py [--list] UNIT...
+       draw.py --files FILE... [--control N] [--datapath N] UNIT
 
 Appends the rows of each named unit to dv/mutants/mutants.tsv. Nothing is
 applied to the design. A unit that already has rows gets none added.
---list prints the candidate lines of the units and their class instead."""
+--list prints the candidate lines of the units and their class instead.
+
+With --files, rows are drawn for logic that a unit gained after its first
+draw: N control and N datapath lines from the named files only, each file
+of the unit's list, with a seed of its own. Lines that already have a row
+are not drawn again."""
 
 import argparse
 import pathlib
@@ -64,6 +70,7 @@ TEST_RULES = {
     ],
     "zrf": [(r"", r"", None, "zrf_unit")],
     "fit": [
+        (r"mbt_fit_opp", r"", None, "fit_correct"),
         (r"", r"opp", None, "fit_opposite"),
         (r"mbt_fit_sums", r"", None, "fit_sums"),
         (r"", r"", None, "fit_lstsq"),
@@ -77,6 +84,7 @@ TEST_RULES = {
         (r"", r"", None, "lim_random"),
     ],
     "chk": [
+        (r"mbt_chk_bound", r"", None, "chk_bound"),
         (r"", r"watchdog|timeout|period|angle", None, "chk_watchdog"),
         (r"", r"", None, "chk_safe"),
     ],
@@ -87,6 +95,7 @@ TEST_RULES = {
         (r"", r"", None, "glk_backpressure"),
     ],
     "reg": [
+        (r"mbt_reg_stats", r"", None, "reg_stats"),
         (r"mbt_reg_evt", r"", None, "reg_events"),
         (r"mbt_reg_(valid|mul|div)", r"", None, "reg_valid"),
         (r"mbt_reg_ctl", r"", None, "reg_commit"),
@@ -432,21 +441,29 @@ def read_rows():
     return rows
 
 
-def draw(unit, rows):
-    if any(r[1] == unit for r in rows):
+def draw(unit, rows, files=None, shares=None):
+    if files is None and any(r[1] == unit for r in rows):
         print(f"{unit}: already drawn, nothing added")
         return []
+    listed = unit_files(unit)
+    for file in files or []:
+        if file not in listed:
+            sys.exit(f"{unit}: {file} is not in rtl/{unit}/files.f")
+    taken = {(r[2], r[7]) for r in rows}
     pools = {"control": [], "datapath": []}
     details = {}
-    for file in unit_files(unit):
+    for file in files or listed:
         for number, line, cls, faults in scan(ROOT / file):
+            if (file, line.strip()) in taken:
+                continue
             key = f"{file}:{number}"
             pools[cls].append(key)
             details[key] = (line, faults)
 
+    seed = f"{SEED}-{unit}" + ("".join(f"-{f}" for f in files) if files else "")
     picked = []
-    for cls, count in zip(("control", "datapath"), SHARES[unit]):
-        order = shuffled(sorted(pools[cls]), f"{SEED}-{unit}-{cls}")
+    for cls, count in zip(("control", "datapath"), shares or SHARES[unit]):
+        order = shuffled(sorted(pools[cls]), f"{seed}-{cls}")
         if len(order) < count:
             sys.exit(f"{unit}: only {len(order)} {cls} lines")
         picked += [(key, cls) for key in order[:count]]
@@ -471,10 +488,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="+")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--files", nargs="+")
+    parser.add_argument("--control", type=int, default=0)
+    parser.add_argument("--datapath", type=int, default=0)
     args = parser.parse_args()
     for unit in args.units:
         if unit not in SHARES:
             sys.exit(f"unknown unit {unit}")
+    if args.files and len(args.units) != 1:
+        sys.exit("--files takes exactly one unit")
 
     if args.list:
         for unit in args.units:
@@ -486,7 +508,9 @@ def main():
 
     rows = read_rows()
     added = []
-    for unit in args.units:
+    if args.files:
+        added = draw(args.units[0], rows, args.files, (args.control, args.datapath))
+    for unit in [] if args.files else args.units:
         added += draw(unit, rows + added)
     if not added:
         return 0
