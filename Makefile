@@ -49,6 +49,13 @@ VL_SIM      := --binary --timing --assert --x-assign unique --x-initial unique \
 VL_RUN       = +verilator+rand+reset+2 \
                $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(COV_FILE))
 
+# Every target depends on a record of the simulator flags, which is
+# rewritten only when they change, so that a change of COVERAGE rebuilds
+# every simulator instead of reusing one built the other way.
+VL_FLAGS    := $(BUILD)/simulator_flags.txt
+$(shell mkdir -p $(BUILD) && { echo '$(VL_SIM)' | cmp -s - $(VL_FLAGS) || echo '$(VL_SIM)' > $(VL_FLAGS); })
+.EXTRA_PREREQS := $(VL_FLAGS)
+
 TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include dv/top/tests.mk
