@@ -2060,6 +2060,8 @@ module tb_reg;
   int                 s_closes_checked;
   int                 s_partials;
   int                 s_reads_at_close;
+  longint             s_prev_close;
+  longint             s_close_gap;
 
   function automatic stat_set_t stat_cleared();
     stat_set_t z;
@@ -2123,6 +2125,8 @@ module tb_reg;
     s_closes = 0;
     s_closes_checked = 0;
     s_partials = 0;
+    s_prev_close = -1_000_000;
+    s_close_gap = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -2156,6 +2160,8 @@ module tb_reg;
         s_rotations++;
         s_close_data.push_back({close_partial, s_live.head, 30'(s_rotations)});
         s_closes++;
+        s_close_gap = s_edge - s_prev_close;
+        s_prev_close = s_edge;
         if (close_partial) s_partials++;
         s_live = stat_cleared();
       end
@@ -2437,6 +2443,69 @@ module tb_reg;
     idle(8);
   endtask
 
+  // A rotation start as the last record of a scan closes the full rotation,
+  // and the disable then closes the one-record rotation it opened, 15 cycles
+  // later. A close with the event FIFO full drops only its event.
+  task automatic test_stats_pair();
+    bit passed;
+    logic [31:0] drops_before;
+    logic [31:0] r;
+    int closes;
+
+    baseline();
+    load_set();
+    wr(A_INT_ENABLE, 32'h40);
+    do_enable("pair enable", passed);
+    check(passed, "pair enable passed");
+    facts_on = 1'b0;
+    send_rotation(6, 1'b1);
+    closes = s_closes;
+    fork
+      send_record(1'b1, 16'd1234, 0);
+      begin
+        @(negedge clk);
+        disable_block();
+      end
+    join
+    idle(40);
+    check(s_closes == closes + 2, $sformatf("two closes, seen %0d", s_closes - closes));
+    check(s_partials == 1, "second close is partial");
+    check(s_close_gap == 15, $sformatf("closes %0d cycles apart", s_close_gap));
+    check_snapshot("one-record partial rotation");
+    check_close_events("close pair");
+
+    // close while the event FIFO is full
+    idle(200);
+    do_enable("pair enable again", passed);
+    check(passed, "pair enable again passed");
+    send_rotation(4, 1'b1);
+    for (int k = 0; k < 40; k++) begin
+      @(negedge clk);
+      src_valid[1] = 1'b1;
+      src_code[1]  = 8'h21;
+      src_seq[1]   = 16'(k);
+      src_data[1]  = 32'(k);
+    end
+    @(negedge clk);
+    src_valid[1] = 1'b0;
+    idle(4);
+    rd(A_EVT_DROPS, drops_before);
+    closes = s_closes;
+    send_record(1'b1, 16'd777, 8);
+    check(s_closes == closes + 1, "close with the FIFO full");
+    rd(A_EVT_DROPS, r);
+    check(r == drops_before + 1, $sformatf("EVT_DROPS %0d after the close, expected %0d", r,
+                                           drops_before + 1));
+    rd(A_INT_STATUS, r);
+    check(r[INT_ROT_CLOSE] && r[INT_EVT_OVERFLOW], "ROT_CLOSE and EVT_OVERFLOW set");
+    check_snapshot("close with the FIFO full");
+    // the dropped close event is not expected in the FIFO
+    if (s_close_data.size() != 0) void'(s_close_data.pop_back());
+    check_close_events("FIFO full at the close");
+    facts_on = 1'b0;
+    idle(8);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2465,6 +2534,7 @@ module tb_reg;
       "commit": test_commit();
       "events": test_events();
       "stats": test_stats();
+      "stats_pair": test_stats_pair();
       default: begin
         $display("FAIL unknown test %s", test_name);
         errors++;
