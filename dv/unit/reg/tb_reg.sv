@@ -2502,6 +2502,27 @@ module tb_reg;
     // the dropped close event is not expected in the FIFO
     if (s_close_data.size() != 0) void'(s_close_data.pop_back());
     check_close_events("FIFO full at the close");
+
+    // reset one cycle after a record reaches the link, in mid-rotation
+    send_rotation(3, 1'b0);
+    fork
+      send_record(1'b0, 16'd500, 6);
+      begin
+        @(negedge clk);
+        reset_dut();
+      end
+    join
+    check_snapshot("after a reset in mid-rotation");
+    rd(A_INT_STATUS, r);
+    check(!r[INT_ROT_CLOSE], "ROT_CLOSE clear after reset");
+    baseline();
+    load_set();
+    do_enable("pair enable after reset", passed);
+    check(passed, "pair enable after reset passed");
+    send_rotation(4, 1'b0);
+    send_rotation(3, 1'b1);
+    check_snapshot("head rotation after reset");
+    check_close_events("head rotation after reset");
     facts_on = 1'b0;
     idle(8);
   endtask
