@@ -2527,6 +2527,55 @@ module tb_reg;
     idle(8);
   endtask
 
+  // The unit sources keep their contract (one event per cycle, four in 21
+  // cycles each) and take every FIFO move from the cycle after a full close
+  // to the partial close 15 cycles later. The FIFO never fills, so both close
+  // events must reach it.
+  task automatic test_stats_slot();
+    bit passed;
+    logic [31:0] r;
+    int closes;
+
+    baseline();
+    load_set();
+    do_enable("slot enable", passed);
+    check(passed, "slot enable passed");
+    facts_on = 1'b0;
+    send_rotation(6, 1'b1);
+    drain_events();
+    check_close_events("before the close pair");
+    closes = s_closes;
+    fork
+      send_record(1'b1, 16'd1234, 0);
+      begin
+        @(negedge clk);
+        for (int i = 0; i < 16; i++) begin
+          @(negedge clk);
+          src_valid = 4'h0;
+          src_valid[i%4] = 1'b1;
+          src_code[i%4]  = 8'h21 + 8'(i % 4);
+          src_seq[i%4]   = 16'(i);
+          src_data[i%4]  = 32'(i);
+        end
+        @(negedge clk);
+        src_valid = 4'h0;
+      end
+      begin
+        @(negedge clk);
+        disable_block();
+      end
+    join
+    idle(40);
+    check(s_closes == closes + 2 && s_partials == 1 && s_close_gap == 15,
+          "full close and partial close 15 cycles apart");
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] <= 6'd20, $sformatf("FIFO holds %0d events, never full", r[5:0]));
+    rd(A_EVT_DROPS, r);
+    check(r == 32'd0, $sformatf("EVT_DROPS %0d with the FIFO never full", r));
+    check_close_events("close pair behind unit events");
+    idle(8);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2556,6 +2605,7 @@ module tb_reg;
       "events": test_events();
       "stats": test_stats();
       "stats_pair": test_stats_pair();
+      "stats_slot": test_stats_slot();
       default: begin
         $display("FAIL unknown test %s", test_name);
         errors++;
