@@ -53,7 +53,7 @@ VL_RUN       = +verilator+rand+reset+2 \
 # rewritten only when they change, so that a change of COVERAGE rebuilds
 # every simulator instead of reusing one built the other way.
 VL_FLAGS    := $(BUILD)/simulator_flags.txt
-$(shell mkdir -p $(BUILD) && { echo '$(VL_SIM)' | cmp -s - $(VL_FLAGS) || echo '$(VL_SIM)' > $(VL_FLAGS); })
+$(shell mkdir -p $(BUILD) $(COV_DATA) && { echo '$(VL_SIM)' | cmp -s - $(VL_FLAGS) || echo '$(VL_SIM)' > $(VL_FLAGS); })
 .EXTRA_PREREQS := $(VL_FLAGS)
 
 TESTS :=

@@ -251,8 +251,10 @@ module mbt_fit (
     end
   end
 
-  always @(posedge clk) begin
-    if (mbt_fit_sum_valid) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_fit_window_ok <= 1'b0;
+    end else if (mbt_fit_sum_valid) begin
       mbt_fit_window_ok <= mbt_fit_sum_full && mbt_fit_half_valid;
     end
   end
@@ -342,8 +344,14 @@ module mbt_fit (
     end
   end
 
-  always @(posedge clk) begin
-    if (mbt_fit_solve_valid) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_fit_fit_ok_b1   <= 1'b0;
+      mbt_fit_opp_ok_b1   <= 1'b0;
+      mbt_fit_p_fit_b1    <= {MBT_P_W{1'b0}};
+      mbt_fit_p_opp_b1    <= {MBT_P_W{1'b0}};
+      mbt_fit_weighted_b1 <= {(2 * MBT_P_W + 2) {1'b0}};
+    end else if (mbt_fit_solve_valid) begin
       mbt_fit_fit_ok_b1   <= mbt_fit_head_window_ok && mbt_fit_solve_det_ok;
       mbt_fit_opp_ok_b1   <= mbt_fit_head_opp_ok;
       mbt_fit_p_fit_b1    <= mbt_fit_solve_p;

@@ -73,31 +73,44 @@ module mbt_fit_opp (
   reg        [  MBT_P_W-1:0] mbt_fit_p2;
   reg                        mbt_fit_p2_ok;
 
-  always @(posedge clk) begin
-    if (mbt_fit_in_valid) begin
-      mbt_fit_p0     <= mbt_fit_in_metric;
-      mbt_fit_p0_ok  <= !mbt_fit_in_pred_only;
-      mbt_fit_weight <= mbt_fit_in_weight;
-    end
-    if (mbt_fit_rd_leave) begin
-      mbt_fit_odd_new <= $signed({1'b0, mbt_fit_p0}) - $signed({1'b0, mbt_fit_ring_p});
-      mbt_fit_p1_ok   <= mbt_fit_ring_ok;
-    end
-    if (mbt_fit_rd_opp) begin
-      mbt_fit_popp    <= mbt_fit_ring_p;
-      mbt_fit_popp_ok <= mbt_fit_opp_allowed && mbt_fit_ring_ok;
-      mbt_fit_corr_ok <= mbt_fit_corr_allowed;
-    end
-    if (mbt_fit_rd_recent) begin
-      mbt_fit_p2    <= mbt_fit_ring_p;
-      mbt_fit_p2_ok <= mbt_fit_ring_ok;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_fit_p0      <= {MBT_P_W{1'b0}};
+      mbt_fit_p0_ok   <= 1'b0;
+      mbt_fit_weight  <= {MBT_Q15_W{1'b0}};
+      mbt_fit_odd_new <= {ODD_W{1'b0}};
+      mbt_fit_p1_ok   <= 1'b0;
+      mbt_fit_popp    <= {MBT_P_W{1'b0}};
+      mbt_fit_popp_ok <= 1'b0;
+      mbt_fit_corr_ok <= 1'b0;
+      mbt_fit_p2      <= {MBT_P_W{1'b0}};
+      mbt_fit_p2_ok   <= 1'b0;
+    end else begin
+      if (mbt_fit_in_valid) begin
+        mbt_fit_p0     <= mbt_fit_in_metric;
+        mbt_fit_p0_ok  <= !mbt_fit_in_pred_only;
+        mbt_fit_weight <= mbt_fit_in_weight;
+      end
+      if (mbt_fit_rd_leave) begin
+        mbt_fit_odd_new <= $signed({1'b0, mbt_fit_p0}) - $signed({1'b0, mbt_fit_ring_p});
+        mbt_fit_p1_ok   <= mbt_fit_ring_ok;
+      end
+      if (mbt_fit_rd_opp) begin
+        mbt_fit_popp    <= mbt_fit_ring_p;
+        mbt_fit_popp_ok <= mbt_fit_opp_allowed && mbt_fit_ring_ok;
+        mbt_fit_corr_ok <= mbt_fit_corr_allowed;
+      end
+      if (mbt_fit_rd_recent) begin
+        mbt_fit_p2    <= mbt_fit_ring_p;
+        mbt_fit_p2_ok <= mbt_fit_ring_ok;
+      end
     end
   end
 
   // ==========================================================================
   // Extrapolated odd part
   // ==========================================================================
-  wire signed [  ODD_W-1:0] mbt_fit_odd_old;
+  wire signed [ODD_W-1:0] mbt_fit_odd_old;
   wire signed [ODD_W+1:0] mbt_fit_extra;
   wire                    mbt_fit_apply;
 
@@ -109,12 +122,16 @@ module mbt_fit_opp (
 
   // A correction that does not apply is carried as zero, so the weighted
   // term and the sum below leave the plain opposite entry.
-  reg signed [EXT_W-1:0] mbt_fit_extra_s6;
-  reg                    mbt_fit_popp_ok_s6;
+  reg signed [  EXT_W-1:0] mbt_fit_extra_s6;
+  reg                      mbt_fit_popp_ok_s6;
   reg        [MBT_P_W-1:0] mbt_fit_popp_s6;
 
-  always @(posedge clk) begin
-    if (mbt_fit_rd_older) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_fit_extra_s6   <= {EXT_W{1'b0}};
+      mbt_fit_popp_ok_s6 <= 1'b0;
+      mbt_fit_popp_s6    <= {MBT_P_W{1'b0}};
+    end else if (mbt_fit_rd_older) begin
       if (!mbt_fit_apply) begin
         mbt_fit_extra_s6 <= {EXT_W{1'b0}};
       end else if (mbt_fit_extra < -(1 <<< (EXT_W - 1))) begin
@@ -150,8 +167,12 @@ module mbt_fit_opp (
     end
   end
 
-  always @(posedge clk) begin
-    if (mbt_fit_valid_s6) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_fit_weighted_s7 <= {PROD_W{1'b0}};
+      mbt_fit_popp_ok_s7  <= 1'b0;
+      mbt_fit_popp_s7     <= {MBT_P_W{1'b0}};
+    end else if (mbt_fit_valid_s6) begin
       mbt_fit_weighted_s7 <= $signed({1'b0, mbt_fit_weight}) * mbt_fit_extra_s6;
       mbt_fit_popp_ok_s7  <= mbt_fit_popp_ok_s6;
       mbt_fit_popp_s7     <= mbt_fit_popp_s6;
@@ -165,8 +186,9 @@ module mbt_fit_opp (
   wire signed [EXT_W:0] mbt_fit_corr_sum;
 
   assign mbt_fit_corr_round = (mbt_fit_weighted_s7 + (1 <<< 14)) >>> 15;
-  assign mbt_fit_corr_sum = $signed({{(EXT_W + 1 - MBT_P_W) {1'b0}}, mbt_fit_popp_s7}) +
-      {mbt_fit_corr_round[EXT_W-1], mbt_fit_corr_round[EXT_W-1:0]};
+  assign mbt_fit_corr_sum = $signed(
+      {{(EXT_W + 1 - MBT_P_W) {1'b0}}, mbt_fit_popp_s7}
+  ) + {mbt_fit_corr_round[EXT_W-1], mbt_fit_corr_round[EXT_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,7 +198,9 @@ module mbt_fit_opp (
       mbt_fit_opp_ok <= mbt_fit_popp_ok_s7;
       if (mbt_fit_corr_sum < 0) begin
         mbt_fit_opp_metric <= {MBT_P_W{1'b0}};
-      end else if (mbt_fit_corr_sum > $signed({{(EXT_W + 1 - MBT_P_W) {1'b0}}, {MBT_P_W{1'b1}}})) begin
+      end else if (mbt_fit_corr_sum > $signed(
+              {{(EXT_W + 1 - MBT_P_W) {1'b0}}, {MBT_P_W{1'b1}}}
+          )) begin
         mbt_fit_opp_metric <= {MBT_P_W{1'b1}};
       end else begin
         mbt_fit_opp_metric <= mbt_fit_corr_sum[MBT_P_W-1:0];

@@ -157,8 +157,21 @@ module mbt_fit_sums (
     end
   end
 
-  always @(posedge clk) begin
-    if (mbt_fit_in_valid) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_fit_addr_new_s1     <= {RING_AW{1'b0}};
+      mbt_fit_addr_leave_s1   <= {RING_AW{1'b0}};
+      mbt_fit_addr_opp_s1     <= {RING_AW{1'b0}};
+      mbt_fit_addr_recent_s1  <= {RING_AW{1'b0}};
+      mbt_fit_addr_older_s1   <= {RING_AW{1'b0}};
+      mbt_fit_angle_s1        <= {MBT_ANGLE_W{1'b0}};
+      mbt_fit_metric_s1       <= {MBT_P_W{1'b0}};
+      mbt_fit_entry_ok_s1     <= 1'b0;
+      mbt_fit_active_s1       <= 1'b0;
+      mbt_fit_full_s1         <= 1'b0;
+      mbt_fit_opp_allowed_s1  <= 1'b0;
+      mbt_fit_corr_allowed_s1 <= 1'b0;
+    end else if (mbt_fit_in_valid) begin
       mbt_fit_addr_new_s1    <= mbt_fit_seq_addr;
       mbt_fit_addr_leave_s1  <= mbt_fit_seq_addr - mbt_fit_window_addr;
       mbt_fit_addr_opp_s1    <= mbt_fit_seq_addr + mbt_fit_lookahead_addr - mbt_fit_window_addr;
