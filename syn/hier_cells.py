@@ -56,16 +56,25 @@ def parse(path):
     return modules
 
 
-def short_name(name):
+def split_name(name):
     # The slang front end names each elaborated module <module>$<instance
     # path>; other front ends use $paramod$<hash>\<module>
     name = name.lstrip("\\")
     if name.startswith("$paramod"):
         parts = [part for part in name.split("\\") if part]
-        return parts[1] if len(parts) > 1 else name
+        return (parts[1] if len(parts) > 1 else name), ""
     module, _, path = name.partition("$")
-    if path:
-        return f"{path.split('.')[-1]} ({module})"
+    return module, path
+
+
+def short_name(name, parent):
+    module, path = split_name(name)
+    parent_module, parent_path = split_name(parent) if parent else ("", "")
+    parent_path = parent_path or parent_module
+    if path and parent_path and path.startswith(parent_path + "."):
+        return f"{path[len(parent_path) + 1:]} ({module})"
+    if path and parent:
+        return f"{path} ({module})"
     return module
 
 
@@ -101,15 +110,15 @@ def main():
 
     rows = []
 
-    def walk(name, depth, count):
+    def walk(name, depth, count, parent=None):
         module = modules[name]
         children = [(lookup[cell_type.lstrip("\\")], number)
                     for cell_type, number in module["types"].items()
                     if cell_type.lstrip("\\") in lookup]
         own = module["total"] - sum(number for _, number in children)
-        rows.append(("  " * depth + short_name(name), count, flat_cells(name), own))
+        rows.append(("  " * depth + short_name(name, parent), count, flat_cells(name), own))
         for child, number in sorted(children, key=lambda item: -flat_cells(item[0]) * item[1]):
-            walk(child, depth + 1, number)
+            walk(child, depth + 1, number, name)
 
     walk(lookup[top], 0, 1)
     print(LINE_FORMAT.format("Instance (module)", "Count", "Cells", "Own"))
