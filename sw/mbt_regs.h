@@ -280,43 +280,57 @@
 /* ----------------------------------------------------------------------------
  * Statistics snapshot
  * ---------------------------------------------------------------------------- */
-/* Every register except ROTATIONS, INFO and the 32-bit sums holds two 16-bit
- * counters, the first named field in bits 15:0 and the second in bits 31:16. */
 #define MBT_STAT_INFO_HEAD         (1u << 0)
 #define MBT_STAT_INFO_TAIL         (1u << 1)
-#define MBT_STAT_LO_SHIFT          0u
-#define MBT_STAT_LO_MASK           0x0000FFFFu
-#define MBT_STAT_HI_SHIFT          16u
-#define MBT_STAT_HI_MASK           0xFFFF0000u
-#define MBT_STAT_LO(v)             ((unsigned)(v) & MBT_STAT_LO_MASK)
-#define MBT_STAT_HI(v)             (((unsigned)(v) & MBT_STAT_HI_MASK) >> MBT_STAT_HI_SHIFT)
 #define MBT_STAT_COUNT_MAX         0xFFFFu
 #define MBT_STAT_SUM_MAX           0xFFFFFFFFu
 
-/* field positions: register, then LO or HI */
-#define MBT_STAT_VIEWS_VIEWS       MBT_STAT_LO_SHIFT
-#define MBT_STAT_VIEWS_CRC_BAD     MBT_STAT_HI_SHIFT
-#define MBT_STAT_ERRORS_FRAME_ERR  MBT_STAT_LO_SHIFT
-#define MBT_STAT_ERRORS_RUNTS      MBT_STAT_HI_SHIFT
-#define MBT_STAT_FRAMES_NEW        MBT_STAT_LO_SHIFT
-#define MBT_STAT_FRAMES_RESENDS    MBT_STAT_HI_SHIFT
-#define MBT_STAT_ACKS_LATE         MBT_STAT_LO_SHIFT
-#define MBT_STAT_ACKS_UNKNOWN      MBT_STAT_HI_SHIFT
-#define MBT_STAT_MONITOR_RB_MISMATCH  MBT_STAT_LO_SHIFT
-#define MBT_STAT_MONITOR_SAFE_ENTRIES MBT_STAT_HI_SHIFT
-#define MBT_STAT_PRED_PRED_ONLY    MBT_STAT_LO_SHIFT
-#define MBT_STAT_PRED_REF_ONLY     MBT_STAT_HI_SHIFT
-#define MBT_STAT_USED_OPP          MBT_STAT_LO_SHIFT
-#define MBT_STAT_USED_FIT          MBT_STAT_HI_SHIFT
-#define MBT_STAT_CUTS_CAP_CUTS     MBT_STAT_LO_SHIFT
-#define MBT_STAT_CUTS_BOUND_MAX    MBT_STAT_HI_SHIFT
-#define MBT_STAT_BOUND_PH_POWER    MBT_STAT_LO_SHIFT
-#define MBT_STAT_BOUND_PH_HEAT     MBT_STAT_HI_SHIFT
-#define MBT_STAT_BOUND_BF_BUDGET   MBT_STAT_LO_SHIFT
-#define MBT_STAT_BOUND_BF_FLOOR    MBT_STAT_HI_SHIFT
-#define MBT_STAT_MA_RANGE_MIN      MBT_STAT_LO_SHIFT
-#define MBT_STAT_MA_RANGE_MAX      MBT_STAT_HI_SHIFT
-#define MBT_STAT_METRIC_MAX_MASK   0x0000FFFFu
+/* 16-bit fields */
+#define MBT_STAT_VIEWS_VIEWS_SHIFT              0u
+#define MBT_STAT_VIEWS_VIEWS_MASK               0x0000FFFFu
+#define MBT_STAT_VIEWS_CRC_BAD_SHIFT            16u
+#define MBT_STAT_VIEWS_CRC_BAD_MASK             0xFFFF0000u
+#define MBT_STAT_ERRORS_FRAME_ERR_SHIFT         0u
+#define MBT_STAT_ERRORS_FRAME_ERR_MASK          0x0000FFFFu
+#define MBT_STAT_ERRORS_RUNTS_SHIFT             16u
+#define MBT_STAT_ERRORS_RUNTS_MASK              0xFFFF0000u
+#define MBT_STAT_FRAMES_NEW_SHIFT               0u
+#define MBT_STAT_FRAMES_NEW_MASK                0x0000FFFFu
+#define MBT_STAT_FRAMES_RESENDS_SHIFT           16u
+#define MBT_STAT_FRAMES_RESENDS_MASK            0xFFFF0000u
+#define MBT_STAT_ACKS_LATE_SHIFT                0u
+#define MBT_STAT_ACKS_LATE_MASK                 0x0000FFFFu
+#define MBT_STAT_ACKS_UNKNOWN_SHIFT             16u
+#define MBT_STAT_ACKS_UNKNOWN_MASK              0xFFFF0000u
+#define MBT_STAT_MONITOR_RB_MISMATCH_SHIFT      0u
+#define MBT_STAT_MONITOR_RB_MISMATCH_MASK       0x0000FFFFu
+#define MBT_STAT_MONITOR_SAFE_ENTRIES_SHIFT     16u
+#define MBT_STAT_MONITOR_SAFE_ENTRIES_MASK      0xFFFF0000u
+#define MBT_STAT_PRED_PRED_ONLY_SHIFT           0u
+#define MBT_STAT_PRED_PRED_ONLY_MASK            0x0000FFFFu
+#define MBT_STAT_PRED_REF_ONLY_SHIFT            16u
+#define MBT_STAT_PRED_REF_ONLY_MASK             0xFFFF0000u
+#define MBT_STAT_USED_OPP_SHIFT                 0u
+#define MBT_STAT_USED_OPP_MASK                  0x0000FFFFu
+#define MBT_STAT_USED_FIT_SHIFT                 16u
+#define MBT_STAT_USED_FIT_MASK                  0xFFFF0000u
+#define MBT_STAT_CUTS_CAP_CUTS_SHIFT            0u
+#define MBT_STAT_CUTS_CAP_CUTS_MASK             0x0000FFFFu
+#define MBT_STAT_CUTS_BOUND_MAX_SHIFT           16u
+#define MBT_STAT_CUTS_BOUND_MAX_MASK            0xFFFF0000u
+#define MBT_STAT_BOUND_PH_POWER_SHIFT           0u
+#define MBT_STAT_BOUND_PH_POWER_MASK            0x0000FFFFu
+#define MBT_STAT_BOUND_PH_HEAT_SHIFT            16u
+#define MBT_STAT_BOUND_PH_HEAT_MASK             0xFFFF0000u
+#define MBT_STAT_BOUND_BF_BUDGET_SHIFT          0u
+#define MBT_STAT_BOUND_BF_BUDGET_MASK           0x0000FFFFu
+#define MBT_STAT_BOUND_BF_FLOOR_SHIFT           16u
+#define MBT_STAT_BOUND_BF_FLOOR_MASK            0xFFFF0000u
+#define MBT_STAT_MA_RANGE_MIN_SHIFT             0u
+#define MBT_STAT_MA_RANGE_MIN_MASK              0x0000FFFFu
+#define MBT_STAT_MA_RANGE_MAX_SHIFT             16u
+#define MBT_STAT_MA_RANGE_MAX_MASK              0xFFFF0000u
+#define MBT_STAT_METRIC_MAX_MASK                0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Static ranges checked at enable
