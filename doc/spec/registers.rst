@@ -473,12 +473,11 @@ Own event                   Data
 ==========================  ============================================================
 
 Each of the four unit sources has its own 4-entry queue. The own events wait
-in four one-entry slots (APB refusal, validation refusal, commit done,
-rotation close). One
-event per cycle moves from a queue or slot into the 32-entry event FIFO. The
-four unit queues are served round robin and take precedence over the slots,
-which are served in the order commit done, rotation close, validation
-refusal, APB refusal.
+in three one-entry slots (APB refusal, validation refusal, commit done) and
+a two-entry rotation-close queue (section 11.13.5). One event per cycle moves
+from a queue or slot into the 32-entry event FIFO. The four unit queues are
+served round robin and take precedence over the own events, which are served
+in the order commit done, rotation close, validation refusal, APB refusal.
 With four events in 21 cycles per source, every unit queue is served at least
 every fourth cycle and never overflows. An APB access whose refusal slot is
 still occupied waits in its access phase, and a validation result that

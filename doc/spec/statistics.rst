@@ -212,9 +212,21 @@ software reads ``STAT_ROTATIONS``, then the snapshot registers it needs, then
 ``STAT_ROTATIONS`` again. When the two values are equal, every read in
 between returned the same snapshot, because every close increments
 ``STAT_ROTATIONS`` at the same edge as it replaces the snapshot. When they
-differ, software repeats the sequence. Closes follow each other by at least
-a rotation or by an enable, so the second attempt succeeds unless software
-is held up for that long.
+differ, software repeats the sequence.
+
+Two closes are at least 15 cycles apart. The shortest spacing occurs at the
+end of a scan whose last record carries ``ROT_START``: that record closes the
+full rotation at the edge that ends cycle r + 1, and the partial close of the
+one-record rotation it opened follows at the edge that ends cycle r + 16. Two
+closes by records with ``ROT_START`` are at least two views apart (42 cycles
+with views of 21 beats), because the unwrapped angle advances by less than
+half a revolution per view (section 10.4.4), and in a scan they are N views
+apart. After a partial close no close can come before the next enable. A
+register read takes 3 cycles back to back, so a sequence of k snapshot
+reads between the two reads of ``STAT_ROTATIONS`` spans 3(k + 2) cycles and
+can meet both closes at the end of a scan. A sequence started after the
+partial close then succeeds. In a running scan the second attempt succeeds
+unless software is held up for a rotation.
 
 11.13.5 Interrupt and event
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -222,10 +234,15 @@ is held up for that long.
 ``INT_STATUS`` bit 6 (``ROT_CLOSE``) is a sticky cause set by every close,
 including a partial close, and enabled by ``INT_ENABLE`` bit 6. The event
 ``MBT_EVT_ROT_CLOSE`` is an own event of the register unit. It waits in a
-one-entry slot of its own, and the slots are served in the order commit
-done, rotation close, validation refusal, APB refusal. A commit that
+two-entry queue of its own, and the own events are served in the order
+commit done, rotation close, validation refusal, APB refusal. A commit that
 completes at the edge of a close therefore enters the event FIFO before the
-close. The slot holds the event of one close, which leaves it long before
-the next close. A close whose slot is still occupied and not served in that
-cycle drops its event and increments ``EVT_DROPS``, as the commit-done slot
-does. Its counts, the snapshot and ``INT_STATUS.ROT_CLOSE`` are not affected.
+close. The unit queues take precedence and, within their rate of four events
+in 21 cycles each, can hold every move of the event FIFO for the 15 cycles
+between a close and a partial close, so the queue holds two events. The
+next close after a partial close needs an enable, whose validation alone
+takes 151 cycles. The unit queues leave at least 4 of any 84 moves free,
+and closes by records are at least 42 cycles apart, so the queue never
+holds three events while the unit sources keep their rate. A close that finds both entries occupied and
+neither leaving drops its event and increments ``EVT_DROPS``. Its counts, the
+snapshot and ``INT_STATUS.ROT_CLOSE`` are not affected.

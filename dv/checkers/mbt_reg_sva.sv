@@ -355,7 +355,9 @@ module mbt_reg_stats_sva #(
     input logic [           31:0] snap_ma_sum,
     input logic [           31:0] snap_heat_lim,
     input logic                   apb_read_decided,
-    input logic                   stat_word
+    input logic                   stat_word,
+    input logic                   close_event_drop,
+    input logic [            1:0] close_queue_count
 );
 
   // --------------------------------------------------------------------------
@@ -407,9 +409,16 @@ module mbt_reg_stats_sva #(
     end
   endgenerate
 
+  // Two queued close events cover the shortest spacing of two closes while
+  // the unit sources keep within their rate.
+  a_close_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !close_event_drop);
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
+  c_close_queue_two :
+  cover property (@(posedge clk) disable iff (!rst_n) close_queue_count == 2'd2);
   c_rot_close :
   cover property (@(posedge clk) disable iff (!rst_n) close_full);
   c_partial_close :
@@ -447,5 +456,7 @@ bind mbt_reg mbt_reg_stats_sva #(
     .snap_heat_lim    (u_stats.snap_heat_lim),
     .apb_read_decided (u_apb.decide && !mbt_pwrite && !u_apb.refuse),
     .stat_word        (rd_word >= MBT_RA_STAT_ROTATIONS && rd_word <= MBT_RA_STAT_METRIC_SUM &&
-                       mbt_paddr[15:12] == 4'h0)
+                       mbt_paddr[15:12] == 4'h0),
+    .close_event_drop (u_evt.rot_slot_drop),
+    .close_queue_count(u_evt.rot_count)
 );

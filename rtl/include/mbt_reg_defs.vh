@@ -179,6 +179,8 @@ localparam MBT_EVT_FIFO_CNT_W      = 6;
 localparam MBT_EVT_SRC_DEPTH       = 4;
 localparam MBT_EVT_SRC_CNT_W       = 3;
 localparam MBT_EVT_UNIT_SOURCES    = 4;
+localparam MBT_EVT_ROT_DEPTH       = 2;    // rotation-close events waiting
+localparam MBT_EVT_ROT_CNT_W       = 2;
 
 // ----------------------------------------------------------------------------
 // Per-rotation statistics

@@ -164,8 +164,9 @@ module mbt_reg_evt (
   reg  [MBT_EVT_W-1:0] val_slot;
   reg                  done_slot_valid;
   reg  [MBT_EVT_W-1:0] done_slot;
-  reg                  rot_slot_valid;
-  reg  [MBT_EVT_W-1:0] rot_slot;
+  wire                 rot_slot_valid;
+  wire [MBT_EVT_W-1:0] rot_slot;
+  wire                 rot_slot_full;
   wire                 apb_slot_take;
   wire                 val_slot_take;
   wire                 done_slot_take;
@@ -174,14 +175,13 @@ module mbt_reg_evt (
   wire                 rot_slot_drop;
 
   assign done_slot_drop = mbt_reg_done_evt_push && done_slot_valid && !done_slot_take;
-  assign rot_slot_drop  = mbt_reg_rot_evt_push && rot_slot_valid && !rot_slot_take;
+  assign rot_slot_drop  = mbt_reg_rot_evt_push && rot_slot_full && !rot_slot_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_slot_valid  <= 1'b0;
       val_slot_valid  <= 1'b0;
       done_slot_valid <= 1'b0;
-      rot_slot_valid  <= 1'b0;
     end else begin
       if (mbt_reg_apb_evt_push && !apb_slot_valid) begin
         apb_slot_valid <= 1'b1;
@@ -200,12 +200,6 @@ module mbt_reg_evt (
       end else if (done_slot_take) begin
         done_slot_valid <= 1'b0;
       end
-
-      if (mbt_reg_rot_evt_push && (!rot_slot_valid || rot_slot_take)) begin
-        rot_slot_valid <= 1'b1;
-      end else if (rot_slot_take) begin
-        rot_slot_valid <= 1'b0;
-      end
     end
   end
 
@@ -220,10 +214,34 @@ module mbt_reg_evt (
     if (mbt_reg_done_evt_push && (!done_slot_valid || done_slot_take)) begin
       done_slot <= {mbt_reg_done_evt_data, mbt_reg_own_seq, MBT_EVT_COMMIT_DONE};
     end
-    if (mbt_reg_rot_evt_push && (!rot_slot_valid || rot_slot_take)) begin
-      rot_slot <= {mbt_reg_rot_evt_data, mbt_reg_own_seq, MBT_EVT_ROT_CLOSE};
-    end
   end
+
+  // A rotation close can follow the previous one by 15 cycles at the end of a
+  // scan, while the unit queues may hold the FIFO for as long, so closes wait
+  // in a queue of two.
+  wire rot_empty;
+  // Fill level is watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MBT_EVT_ROT_CNT_W-1:0] rot_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mbt_fifo #(
+      .WIDTH  (MBT_EVT_W),
+      .DEPTH  (MBT_EVT_ROT_DEPTH),
+      .COUNT_W(MBT_EVT_ROT_CNT_W)
+  ) u_rot_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (mbt_reg_rot_evt_push),
+      .push_data({mbt_reg_rot_evt_data, mbt_reg_own_seq, MBT_EVT_ROT_CLOSE}),
+      .pop      (rot_slot_take),
+      .pop_data (rot_slot),
+      .empty    (rot_empty),
+      .full     (rot_slot_full),
+      .count    (rot_count)
+  );
+
+  assign rot_slot_valid = !rot_empty;
 
   assign mbt_reg_apb_evt_free = !apb_slot_valid;
   assign mbt_reg_val_evt_free = !val_slot_valid;
