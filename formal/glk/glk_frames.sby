@@ -7,17 +7,19 @@ order
 latency
 
 [options]
-mode bmc
-order: depth 40
-latency: depth 45
+mode prove
+depth 4
 
 [engines]
 smtbmc yices
 
 [script]
-order: read_slang --top glk_frames_formal -G GAP=1 -G STALLS=0 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv
-latency: read_slang --top glk_frames_formal -G GAP=21 -G STALLS=0 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv
+order: read_slang --top glk_frames_formal -G LATENCY=0 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv
+latency: read_slang --top glk_frames_formal -G LATENCY=1 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv
 prep -top glk_frames_formal
+flatten
+memory_map
+opt -fast
 
 [files]
 ../../rtl/include/mbt_defs.vh

@@ -3,108 +3,111 @@
 // ============================================================================
 
 module glk_frames_formal #(
-    parameter READBACK_ON = 0,
-    parameter GAP         = 21,
-    parameter STALLS      = 0
+    parameter LATENCY = 0
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        cfg_load,
-    input wire        safe,
-    input wire        rec_valid,
-    input wire [15:0] rec_sp,
-    input wire [15:0] rec_flags,
-    input wire [31:0] rec_target,
-    input wire        tready,
-    input wire        rb_tvalid,
-    input wire [15:0] rb_tdata,
-    input wire [15:0] rb_tuser,
-    input wire [15:0] shd_fallback
+    clk,
+    rec_valid,
+    rec_free,
+    tready,
+    safe,
+    cfg_load,
+    shd_fallback,
+    deadline,
+    loop_latency,
+    rb_tvalid,
+    rb_tdata,
+    rb_tuser
 );
 
-  localparam REC_W = 296;
-  localparam REC_SEQ = 0;
-  localparam REC_TARGET = 48;
-  localparam REC_MAFIN = 264;
-  localparam REC_FLAGS = 280;
-  localparam FLG_RESEND = 5;
-  localparam LAT_BUSY = 17;
-  localparam SHADOW = 8;
+  `include "mbt_defs.vh"
+  `include "mbt_glk_defs.vh"
+
+  localparam QD = MBT_GLK_QDEPTH;
+  localparam SLOTS = MBT_GLK_SLOTS;
+  localparam [MBT_FLAGS_W-1:0] SAFE_MASK = 1 << MBT_FLG_SAFE;
+  localparam [MBT_FLAGS_W-1:0] RESEND_MASK = 1 << MBT_FLG_RESEND;
+  localparam GAP = 21;
+  localparam AGE_W = 6;
 
   // ==========================================================================
   // Environment
   // ==========================================================================
-  // Records come at least GAP cycles apart with consecutive sequence numbers
-  // from an arbitrary start. Acks, safe state and loads are free. Ready may
-  // be low in at most STALLS cycles, because free backpressure makes the
-  // unrolled problem too hard for the solvers past the second frame.
-  (* anyconst *)reg [15:0] seq_start;
-  (* anyconst *)reg [ 2:0] deadline;
-  (* anyconst *)reg [ 8:0] latency;
+  // Every input is free in every cycle, apart from the sequence field of the
+  // record, which counts records from a free start. The latency task holds
+  // ready high and spaces records by the shortest view.
+  input wire clk;
+  input wire rec_valid;
+  input wire [MBT_REC_W-1:0] rec_free;
+  input wire tready;
+  input wire safe;
+  input wire cfg_load;
+  input wire [MBT_MA_W-1:0] shd_fallback;
+  input wire [MBT_DEADLINE_W-1:0] deadline;
+  input wire [MBT_LOOP_LAT_W-1:0] loop_latency;
+  input wire rb_tvalid;
+  input wire [MBT_MA_W-1:0] rb_tdata;
+  input wire [MBT_SEQ_W-1:0] rb_tuser;
 
-  reg        first_cycle = 1'b1;
-  reg [15:0] seq;
-  reg [ 5:0] since_rec;
-  reg [ 3:0] stalls;
+  reg                 first_cycle = 1'b1;
+  wire                rst_n = !first_cycle;
+  reg [MBT_SEQ_W-1:0] rec_seq;
+  reg [    AGE_W-1:0] since_rec;
 
+  // the sequence count starts anywhere, so it has no reset
   always @(posedge clk) begin
     first_cycle <= 1'b0;
-  end
-
-  always @(*) begin
-    assume (rst_n == !first_cycle);
-    if (rec_valid) assume (since_rec >= GAP);
-    if (!tready) assume (stalls < STALLS);
+    if (rec_valid) rec_seq <= rec_seq + 1'b1;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq       <= seq_start;
-      since_rec <= GAP;
-      stalls    <= 4'd0;
+      since_rec <= GAP[AGE_W-1:0];
     end else begin
-      if (!tready) stalls <= stalls + 4'd1;
-      if (rec_valid) begin
-        seq       <= seq + 16'd1;
-        since_rec <= 6'd1;
-      end else if (since_rec < GAP) begin
-        since_rec <= since_rec + 6'd1;
-      end
+      if (rec_valid) since_rec <= 1;
+      else if (since_rec < GAP) since_rec <= since_rec + 1'b1;
     end
   end
 
-  wire [REC_W-1:0] rec = {
-    rec_flags,
-    rec_sp,
-    {(REC_MAFIN - REC_TARGET - 32) {1'b0}},
-    rec_target,
-    {(REC_TARGET - 16) {1'b0}},
-    seq
-  };
+  always @(*) begin
+    if (LATENCY != 0) begin
+      assume (tready);
+      if (rec_valid) assume (since_rec >= GAP);
+    end
+  end
+
+  reg [MBT_REC_W-1:0] rec;
+  always @(*) begin
+    rec = rec_free;
+    rec[MBT_REC_SEQ_LSB+:MBT_SEQ_W] = rec_seq;
+  end
+
+  wire [ MBT_VIEW_W-1:0] rec_target = rec[MBT_REC_TARGET_LSB+:MBT_VIEW_W];
+  wire [MBT_FLAGS_W-1:0] rec_flags = rec[MBT_REC_FLAGS_LSB+:MBT_FLAGS_W];
+  wire [   MBT_MA_W-1:0] rec_sp = rec[MBT_REC_MAFIN_LSB+:MBT_MA_W];
 
   // ==========================================================================
   // Link
   // ==========================================================================
-  wire cmd_tvalid;
-  wire [7:0] cmd_tdata;
-  wire cmd_tlast;
-  wire rb_tready;
-  wire [7:0] cause;
-  wire commit_done;
-  wire [15:0] seq_next;
-  wire evt_valid;
-  wire [7:0] evt_code;
-  wire [15:0] evt_seq;
-  wire [31:0] evt_data;
+  wire                   cmd_tvalid;
+  wire [            7:0] cmd_tdata;
+  wire                   cmd_tlast;
+  wire                   rb_tready;
+  wire [MBT_CAUSE_W-1:0] cause;
+  wire                   commit_done;
+  wire [  MBT_SEQ_W-1:0] seq_next;
+  wire                   evt_valid;
+  wire [            7:0] evt_code;
+  wire [  MBT_SEQ_W-1:0] evt_seq;
+  wire [           31:0] evt_data;
 
   mbt_glk #(
-      .READBACK_ON(READBACK_ON)
+      .READBACK_ON(0)
   ) u_glk (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .mbt_reg_cfg_load        (cfg_load),
-      .mbt_reg_cfg_ack_deadline({13'd0, deadline}),
-      .mbt_reg_cfg_loop_latency(latency),
+      .mbt_reg_cfg_ack_deadline(deadline),
+      .mbt_reg_cfg_loop_latency(loop_latency),
       .mbt_reg_shd_fallback    (shd_fallback),
       .mbt_reg_shd_rb_tol      (16'd16),
       .mbt_reg_shd_rb_count    (8'd2),
@@ -128,77 +131,140 @@ module glk_frames_formal #(
       .mbt_glk_evt_data        (evt_data)
   );
 
-  // ==========================================================================
-  // Shadow of accepted records
-  // ==========================================================================
-  // A dropped record is reported by the overflow cause in the next cycle, so
-  // the shadow takes every record and gives the last one back on the cause.
-  // The ack table cannot overflow within the proof depth, which would show
-  // as a failure, not hide one.
-  reg [15:0] shadow_seq[0:SHADOW-1];
-  reg [7:0] shadow_age[0:SHADOW-1];
-  reg shadow_void[0:SHADOW-1];
-  reg [3:0] head;
-  reg [3:0] tail;
-  reg last_rec;
+  // Frame starts are taken from the link, which chooses them. What each one
+  // carries, and when one must start, is checked against the model below.
+  wire                 start_new = u_glk.start_new;
+  wire                 start_resend = u_glk.start_resend;
+  wire [MBT_SEQ_W-1:0] resend_seq = u_glk.rs_seq;
+  wire [          3:0] resend_slot = resend_seq[3:0];
+  wire                 transfer = cmd_tvalid && tready;
+  wire                 link_free = !cmd_tvalid || (transfer && cmd_tlast);
 
-  // the frame on the link
-  reg [4:0] byte_count;
-  reg [15:0] frame_seq;
-  reg [7:0] frame_first;
-  reg frame_void;
-  reg last_stall;
-  reg [7:0] last_data;
-  reg last_last;
+  // ==========================================================================
+  // Reference model of the queue, the frames sent and the link
+  // ==========================================================================
+  reg  [MBT_MA_W-1:0] m_fallback;
+  wire                m_load = cfg_load || (rec_valid && rec_flags[MBT_FLG_COMMIT]);
+  wire [MBT_MA_W-1:0] m_fallback_in = m_load ? shd_fallback : m_fallback;
 
-  wire transfer = cmd_tvalid && tready;
-  wire dropped = cause[5] && last_rec;
-  wire [3:0] slot = tail - (dropped ? 4'd1 : 4'd0);
-  wire [3:0] fill = tail - head;
-  // a frame is known to be new when its flags byte goes out
-  wire new_start = transfer && (byte_count == 5'd2) && !cmd_tdata[FLG_RESEND];
+  // queue
+  reg  [   MBT_SEQ_W-1:0] m_q_seq     [0:QD-1];
+  reg  [  MBT_VIEW_W-1:0] m_q_target  [0:QD-1];
+  reg  [ MBT_FLAGS_W-1:0] m_q_flags   [0:QD-1];
+  reg  [    MBT_MA_W-1:0] m_q_sp      [0:QD-1];
+  reg  [     AGE_W-1:0] m_q_age     [0:QD-1];
+  reg  [             1:0] m_rd;
+  reg  [             1:0] m_wr;
+  reg  [             2:0] m_count;
+  wire                    m_push = rec_valid && (m_count != QD || start_new);
+  wire                    m_drop = rec_valid && !m_push;
+  reg                     m_drop_last;
+
+  // frames sent, by table entry
+  reg                     m_sent_valid  [0:SLOTS-1];
+  reg  [   MBT_SEQ_W-1:0] m_sent_seq    [0:SLOTS-1];
+  reg  [  MBT_VIEW_W-1:0] m_sent_target [0:SLOTS-1];
+  reg  [ MBT_FLAGS_W-1:0] m_sent_flags  [0:SLOTS-1];
+  reg  [    MBT_MA_W-1:0] m_sent_sp     [0:SLOTS-1];
+
+  // frame on the link
+  reg                     m_busy;
+  reg  [             3:0] m_byte;
+  reg  [            95:0] m_frame;
+
+  // the frame a start forms
+  wire [   MBT_SEQ_W-1:0] head_seq = m_q_seq[m_rd];
+  wire [  MBT_VIEW_W-1:0] head_target = m_q_target[m_rd];
+  wire [ MBT_FLAGS_W-1:0] head_flags = m_q_flags[m_rd];
+  wire [    MBT_MA_W-1:0] head_sp = m_q_sp[m_rd];
+  wire [    MBT_MA_W-1:0] new_sp = (safe && head_sp > m_fallback) ? m_fallback : head_sp;
+  wire [ MBT_FLAGS_W-1:0] new_flags = head_flags | (safe ? SAFE_MASK : 16'd0);
+  wire [    MBT_MA_W-1:0] old_sp = m_sent_sp[resend_slot];
+  wire [    MBT_MA_W-1:0] resend_sp = (safe && old_sp > m_fallback) ? m_fallback : old_sp;
+  wire [ MBT_FLAGS_W-1:0] resend_flags = m_sent_flags[resend_slot] | RESEND_MASK |
+      (safe ? SAFE_MASK : 16'd0);
+
+  // a record as it enters the queue
+  wire [    MBT_MA_W-1:0] in_sp = (safe && rec_sp > m_fallback_in) ? m_fallback_in : rec_sp;
+  wire [ MBT_FLAGS_W-1:0] in_flags = (rec_flags & MBT_FLG_SENT_MASK & ~RESEND_MASK) |
+      (safe ? SAFE_MASK : 16'd0);
+
+  wire [   MBT_SEQ_W-1:0] new_slot_seq = head_seq;
+  wire [             3:0] new_slot = new_slot_seq[3:0];
   integer i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head       <= 4'd0;
-      tail       <= 4'd0;
-      last_rec   <= 1'b0;
-      byte_count <= 5'd0;
-      last_stall <= 1'b0;
-      for (i = 0; i < SHADOW; i = i + 1) begin
-        shadow_age[i]  <= 8'd0;
-        shadow_void[i] <= 1'b1;
+      m_fallback  <= {MBT_MA_W{1'b0}};
+      m_rd        <= 2'd0;
+      m_wr        <= 2'd0;
+      m_count     <= 3'd0;
+      m_drop_last <= 1'b0;
+      m_busy      <= 1'b0;
+      m_byte      <= 4'd0;
+      m_frame     <= 96'd0;
+      for (i = 0; i < QD; i = i + 1) begin
+        m_q_seq[i]    <= {MBT_SEQ_W{1'b0}};
+        m_q_target[i] <= {MBT_VIEW_W{1'b0}};
+        m_q_flags[i]  <= {MBT_FLAGS_W{1'b0}};
+        m_q_sp[i]     <= {MBT_MA_W{1'b0}};
+        m_q_age[i]    <= {AGE_W{1'b0}};
+      end
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        m_sent_valid[i]  <= 1'b0;
+        m_sent_seq[i]    <= {MBT_SEQ_W{1'b0}};
+        m_sent_target[i] <= {MBT_VIEW_W{1'b0}};
+        m_sent_flags[i]  <= {MBT_FLAGS_W{1'b0}};
+        m_sent_sp[i]     <= {MBT_MA_W{1'b0}};
       end
     end else begin
-      last_rec   <= rec_valid;
-      last_stall <= cmd_tvalid && !tready;
-      last_data  <= cmd_tdata;
-      last_last  <= cmd_tlast;
+      m_fallback  <= m_fallback_in;
+      m_drop_last <= m_drop;
 
-      for (i = 0; i < SHADOW; i = i + 1) begin
-        if (shadow_age[i] != 8'hFF) shadow_age[i] <= shadow_age[i] + 8'd1;
-        if (!tready) shadow_void[i] <= 1'b1;
+      // queue, lowered in place while safe
+      for (i = 0; i < QD; i = i + 1) begin
+        if (m_q_age[i] != {AGE_W{1'b1}}) m_q_age[i] <= m_q_age[i] + 1'b1;
+        if (m_push && m_wr == i) begin
+          m_q_seq[i]    <= rec_seq;
+          m_q_target[i] <= rec_target;
+          m_q_flags[i]  <= in_flags;
+          m_q_sp[i]     <= in_sp;
+          m_q_age[i]    <= 1;
+        end else if (safe) begin
+          m_q_flags[i] <= m_q_flags[i] | SAFE_MASK;
+          if (m_q_sp[i] > m_fallback) m_q_sp[i] <= m_fallback;
+        end
       end
-      if (rec_valid) begin
-        shadow_seq[slot[2:0]]  <= seq;
-        shadow_age[slot[2:0]]  <= 8'd1;
-        shadow_void[slot[2:0]] <= !tready;
-      end
-      tail <= slot + (rec_valid ? 4'd1 : 4'd0);
-      head <= head + (new_start ? 4'd1 : 4'd0);
+      if (m_push) m_wr <= m_wr + 1'b1;
+      if (start_new) m_rd <= m_rd + 1'b1;
+      m_count <= m_count + (m_push ? 3'd1 : 3'd0) - (start_new ? 3'd1 : 3'd0);
 
-      if (transfer) begin
-        byte_count <= cmd_tlast ? 5'd0 : byte_count + 5'd1;
-        case (byte_count)
-          5'd0: begin
-            frame_seq[7:0] <= cmd_tdata;
-            frame_first    <= shadow_age[head[2:0]];
-            frame_void     <= shadow_void[head[2:0]];
-          end
-          5'd1: frame_seq[15:8] <= cmd_tdata;
-          default: ;
-        endcase
+      // frames sent, lowered in place while safe
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (start_new && new_slot == i) begin
+          m_sent_valid[i]  <= 1'b1;
+          m_sent_seq[i]    <= head_seq;
+          m_sent_target[i] <= head_target;
+          m_sent_flags[i]  <= new_flags;
+          m_sent_sp[i]     <= new_sp;
+        end else if (safe) begin
+          m_sent_flags[i] <= m_sent_flags[i] | SAFE_MASK;
+          if (m_sent_sp[i] > m_fallback) m_sent_sp[i] <= m_fallback;
+        end
+      end
+
+      // frame on the link
+      if (start_new) begin
+        m_busy  <= 1'b1;
+        m_byte  <= 4'd0;
+        m_frame <= {16'h0000, new_sp, head_target, new_flags, head_seq};
+      end else if (start_resend) begin
+        m_busy  <= 1'b1;
+        m_byte  <= 4'd0;
+        m_frame <= {16'h0000, resend_sp, m_sent_target[resend_slot], resend_flags, resend_seq};
+      end else if (transfer) begin
+        if (m_byte == 4'd15) m_busy <= 1'b0;
+        m_byte <= m_byte + 1'b1;
       end
     end
   end
@@ -206,32 +272,80 @@ module glk_frames_formal #(
   // ==========================================================================
   // Properties
   // ==========================================================================
+  wire [7:0] m_data = m_frame[{m_byte, 3'b000}+:8];
+
   always @(posedge clk) begin
-    if (rst_n && !first_cycle) begin
-      // a stalled byte holds; the CRC bytes are left to simulation, because
-      // their XOR network would dominate the solver time
-      if (last_stall) assert (cmd_tvalid && cmd_tlast == last_last);
-      if (last_stall && byte_count < 5'd12) assert (cmd_tdata == last_data);
+    if (rst_n) begin
+      // a frame starts only on a free link, a record never waits for a
+      // resend, and a resend starts only with the queue empty
+      if (start_new || start_resend) assert (link_free);
+      assert (!(start_new && start_resend));
+      if (link_free && m_count != 3'd0) assert (start_new);
+      if (start_new) assert (m_count != 3'd0);
+      if (start_resend) assert (m_count == 3'd0);
 
-      // sixteen bytes per frame
-      if (cmd_tlast) assert (cmd_tvalid && byte_count == 5'd15);
-      if (cmd_tvalid && byte_count == 5'd15) assert (cmd_tlast);
-
-      // every frame without the resend flag is the oldest accepted record
-      if (new_start) begin
-        assert (fill != 4'd0);
-        assert (frame_seq == shadow_seq[head[2:0]]);
+      // a resend repeats a frame sent before under its sequence number
+      if (start_resend) begin
+        assert (m_sent_valid[resend_slot]);
+        assert (m_sent_seq[resend_slot] == resend_seq);
       end
 
-      // record to first byte within 17 cycles while ready stays high and
-      // records keep their spacing, and no record waits longer than that
-      // until its flags byte
-      if (GAP >= 21) begin
-        if (new_start && !frame_void) assert (frame_first <= LAT_BUSY);
-        if (fill != 4'd0 && !shadow_void[head[2:0]]) assert (shadow_age[head[2:0]] <= LAT_BUSY + 2);
-      end
+      // the stream carries the model's frame, sixteen bytes, payload exact;
+      // the CRC bytes come from a free step and are left to simulation
+      assert (cmd_tvalid == m_busy);
+      if (m_busy) assert (cmd_tlast == (m_byte == 4'd15));
+      if (!m_busy) assert (!cmd_tlast);
+      if (m_busy && m_byte < 4'd12) assert (cmd_tdata == m_data);
 
-      assert (fill <= 4'd6);
+      // a record that does not fit is reported
+      if (m_drop_last) assert (cause[MBT_CAUSE_OVERFLOW]);
+
+      if (LATENCY != 0) begin
+        // record to first byte within the busy-link figure
+        if (start_new) assert (m_q_age[m_rd] < MBT_GLK_LAT_BUSY);
+        assert (m_count <= 3'd1);
+        if (m_count != 3'd0) begin
+          assert (m_q_age[m_rd] == since_rec);
+          if (m_busy) assert (m_q_age[m_rd] <= m_byte + 1'b1);
+          else assert (m_q_age[m_rd] == 1);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // The model against the state of the link: queue pointers and entries, the
+  // ack table entries and the resend pick, the serializer and the active
+  // fallback.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (m_count <= QD);
+      assert (m_wr == m_rd + m_count[1:0]);
+      assert (u_glk.q_rd == m_rd);
+      assert (u_glk.q_wr == m_wr);
+      assert (u_glk.q_count == m_count);
+      assert (u_glk.fallback == m_fallback);
+      for (i = 0; i < QD; i = i + 1) begin
+        assert (u_glk.q_seq[i] == m_q_seq[i]);
+        assert (u_glk.q_target[i] == m_q_target[i]);
+        assert (u_glk.q_flags[i] == m_q_flags[i]);
+        assert (u_glk.q_sp[i] == m_q_sp[i]);
+      end
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        assert (u_glk.u_acktab.entry_seq[i] == m_sent_seq[i]);
+        assert (u_glk.u_acktab.entry_target[i] == m_sent_target[i]);
+        assert (u_glk.u_acktab.entry_flags[i] == m_sent_flags[i]);
+        assert (u_glk.u_acktab.entry_sp[i] == m_sent_sp[i]);
+        if (u_glk.u_acktab.state[i] != MBT_GLK_ST_FREE) assert (m_sent_valid[i]);
+        if (m_sent_valid[i]) assert (m_sent_seq[i][3:0] == i);
+      end
+      if (u_glk.u_acktab.rs_valid_q) assert (m_sent_valid[u_glk.u_acktab.rs_slot_q]);
+      if (m_busy) begin
+        assert (u_glk.u_tx.payload == m_frame);
+        assert (u_glk.u_tx.byte_idx == m_byte);
+      end
     end
   end
 

@@ -1,0 +1,80 @@
+# ============================================================================
+# unit_latency.sby : fixed valid-in to valid-out latency of each unit
+# ============================================================================
+
+[tasks]
+log
+red
+ang
+zrf
+fit
+mod
+lim
+chk
+
+[options]
+mode prove
+log: depth 14
+red: depth 8
+ang: depth 12
+zrf: depth 19
+fit: depth 28
+mod: depth 19
+lim: depth 10
+chk: depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+log: read_slang --top unit_latency_formal -D UNIT_LOG -G LAT=12 -G GAP=1 -I . mbt_log_lntab.v mbt_log_bhc.v mbt_log.v unit_latency_formal.sv
+red: read_slang --top unit_latency_formal -D UNIT_RED -G LAT=6 -G GAP=1 -I . mbt_red.v unit_latency_formal.sv
+ang: read_slang --top unit_latency_formal -D UNIT_ANG -G LAT=10 -G GAP=16 -I . mbt_sincos_rom.v mbt_sincos.v mbt_ang_div.v mbt_ang.v unit_latency_formal.sv
+zrf: read_slang --top unit_latency_formal -D UNIT_ZRF -G LAT=17 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_zrf_core.v mbt_zrf.v unit_latency_formal.sv
+fit: read_slang --top unit_latency_formal -D UNIT_FIT -G LAT=26 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_recip_rom.v mbt_fit_sums.v mbt_fit_solve.v mbt_fit.v unit_latency_formal.sv
+mod: read_slang --top unit_latency_formal -D UNIT_MOD -G LAT=17 -G GAP=16 -I . mbt_fifo.v mbt_mod_exp2_rom.v mbt_mod_exp2.v mbt_mod_window.v mbt_mod.v unit_latency_formal.sv
+lim: read_slang --top unit_latency_formal -D UNIT_LIM -G LAT=8 -G GAP=16 -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v unit_latency_formal.sv
+chk: read_slang --top unit_latency_formal -D UNIT_CHK -G LAT=6 -G GAP=16 -I . ram_sp_free.sv mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v unit_latency_formal.sv
+prep -top unit_latency_formal
+flatten
+opt -full
+
+[files]
+../../rtl/include/mbt_defs.vh
+../../rtl/include/mbt_log_defs.vh
+../../rtl/include/mbt_red_defs.vh
+../../rtl/include/mbt_ang_defs.vh
+../../rtl/include/mbt_zrf_defs.vh
+../../rtl/include/mbt_fit_defs.vh
+../../rtl/include/mbt_mod_defs.vh
+../../rtl/include/mbt_lim_defs.vh
+../../rtl/include/mbt_chk_defs.vh
+../../rtl/common/mbt_fifo.v
+../../rtl/log/mbt_log_lntab.v
+../../rtl/log/mbt_log_bhc.v
+../../rtl/log/mbt_log.v
+../../rtl/red/mbt_red.v
+../../rtl/ang/mbt_sincos_rom.v
+../../rtl/ang/mbt_sincos.v
+../../rtl/ang/mbt_ang_div.v
+../../rtl/ang/mbt_ang.v
+../../rtl/zrf/mbt_zrf_core.v
+../../rtl/zrf/mbt_zrf.v
+../../rtl/fit/mbt_fit_recip_rom.v
+../../rtl/fit/mbt_fit_sums.v
+../../rtl/fit/mbt_fit_solve.v
+../../rtl/fit/mbt_fit.v
+../../rtl/mod/mbt_mod_exp2_rom.v
+../../rtl/mod/mbt_mod_exp2.v
+../../rtl/mod/mbt_mod_window.v
+../../rtl/mod/mbt_mod.v
+../../rtl/lim/mbt_lim_decay.v
+../../rtl/lim/mbt_lim_bound.v
+../../rtl/lim/mbt_lim_hist.v
+../../rtl/lim/mbt_lim.v
+../../rtl/chk/mbt_chk_decay.v
+../../rtl/chk/mbt_chk_hist.v
+../../rtl/chk/mbt_chk_safe.v
+../../rtl/chk/mbt_chk.v
+ram_sp_free.sv
+unit_latency_formal.sv

@@ -1,0 +1,356 @@
+// ============================================================================
+// unit_latency_formal.sv : proof harness, fixed unit latencies
+// ============================================================================
+
+module unit_latency_formal #(
+    parameter LAT = 1,
+    parameter GAP = 16
+) (
+    clk,
+    in_valid,
+    in_kind,
+    in_rec,
+    free
+);
+
+  `include "mbt_defs.vh"
+
+  localparam FREE_W = 512;
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // Every input is free in every cycle. View records keep the unit's
+  // initiation interval, sample beats come in any cycle.
+  input wire clk;
+  input wire in_valid;
+  input wire [MBT_KIND_W-1:0] in_kind;
+  input wire [MBT_REC_W-1:0] in_rec;
+  input wire [FREE_W-1:0] free;
+
+  reg       first_cycle = 1'b1;
+  wire      rst_n = !first_cycle;
+  reg [5:0] since_in;
+
+  always @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_in <= GAP[5:0];
+    end else if (in_valid) begin
+      since_in <= 6'd1;
+    end else if (since_in < GAP) begin
+      since_in <= since_in + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (in_valid) assume (since_in >= GAP);
+  end
+
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
+  // RAM read data is free (ram_sp_free.sv) and so is every data and
+  // configuration input. The arithmetic stays in the netlist, but nothing
+  // outside the cone of the output valid survives optimization, and a free
+  // value can only add behaviour, so a latency proved here holds for every
+  // stored value and every operand.
+  reg  [         LAT:1] delay_valid;
+  reg  [MBT_KIND_W-1:0] delay_kind  [1:LAT];
+  wire                  out_valid;
+  wire [MBT_KIND_W-1:0] out_kind;
+  wire                  in_counted;
+
+`ifdef UNIT_LOG
+  assign in_counted = in_valid;
+  wire [MBT_P_W-1:0] log_p;
+  wire [        9:0] log_ch;
+  wire [        2:0] log_rg;
+
+  mbt_log #(
+      .BEAM_HARDENING_ON(1)
+  ) u_unit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mbt_reg_cfg_bhc_c1(free[15:0]),
+      .mbt_reg_cfg_bhc_c2(free[31:16]),
+      .mbt_reg_cfg_bhc_c3(free[47:32]),
+      .mbt_ing_smp_valid (in_valid),
+      .mbt_ing_smp_kind  (in_kind),
+      .mbt_ing_smp_data  (free[71:48]),
+      .mbt_ing_smp_ch    (free[81:72]),
+      .mbt_ing_smp_rg    (free[84:82]),
+      .mbt_log_smp_valid (out_valid),
+      .mbt_log_smp_kind  (out_kind),
+      .mbt_log_smp_p     (log_p),
+      .mbt_log_smp_ch    (log_ch),
+      .mbt_log_smp_rg    (log_rg)
+  );
+`endif
+
+`ifdef UNIT_RED
+  // the metric follows the CLOSE beat of the view
+  assign in_counted = in_valid && (in_kind == MBT_KIND_CLOSE);
+  assign out_kind   = delay_kind[LAT];
+  wire [MBT_P_W-1:0] red_metric;
+
+  mbt_red u_unit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mbt_reg_cfg_nch      (free[MBT_NCH_W-1:0]),
+      .mbt_reg_cfg_nrg      (free[MBT_NRG_W+15:16]),
+      .mbt_reg_cfg_helical  (free[20]),
+      .mbt_reg_cfg_lead_last(free[21]),
+      .mbt_log_smp_valid    (in_valid),
+      .mbt_log_smp_kind     (in_kind),
+      .mbt_log_smp_p        (free[47:32]),
+      .mbt_log_smp_ch       (free[57:48]),
+      .mbt_log_smp_rg       (free[60:58]),
+      .mbt_red_valid        (out_valid),
+      .mbt_red_metric       (red_metric)
+  );
+`endif
+
+`ifdef UNIT_ANG
+  assign in_counted = in_valid;
+  assign out_kind   = delay_kind[LAT];
+  wire                 ang_attached;
+  wire [MBT_REC_W-1:0] ang_rec;
+
+  mbt_ang u_unit (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_cfg_load       (free[0]),
+      .mbt_reg_cfg_nviews     (free[MBT_NVIEWS_W+15:16]),
+      .mbt_reg_cfg_lookahead  (free[MBT_LOOKAHEAD_W+31:32]),
+      .mbt_reg_drv_nom_incr   (free[MBT_INCR_W+63:64]),
+      .mbt_reg_commit_armed   (free[1]),
+      .mbt_ang_commit_attached(ang_attached),
+      .mbt_ing_rec_valid      (in_valid),
+      .mbt_ing_rec            (in_rec),
+      .mbt_ang_rec_valid      (out_valid),
+      .mbt_ang_rec            (ang_rec)
+  );
+`endif
+
+`ifdef UNIT_ZRF
+  assign in_counted = in_valid;
+  assign out_kind   = delay_kind[LAT];
+  wire [MBT_ZTAB_W-1:0] zrf_rdata;
+  wire [ MBT_REC_W-1:0] zrf_rec;
+
+  mbt_zrf #(
+      .ZREF_ON(1)
+  ) u_unit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mbt_reg_cfg_load     (free[0]),
+      .mbt_reg_cfg_lookahead(free[MBT_LOOKAHEAD_W+15:16]),
+      .mbt_reg_shd_z_origin (free[MBT_COUCH_W+31:32]),
+      .mbt_reg_shd_z_scale  (free[127:64]),
+      .mbt_reg_ztab_req     (free[1]),
+      .mbt_reg_ztab_we      (free[2]),
+      .mbt_reg_ztab_addr    (free[MBT_ZTAB_AW+127:128]),
+      .mbt_reg_ztab_wdata   (free[MBT_ZTAB_W+159:160]),
+      .mbt_zrf_ztab_rdata   (zrf_rdata),
+      .mbt_ang_rec_valid    (in_valid),
+      .mbt_ang_rec          (in_rec),
+      .mbt_zrf_rec_valid    (out_valid),
+      .mbt_zrf_rec          (zrf_rec)
+  );
+`endif
+
+`ifdef UNIT_FIT
+  assign in_counted = in_valid;
+  assign out_kind   = delay_kind[LAT];
+  wire [MBT_REC_W-1:0] fit_rec;
+
+  mbt_fit #(
+      .RING_DEPTH(16),
+      .RING_AW   (4)
+  ) u_unit (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .mbt_reg_cfg_load         (free[0]),
+      .mbt_reg_cfg_lookahead    (free[MBT_LOOKAHEAD_W+15:16]),
+      .mbt_reg_cfg_fit_det_floor(free[63:32]),
+      .mbt_reg_drv_window       (free[MBT_WINDOW_W+63:64]),
+      .mbt_reg_shd_p_ref        (free[MBT_P_W+95:96]),
+      .mbt_reg_shd_blend        (free[MBT_Q15_W+127:128]),
+      .mbt_join_rec_valid       (in_valid),
+      .mbt_join_rec             (in_rec),
+      .mbt_fit_rec_valid        (out_valid),
+      .mbt_fit_rec              (fit_rec)
+  );
+`endif
+
+`ifdef UNIT_MOD
+  assign in_counted = in_valid;
+  assign out_kind   = delay_kind[LAT];
+  wire [MBT_REC_W-1:0] mod_rec;
+
+  mbt_mod #(
+      .ORGAN_WINDOW_ON(1)
+  ) u_unit (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_cfg_load       (free[0]),
+      .mbt_reg_shd_ma_ref     (free[MBT_MA_W+15:16]),
+      .mbt_reg_shd_gamma      (free[MBT_Q15_W+31:32]),
+      .mbt_reg_shd_p_ref      (free[MBT_P_W+47:48]),
+      .mbt_reg_shd_organ_start(free[MBT_ANGLE_W+63:64]),
+      .mbt_reg_shd_organ_width(free[MBT_ANGLE_W+95:96]),
+      .mbt_reg_shd_organ_ramp (free[MBT_ANGLE_W+127:128]),
+      .mbt_reg_shd_organ_floor(free[MBT_Q15_W+159:160]),
+      .mbt_fit_rec_valid      (in_valid),
+      .mbt_fit_rec            (in_rec),
+      .mbt_mod_rec_valid      (out_valid),
+      .mbt_mod_rec            (mod_rec)
+  );
+`endif
+
+`ifdef UNIT_LIM
+  assign in_counted = in_valid;
+  assign out_kind   = delay_kind[LAT];
+  wire [     MBT_REC_W-1:0] lim_rec;
+  wire [    MBT_HEAT_W-1:0] lim_heat;
+  wire                      lim_evt_valid;
+  wire [MBT_EVT_CODE_W-1:0] lim_evt_code;
+  wire [     MBT_SEQ_W-1:0] lim_evt_seq;
+  wire [MBT_EVT_DATA_W-1:0] lim_evt_data;
+
+  mbt_lim #(
+      .RING_DEPTH(16),
+      .RING_AW   (4)
+  ) u_unit (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_enable         (free[0]),
+      .mbt_reg_cfg_load       (free[1]),
+      .mbt_reg_hist_clear     (free[2]),
+      .mbt_reg_heat_init      (free[3]),
+      .mbt_reg_cfg_nviews     (free[MBT_NVIEWS_W+15:16]),
+      .mbt_reg_cfg_view_period(free[MBT_PERIOD_W+31:32]),
+      .mbt_reg_cfg_kv         (free[MBT_KV_W+63:64]),
+      .mbt_reg_cfg_ma_min     (free[MBT_MA_W+79:80]),
+      .mbt_reg_cfg_ma_max     (free[MBT_MA_W+95:96]),
+      .mbt_reg_cfg_heat_kcool (free[127:96]),
+      .mbt_reg_cfg_heat_kheat (free[143:128]),
+      .mbt_reg_cfg_heat_shift (free[149:144]),
+      .mbt_reg_cfg_heat_init  (free[MBT_HEAT_W+159:160]),
+      .mbt_reg_shd_slew_up    (free[MBT_MA_W+191:192]),
+      .mbt_reg_shd_slew_down  (free[MBT_MA_W+207:208]),
+      .mbt_reg_shd_heat_limit (free[MBT_HEAT_W+223:224]),
+      .mbt_reg_shd_budget     (free[MBT_BUDGET_W+255:256]),
+      .mbt_reg_shd_fallback   (free[MBT_MA_W+287:288]),
+      .mbt_reg_drv_pcap_ma    (free[MBT_MA_W+303:304]),
+      .mbt_reg_drv_heat_recip (free[MBT_HEAT_RECIP_W+319:320]),
+      .mbt_chk_safe           (free[4]),
+      .mbt_chk_fin_valid      (free[5]),
+      .mbt_chk_fin_ma         (free[MBT_MA_W+383:384]),
+      .mbt_mod_rec_valid      (in_valid),
+      .mbt_mod_rec            (in_rec),
+      .mbt_lim_rec_valid      (out_valid),
+      .mbt_lim_rec            (lim_rec),
+      .mbt_lim_heat           (lim_heat),
+      .mbt_lim_evt_valid      (lim_evt_valid),
+      .mbt_lim_evt_code       (lim_evt_code),
+      .mbt_lim_evt_seq        (lim_evt_seq),
+      .mbt_lim_evt_data       (lim_evt_data)
+  );
+`endif
+
+`ifdef UNIT_CHK
+  assign in_counted = in_valid;
+  assign out_kind   = delay_kind[LAT];
+  wire [     MBT_REC_W-1:0] chk_rec;
+  wire                      chk_fin_valid;
+  wire [      MBT_MA_W-1:0] chk_fin_ma;
+  wire                      chk_safe;
+  wire [   MBT_CAUSE_W-1:0] chk_cause;
+  wire                      chk_timeout;
+  wire [    MBT_HEAT_W-1:0] chk_heat;
+  wire                      chk_evt_valid;
+  wire [MBT_EVT_CODE_W-1:0] chk_evt_code;
+  wire [     MBT_SEQ_W-1:0] chk_evt_seq;
+  wire [MBT_EVT_DATA_W-1:0] chk_evt_data;
+
+  mbt_chk #(
+      .RING_DEPTH(16),
+      .RING_AW   (4)
+  ) u_unit (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_enable         (free[0]),
+      .mbt_reg_cfg_load       (free[1]),
+      .mbt_reg_hist_clear     (free[2]),
+      .mbt_reg_heat_init      (free[3]),
+      .mbt_reg_safe_clear     (free[4]),
+      .mbt_reg_cfg_nviews     (free[MBT_NVIEWS_W+15:16]),
+      .mbt_reg_cfg_view_period(free[MBT_PERIOD_W+31:32]),
+      .mbt_reg_cfg_kv         (free[MBT_KV_W+63:64]),
+      .mbt_reg_cfg_ma_min     (free[MBT_MA_W+79:80]),
+      .mbt_reg_cfg_ma_max     (free[MBT_MA_W+95:96]),
+      .mbt_reg_cfg_heat_kcool (free[127:96]),
+      .mbt_reg_cfg_heat_kheat (free[143:128]),
+      .mbt_reg_cfg_heat_shift (free[149:144]),
+      .mbt_reg_cfg_heat_init  (free[MBT_HEAT_W+159:160]),
+      .mbt_reg_shd_slew_up    (free[MBT_MA_W+191:192]),
+      .mbt_reg_shd_slew_down  (free[MBT_MA_W+207:208]),
+      .mbt_reg_shd_power_cap  (free[MBT_POWER_W+223:224]),
+      .mbt_reg_shd_heat_limit (free[MBT_HEAT_W+255:256]),
+      .mbt_reg_shd_budget     (free[MBT_BUDGET_W+287:288]),
+      .mbt_reg_shd_fallback   (free[MBT_MA_W+319:320]),
+      .mbt_reg_drv_heat_recip (free[MBT_HEAT_RECIP_W+335:336]),
+      .mbt_ing_rec_valid      (free[5]),
+      .mbt_ing_rec            ({(MBT_REC_W / 8) {free[391:384]}}),
+      .mbt_ing_skip_end       (free[6]),
+      .mbt_glk_cause          (free[407:400]),
+      .mbt_lim_rec_valid      (in_valid),
+      .mbt_lim_rec            (in_rec),
+      .mbt_chk_rec_valid      (out_valid),
+      .mbt_chk_rec            (chk_rec),
+      .mbt_chk_fin_valid      (chk_fin_valid),
+      .mbt_chk_fin_ma         (chk_fin_ma),
+      .mbt_chk_safe           (chk_safe),
+      .mbt_chk_cause          (chk_cause),
+      .mbt_chk_view_timeout   (chk_timeout),
+      .mbt_chk_heat           (chk_heat),
+      .mbt_chk_evt_valid      (chk_evt_valid),
+      .mbt_chk_evt_code       (chk_evt_code),
+      .mbt_chk_evt_seq        (chk_evt_seq),
+      .mbt_chk_evt_data       (chk_evt_data)
+  );
+`endif
+
+  // ==========================================================================
+  // Latency
+  // ==========================================================================
+  // Each counted input is delayed by the figure; the output valid must match
+  // it in every cycle, so no output comes early, late, twice or not at all.
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_valid <= {LAT{1'b0}};
+    end else begin
+      delay_valid[1] <= in_counted;
+      delay_kind[1]  <= in_kind;
+      for (i = 2; i <= LAT; i = i + 1) begin
+        delay_valid[i] <= delay_valid[i-1];
+        delay_kind[i]  <= delay_kind[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (out_valid == delay_valid[LAT]);
+      if (out_valid) assert (out_kind == delay_kind[LAT]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,20 @@
+// ============================================================================
+// lim_bound_free.sv : unconstrained heat bound for the safe proofs
+// ============================================================================
+
+// The heat bound only shapes the safe setpoint, which no safe-state
+// property reads, so it is free in every cycle.
+module mbt_lim_bound (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [31:0] headroom,
+    input  wire [47:0] recip,
+    input  wire [ 5:0] shift,
+    output wire [16:0] bound
+);
+
+  (* anyseq *) reg [16:0] free_bound;
+
+  assign bound = free_bound;
+
+endmodule

@@ -1,0 +1,29 @@
+# ============================================================================
+# safe_entry.sby : safe-state entry within 8 cycles and the clear rule
+# ============================================================================
+
+[tasks]
+entry
+
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top safe_entry_formal -I . chk_hist_free.sv lim_bound_free.sv mbt_chk_safe.v mbt_chk.v safe_entry_formal.sv
+prep -top safe_entry_formal
+flatten
+opt -full
+
+[files]
+../../rtl/include/mbt_defs.vh
+../../rtl/include/mbt_lim_defs.vh
+../../rtl/include/mbt_chk_defs.vh
+../../rtl/chk/mbt_chk_safe.v
+../../rtl/chk/mbt_chk.v
+chk_hist_free.sv
+lim_bound_free.sv
+safe_entry_formal.sv
