@@ -90,7 +90,8 @@ elab:
 FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency safe:safe_entry:entry \
                lat:unit_latency:log lat:unit_latency:red lat:unit_latency:ang \
                lat:unit_latency:zrf lat:unit_latency:fit lat:unit_latency:mod \
-               lat:unit_latency:lim lat:unit_latency:chk \
+               lat:unit_latency:lim lat:unit_latency:chk lat:ing_latency:stream \
+               lat:join_latency:pair \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
                chk:chk:safe chk:chk:caps2_short lim:lim_bound:fixed
 FORMAL_LONG_RUNS := chk:chk:caps16_short

@@ -24,35 +24,56 @@ modulation, limiter, checker and link then follow in series.
 The following table lists the units, the latency that each may use from the
 budget of the last sample beat to the first byte of the frame, and the fixed
 latency of the design. Each unit's section of the specification defines the
-point its latency is counted from.
+point its latency is counted from. The last column names the ``make formal``
+run that proves the design figure.
 
-=============  ==================  ======  =====================================
-Unit           Module              Budget  Design
-=============  ==================  ======  =====================================
-ingest         ``mbt_ing``         8       6, sample beat to log input
-log            ``mbt_log``         16      12
-reduce         ``mbt_red``         16      6 after CLOSE
-angle          ``mbt_ang``         --      10, parallel to log and reduce
-z reference    ``mbt_zrf``         --      17, parallel to log and reduce
-join           ``mbt_view_join``   --      1
-fit            ``mbt_fit``         56      26
-modulation     ``mbt_mod``         24      17
-limiter        ``mbt_lim``         12      8
-checker        ``mbt_chk``         12      6
-link           ``mbt_glk``         8       2 with the link idle
-frame on link  ``mbt_glk``         16      17 at most from the record
+=============  ==================  ======  =================================  ===========================
+Unit           Module              Budget  Design                             Proof
+=============  ==================  ======  =================================  ===========================
+ingest         ``mbt_ing``         8       6, sample beat to log input when   ``lat:ing_latency:stream``
+                                           the next beat follows, 1 from
+                                           TLAST to the record
+log            ``mbt_log``         16      12                                 ``lat:unit_latency:log``
+reduce         ``mbt_red``         16      6 after CLOSE                      ``lat:unit_latency:red``
+angle          ``mbt_ang``         --      10, parallel to log and reduce     ``lat:unit_latency:ang``
+z reference    ``mbt_zrf``         --      17, parallel to log and reduce     ``lat:unit_latency:zrf``
+join           ``mbt_view_join``   --      2 after the later of record and    ``lat:join_latency:pair``
+                                           metric
+fit            ``mbt_fit``         56      26                                 ``lat:unit_latency:fit``
+modulation     ``mbt_mod``         24      17                                 ``lat:unit_latency:mod``
+limiter        ``mbt_lim``         12      8                                  ``lat:unit_latency:lim``
+checker        ``mbt_chk``         12      6                                  ``lat:unit_latency:chk``
+link           ``mbt_glk``         8       2 with the link idle               --
+frame on link  ``mbt_glk``         16      17 at most from the record         ``glk:glk_frames:latency``
 margin                             24
 total                              192
-=============  ==================  ======  =====================================
+=============  ==================  ======  =================================  ===========================
 
-The sum on the main path is 85 cycles with the link idle and at most 100
-with a frame or a resend already on the link. The top-level tests measure the
-largest latency seen over every test (``make test``, test ``top_latency``).
+Each proof is an unbounded k-induction at 16 channels, an 8-view window and
+16 views per rotation where the unit has those sizes. It shows that the
+unit's output valid equals its input valid delayed by the design figure in
+every cycle, from any input sequence, so no record is early, late, doubled
+or lost. Stored values and operands are left free in these proofs, and only
+the valid pipelines decide the result. The link proof holds the command
+ready high, spaces records by 21 cycles and leaves acks, resends and the
+safe state free.
+
+From the last sample beat of a view in cycle t, with its trailer in cycle
+t+1, the two halves of the view reach the join as follows. The record leaves
+ingest in t+2, angle in t+12 and the z reference in t+29. The last corrected
+sample reaches log in t+6, CLOSE in t+7, and the metric leaves reduce in
+t+25. The record is therefore the later half, and the join emits the view in
+t+31. Fit, modulation, limiter and checker add 57 cycles, so the record
+reaches the link in t+88 and its first byte is offered by t+105 at the
+latest (t+90 with the link idle). The proven figures thus sum to 105 cycles,
+against the bound of 192. The top-level tests measure the largest latency
+seen over every test (``make test``, test ``top_latency``).
 
 Angle runs on the record that ingest emits with the last beat, not on the
 header words as they arrive. The CRC verdict that decides whether the header
-can be trusted is known only then, and angle plus z reference still finish
-well within the 32 cycles that log and reduce take, so no latency is lost.
+can be trusted is known only then. Angle and z reference take 27 cycles,
+within the 32 cycles that the budget gives log and reduce, although with the
+design figures the record arrives at the join 4 cycles after the metric.
 
 2 Conventions
 =============

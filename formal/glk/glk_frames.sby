@@ -16,6 +16,8 @@ smtbmc yices
 [script]
 order: read_slang --top glk_frames_formal -G LATENCY=0 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv
 latency: read_slang --top glk_frames_formal -G LATENCY=1 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv
+hierarchy -top glk_frames_formal
+setundef -undriven -anyseq
 prep -top glk_frames_formal
 flatten
 memory_map

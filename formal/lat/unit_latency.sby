@@ -35,6 +35,8 @@ fit: read_slang --top unit_latency_formal -D UNIT_FIT -G LAT=26 -G GAP=16 -I . r
 mod: read_slang --top unit_latency_formal -D UNIT_MOD -G LAT=17 -G GAP=16 -I . mbt_fifo.v mbt_mod_exp2_rom.v mbt_mod_exp2.v mbt_mod_window.v mbt_mod.v unit_latency_formal.sv
 lim: read_slang --top unit_latency_formal -D UNIT_LIM -G LAT=8 -G GAP=16 -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v unit_latency_formal.sv
 chk: read_slang --top unit_latency_formal -D UNIT_CHK -G LAT=6 -G GAP=16 -I . ram_sp_free.sv mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v unit_latency_formal.sv
+hierarchy -top unit_latency_formal
+setundef -undriven -anyseq
 prep -top unit_latency_formal
 flatten
 opt -full

@@ -14,6 +14,8 @@ smtbmc yices
 
 [script]
 read_slang --top safe_entry_formal -I . chk_hist_free.sv lim_bound_free.sv mbt_chk_safe.v mbt_chk.v safe_entry_formal.sv
+hierarchy -top safe_entry_formal
+setundef -undriven -anyseq
 prep -top safe_entry_formal
 flatten
 opt -full

@@ -1,0 +1,32 @@
+# ============================================================================
+# ing_latency.sby : ingest token to corrected sample, fixed latency
+# ============================================================================
+
+[tasks]
+stream
+
+[options]
+mode prove
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top ing_latency_formal -I . ram_sp_free.sv crc32_step_free.sv mbt_ing_frame.v mbt_ing_corr.v mbt_ing_repl.v mbt_ing.v ing_latency_formal.sv
+hierarchy -top ing_latency_formal
+setundef -undriven -anyseq
+prep -top ing_latency_formal
+flatten
+opt -full
+
+[files]
+../../rtl/include/mbt_defs.vh
+../../rtl/include/mbt_ing_defs.vh
+../../rtl/ing/mbt_ing_frame.v
+../../rtl/ing/mbt_ing_corr.v
+../../rtl/ing/mbt_ing_repl.v
+../../rtl/ing/mbt_ing.v
+ram_sp_free.sv
+../glk/crc32_step_free.sv
+ing_latency_formal.sv
