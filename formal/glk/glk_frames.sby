@@ -11,7 +11,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 order: read_slang --top glk_frames_formal -G LATENCY=0 -I . mbt_fifo.v mbt_ram_sp.v crc32_step_free.sv mbt_glk_tx.v mbt_glk_acktab.v mbt_glk_rbmon.v mbt_glk.v glk_frames_formal.sv

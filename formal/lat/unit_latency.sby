@@ -29,12 +29,12 @@ smtbmc yices
 [script]
 log: read_slang --top unit_latency_formal -D UNIT_LOG -G LAT=12 -G GAP=1 -I . mbt_log_lntab.v mbt_log_bhc.v mbt_log.v unit_latency_formal.sv
 red: read_slang --top unit_latency_formal -D UNIT_RED -G LAT=6 -G GAP=1 -I . mbt_red.v unit_latency_formal.sv
-ang: read_slang --top unit_latency_formal -D UNIT_ANG -G LAT=10 -G GAP=16 -I . mbt_sincos_rom.v mbt_sincos.v mbt_ang_div.v mbt_ang.v unit_latency_formal.sv
-zrf: read_slang --top unit_latency_formal -D UNIT_ZRF -G LAT=17 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_zrf_core.v mbt_zrf.v unit_latency_formal.sv
+ang: read_slang --top unit_latency_formal -D UNIT_ANG -G LAT=10 -G GAP=16 -I . mbt_sincos_rom.v mbt_sincos.v mbt_ang_div.v mbt_step_mul.v mbt_ang.v unit_latency_formal.sv
+zrf: read_slang --top unit_latency_formal -D UNIT_ZRF -G LAT=17 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_step_mul.v mbt_zrf_core.v mbt_zrf.v unit_latency_formal.sv
 fit: read_slang --top unit_latency_formal -D UNIT_FIT -G LAT=26 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_recip_rom.v mbt_fit_sums.v mbt_fit_solve.v mbt_fit.v unit_latency_formal.sv
 mod: read_slang --top unit_latency_formal -D UNIT_MOD -G LAT=17 -G GAP=16 -I . mbt_fifo.v mbt_mod_exp2_rom.v mbt_mod_exp2.v mbt_mod_window.v mbt_mod.v unit_latency_formal.sv
 lim: read_slang --top unit_latency_formal -D UNIT_LIM -G LAT=8 -G GAP=16 -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v unit_latency_formal.sv
-chk: read_slang --top unit_latency_formal -D UNIT_CHK -G LAT=6 -G GAP=16 -I . ram_sp_free.sv mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v unit_latency_formal.sv
+chk: read_slang --top unit_latency_formal -D UNIT_CHK -G LAT=6 -G GAP=16 -I . ram_sp_free.sv mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v unit_latency_formal.sv
 hierarchy -top unit_latency_formal
 setundef -undriven -anyseq
 prep -top unit_latency_formal
@@ -52,6 +52,7 @@ opt -full
 ../../rtl/include/mbt_lim_defs.vh
 ../../rtl/include/mbt_chk_defs.vh
 ../../rtl/common/mbt_fifo.v
+../../rtl/common/mbt_step_mul.v
 ../../rtl/log/mbt_log_lntab.v
 ../../rtl/log/mbt_log_bhc.v
 ../../rtl/log/mbt_log.v
@@ -74,6 +75,7 @@ opt -full
 ../../rtl/lim/mbt_lim_bound.v
 ../../rtl/lim/mbt_lim_hist.v
 ../../rtl/lim/mbt_lim.v
+../../rtl/chk/mbt_chk_bound.v
 ../../rtl/chk/mbt_chk_decay.v
 ../../rtl/chk/mbt_chk_hist.v
 ../../rtl/chk/mbt_chk_safe.v

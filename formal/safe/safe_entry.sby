@@ -13,7 +13,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang --top safe_entry_formal -I . chk_hist_free.sv lim_bound_free.sv mbt_chk_safe.v mbt_chk.v safe_entry_formal.sv
+read_slang --top safe_entry_formal -I . chk_hist_free.sv chk_bound_free.sv mbt_chk_safe.v mbt_chk.v safe_entry_formal.sv
 hierarchy -top safe_entry_formal
 setundef -undriven -anyseq
 prep -top safe_entry_formal
@@ -27,5 +27,5 @@ opt -full
 ../../rtl/chk/mbt_chk_safe.v
 ../../rtl/chk/mbt_chk.v
 chk_hist_free.sv
-lim_bound_free.sv
+chk_bound_free.sv
 safe_entry_formal.sv

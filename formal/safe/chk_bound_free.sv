@@ -1,10 +1,10 @@
 // ============================================================================
-// lim_bound_free.sv : unconstrained heat bound for the safe proofs
+// chk_bound_free.sv : unconstrained heat bound for the safe proofs
 // ============================================================================
 
 // The heat bound only shapes the safe setpoint, which no safe-state
 // property reads, so it is free in every cycle.
-module mbt_lim_bound (
+module mbt_chk_bound (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [31:0] headroom,
