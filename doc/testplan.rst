@@ -126,17 +126,22 @@ number
 4.2: beats past the trailer dropped                   ``ing_framing``
 4.2: packet started while disabled never accepted     ``ing_framing``, ``top_enable_disable``
 5.1: frame layout, byte order and CRC                 ``glk_crc``, every top-level test
-5.1: sequence numbers without gap or duplicate        every top-level test, ``glk_overflow``
+5.1: sequence numbers without gap or duplicate        every top-level test, ``glk_overflow``,
+                                                      ``glk:glk_frames:order`` (proof)
 5.1: sequence number wraps at 2^16                    ``ing_wrap``
 5.1: target view is view number plus d                ``ang_unit``, every top-level test
 5.2: every flag bit                                   cover points CP-GLK-1 to CP-GLK-12
 5.3: resend repeats the frame with ``RESEND``,        ``glk_deadline``, ``glk_safe``,
-lowered when safe state began                         ``top_ack_deadline``
-5.3: new frames before resends, no frame cut          ``glk_backpressure``, ``glk_latency``
+lowered when safe state began                         ``top_ack_deadline``,
+                                                      ``glk:glk_frames:order`` (proof)
+5.3: new frames before resends, no frame cut          ``glk_backpressure``, ``glk_latency``,
+                                                      ``glk:glk_frames:order`` (proof)
 6: each cause sets safe state within 8 cycles         ``chk_safe``, ``glk_readback``,
                                                       ``glk_deadline``, ``glk_overflow``,
-                                                      ``top_safe_*``
-6: only a software clear resets the safe state        ``chk_safe``, ``top_safe_watchdog``
+                                                      ``top_safe_*``,
+                                                      ``safe:safe_entry:entry`` (proof)
+6: only a software clear resets the safe state        ``chk_safe``, ``top_safe_watchdog``,
+                                                      ``safe:safe_entry:entry`` (proof)
 6: safe setpoint keeps slew, heat and budget, never   ``chk_safe``
 below min
 6: queued and outstanding frames lowered to the       ``glk_safe``, ``top_safe_queue``
@@ -151,7 +156,8 @@ drained
 sets together
 7: commit attached to the first view of the next      ``reg_commit``, ``ang_unit``,
 rotation, every unit switches at that view            ``top_commit``, ``top_commit_budget``
-8: latency at most 192 cycles with ready held high    ``top_latency``
+8: latency at most 192 cycles with ready held high    ``top_latency``, ``lat:*`` and
+                                                      ``glk:glk_frames:latency`` (proofs)
 9: table access while enabled or not drained          ``reg_apb``, ``top_disable_drain``
 9: shadow write while a commit is armed or attached   ``reg_commit``, ``top_commit``
 9: event push and pop in one cycle                    ``reg_events``
@@ -161,6 +167,69 @@ rotation, every unit switches at that view            ``top_commit``, ``top_comm
 9: readback and frame write on the history RAM        ``glk_readback``
 9: commit and disable in one cycle                    ``reg_commit``
 ====================================================  ===========================================
+
+3.1 Proofs
+----------
+
+The following table lists the unbounded proofs of ``make formal`` that
+carry the ordering, safe-state and latency rules. Each is a k-induction by
+SymbiYosys with smtbmc, whose harness states the invariants that make the
+induction step hold as assertions, at 16 channels, an 8-view window and 16
+views per rotation wherever the unit has those sizes. A run is named
+folder:file:task of ``formal/``. Every property is also an assertion of the
+named bound checker, which runs in Verilator in every test of its unit and
+at the top level.
+
+=========================  ==========================================  ======================================  ==============================
+Run                        Property                                    Abstraction and environment             Checker assertions
+=========================  ==========================================  ======================================  ==============================
+``glk:glk_frames:order``   every queued record leaves once as a new    ``READBACK_ON`` = 0, every input free   ``mbt_glk_sva``: ``a_in_order``,
+                           frame in record order with its payload,     in every cycle, deadline held, CRC      ``a_no_loss``, ``a_new_first``,
+                           FLAGS 15:12 and ``RESEND`` cleared and      step free (CRC bytes left to            ``a_resend_repeats``,
+                           the safe rules applied, a drop pulses       simulation)                             ``a_internal_flags``,
+                           the overflow cause, new frames go before                                            ``a_hold``, ``a_frame_len``,
+                           resends, a resend repeats a sent frame,                                             ``a_cause_ack``,
+                           16 bytes held while stalled, ack given up                                           ``a_cause_overflow``;
+                           and table overflow pulse their causes                                               ``mbt_glk_acktab_sva``:
+                           in the next cycle                                                                   ``a_pick_pending``
+``glk:glk_frames:latency`` record to first byte at most 17 cycles      ready held high, records 21 cycles      ``mbt_glk_sva.a_latency``
+                                                                       apart, acks and safe state free
+``safe:safe_entry:entry``  reset, cap (max, min and power from the     ``mbt_chk`` with its heat, budget and   ``mbt_chk_sva``:
+                           record, any failed verdict), backward       slew history and its heat bound free    ``a_safe_within_bound``,
+                           angle, watchdog at 1.5 view periods and     (stubs in ``formal/safe``), static      ``a_link_cause_next``,
+                           every link cause put the block in safe      fields held, records 16 cycles apart    ``a_failure_next``,
+                           state with the cause recorded within 8                                              ``a_cap_from_record``,
+                           cycles of detection (6 for the cap, 1                                               ``a_clear_leaves``,
+                           for the others); only a clear with no                                               ``a_only_clear_lowers``
+                           cause present lowers it and empties the
+                           causes
+``lat:ing_latency:stream`` I0 and CLOSE on the stream 6 cycles after   table read data and CRC step free       ``mbt_ing_sva``:
+                           their token, a sample 5 after the next                                              ``a_token_latency``,
+                           token, the record 1 cycle after TLAST or                                            ``a_sample_latency``,
+                           the cutting timeout                                                                 ``a_record_latency``
+``lat:unit_latency:<u>``   output valid equals input valid delayed by  RAM read data, data and configuration   the unit's ``a_latency`` or
+                           the design figure of section 1 of the       inputs free; records 16 cycles apart    ``a_fixed_latency``
+                           microarchitecture (log, red, ang, zrf,      for the view-path units
+                           fit, mod, lim, chk)
+``lat:join_latency:pair``  a view leaves 2 cycles after its later      each side at most 4 ahead               ``mbt_view_join_sva``:
+                           half                                                                                ``a_latency``, ``a_no_extra``
+=========================  ==========================================  ======================================  ==============================
+
+The free values can only add behaviour, so each property holds for every
+stored value and operand. The link's causes reach safe state in two steps.
+``glk:glk_frames:order`` follows one freely chosen ack table entry through
+the states, deadlines and acks of the link specification and proves that a
+resend whose deadline expires without its ack, a new frame that evicts an
+outstanding one and a record that does not fit each pulse their cause on
+``mbt_glk_cause`` in the next cycle. ``safe:safe_entry:entry`` proves that
+the checker is in safe state in the cycle after any cause pulse, so these
+causes take 2 cycles from detection. The readback monitor is left out of the
+link proofs (``READBACK_ON`` = 0), so for the readback cause only the second
+step is proved and the first is checked in simulation (``glk_readback``).
+The bounded run ``chk:chk:safe`` (``formal/chk``) covers the same safe-state
+rules as ``safe:safe_entry:entry`` and stays in ``make formal``. The
+link runs were bounded (depths 40 and 45) before they were replaced by the
+unbounded runs above.
 
 4 Unit rules
 ============

@@ -412,24 +412,41 @@ Test                  Content
 The latency measured in ``glk_latency`` is 2 cycles on an idle link and 17
 cycles at most behind a resend.
 
-The proofs in ``formal/glk`` run SymbiYosys in bounded mode on the link with
-``READBACK_ON`` = 0, the full 16-entry table and 4-entry queue, a deadline
-of 0 to 7 cycles, free acks, safe state and loads, and ready held high. The
-CRC step is replaced by a free value, which no property reads. The ``order``
-task has records in any cycle, so the queue overflows, and proves to depth 40
-that every frame without the resend flag carries the oldest accepted record,
-which covers the first three frames with drops, resends and acks around them.
-The ``latency`` task has records 21 cycles apart and proves to depth 45 the
-17-cycle bound from record to first byte, which covers a record arriving as
-a resend starts. With resends put ahead of new frames the latency proof fails
-at step 43. Neither depth reaches a table overflow, and backpressure is
-left to simulation, because free ready makes the solvers stall after the
-first frame. The same properties are the assertions ``a_in_order``,
-``a_no_loss`` and ``a_latency`` of the bound checker, which run in every unit
-test. The proofs are run as follows.
+The proofs in ``formal/glk`` are unbounded. SymbiYosys proves them by
+k-induction (smtbmc with bitwuzla, depth 4) on the link with
+``READBACK_ON`` = 0, the full 16-entry table and 4-entry queue. Every input
+is free in every cycle: records with any field contents and consecutive
+sequence numbers from a free start, the command ready, acks, the deadline,
+the safe state, loads and the fallback. The CRC step is replaced by a free
+value, so the CRC bytes are left to simulation. The harness carries a
+reference model of this section (the queue with its safe reduction, the
+frames sent by table entry, the active fallback and the frame on the link)
+and states as assertions that the link's queue, ack table entries, resend
+pick and serializer match it, which makes the induction step hold.
 
-::
+The ``order`` task proves that a frame starts only on a free link, that a
+queued record never waits for a resend and a resend starts only with the
+queue empty, that every byte 0 to 11 on the stream equals the model's frame,
+so every new frame carries the oldest queued record with FLAGS bits 15:12
+and ``RESEND`` cleared and the safe reduction applied, each record exactly
+once, that a resend carries a frame sent before under its sequence number
+with only ``RESEND`` and the safe rules applied, that a frame is 16 bytes
+with TLAST on the last, its valid, TLAST and payload bytes held while ready
+is low, and that a record that does not fit pulses ``MBT_CAUSE_OVERFLOW``
+in the next cycle. Sequence numbers therefore leave in record order with a gap only where a
+record was dropped. The task also follows one freely chosen table entry
+through the states, deadlines and acks of 10.10.5, with the deadline held,
+and proves that a resend starts only for a PEND entry whose ack does not
+take effect in that cycle, and that an expired resend deadline pulses
+``MBT_CAUSE_ACK`` and a table overflow ``MBT_CAUSE_OVERFLOW`` in the next
+cycle. The ``latency`` task holds ready high and spaces records by 21
+cycles, and proves that at most one record waits in the queue and that its
+first byte is offered at most 17 cycles after it arrives. Neither task
+proves that a frame is eventually sent while ready may stay low.
 
-   cd formal/glk
-   sby -f --prefix ../../build/glk/formal/glk_frames glk_frames.sby order
-   sby -f --prefix ../../build/glk/formal/glk_frames glk_frames.sby latency
+The same properties are the assertions ``a_in_order``, ``a_no_loss``,
+``a_resend_repeats``, ``a_internal_flags``, ``a_hold``, ``a_frame_len``,
+``a_cause_ack``, ``a_cause_overflow``, ``a_pick_pending`` and ``a_latency``
+of the bound checkers, which run in every unit test. The proofs
+are run by ``make formal`` (runs ``glk:glk_frames:order`` and
+``glk:glk_frames:latency``).

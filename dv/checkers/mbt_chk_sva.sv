@@ -6,6 +6,7 @@ module mbt_chk_sva (
     input wire         clk,
     input wire         rst_n,
     input wire         mbt_lim_rec_valid,
+    input wire [295:0] mbt_lim_rec,
     input wire         mbt_chk_rec_valid,
     input wire [295:0] mbt_chk_rec,
     input wire         mbt_chk_fin_valid,
@@ -32,14 +33,17 @@ module mbt_chk_sva (
     input wire [ 31:0] mbt_chk_sum,
     input wire [ 31:0] mbt_chk_heat,
     input wire         cap_fail,
-    input wire         backward
+    input wire         backward,
+    input wire         expire
 );
 
+  localparam MALIM_LSB = 248;
   localparam MAFIN_LSB = 264;
   localparam FLAGS_LSB = 280;
   localparam FLG_SAFE = 2;
   localparam LAT = 6;
   localparam SAFE_BOUND = 8;
+  localparam CAP_SAFE = 6;
 
   wire [15:0] fin = mbt_chk_fin_ma;
 
@@ -144,6 +148,20 @@ module mbt_chk_sva (
   a_no_timeout_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !mbt_reg_enable |-> ##1 !mbt_chk_view_timeout);
 
+  // only a clear with no cause present lowers the safe state
+  a_only_clear_lowers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(mbt_chk_safe) |-> $past(mbt_reg_safe_clear && (mbt_glk_cause == 0) && !cap_fail &&
+                                    !backward && !expire));
+
+  // a command above max or below min is in safe state six cycles after the
+  // limiter's record
+  a_cap_from_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && ((mbt_lim_rec[MALIM_LSB+:16] > mbt_reg_cfg_ma_max) ||
+                            (mbt_lim_rec[MALIM_LSB+:16] < mbt_reg_cfg_ma_min))
+      |-> ##CAP_SAFE mbt_chk_safe);
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
@@ -177,6 +195,7 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .mbt_lim_rec_valid     (mbt_lim_rec_valid),
+    .mbt_lim_rec           (mbt_lim_rec),
     .mbt_chk_rec_valid     (mbt_chk_rec_valid),
     .mbt_chk_rec           (mbt_chk_rec),
     .mbt_chk_fin_valid     (mbt_chk_fin_valid),
@@ -203,5 +222,6 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .mbt_chk_sum           (mbt_chk_sum),
     .mbt_chk_heat          (mbt_chk_heat),
     .cap_fail              (u_safe.cap_fail),
-    .backward              (u_safe.backward)
+    .backward              (u_safe.backward),
+    .expire                (u_safe.expire)
 );

@@ -21,10 +21,13 @@ module mbt_glk_sva (
     input logic        start_resend,
     input logic        tx_free,
     input logic [15:0] start_seq,
+    input logic [31:0] start_target,
     input logic [15:0] start_sp,
     input logic [15:0] start_flags,
     input logic [15:0] fallback,
-    input logic [15:0] rec_seq
+    input logic [15:0] rec_seq,
+    input logic        give_up,
+    input logic        table_overflow
 );
 
   localparam int FLG_SAFE = 2;
@@ -105,6 +108,52 @@ module mbt_glk_sva (
   assert property (start_new |-> shadow_wr != shadow_rd && start_seq == shadow[shadow_rd%8]);
   a_no_loss :
   assert property (shadow_wr - shadow_rd == q_count);
+
+  // ==========================================================================
+  // Causes, one cycle after detection
+  // ==========================================================================
+  a_cause_ack :
+  assert property (give_up |=> mbt_glk_cause[4]);
+  a_cause_overflow :
+  assert property (q_drop || table_overflow |=> mbt_glk_cause[5]);
+
+  // ==========================================================================
+  // A resend repeats its frame
+  // ==========================================================================
+  // Frames as sent, by table entry, lowered while safe like the table itself
+  logic [15:0] sent_seq[16];
+  logic [31:0] sent_target[16];
+  logic [15:0] sent_flags[16];
+  logic [15:0] sent_sp[16];
+  bit sent_valid[16];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (sent_valid[i]) sent_valid[i] <= 1'b0;
+    end else begin
+      foreach (sent_valid[i]) begin
+        if (start_new && start_seq[3:0] == i) begin
+          sent_valid[i]  <= 1'b1;
+          sent_seq[i]    <= start_seq;
+          sent_target[i] <= start_target;
+          sent_flags[i]  <= start_flags;
+          sent_sp[i]     <= start_sp;
+        end else if (mbt_chk_safe) begin
+          sent_flags[i][FLG_SAFE] <= 1'b1;
+          if (sent_sp[i] > fallback) sent_sp[i] <= fallback;
+        end
+      end
+    end
+  end
+  a_resend_repeats :
+  assert property (start_resend |-> sent_valid[start_seq[3:0]] &&
+                   start_seq == sent_seq[start_seq[3:0]] &&
+                   start_target == sent_target[start_seq[3:0]] &&
+                   start_flags == (sent_flags[start_seq[3:0]] | (16'd1 << FLG_RESEND) |
+                                   (mbt_chk_safe ? 16'd1 << FLG_SAFE : 16'd0)) &&
+                   start_sp == ((mbt_chk_safe && sent_sp[start_seq[3:0]] > fallback) ?
+                                fallback : sent_sp[start_seq[3:0]]));
+  a_internal_flags :
+  assert property ((start_new || start_resend) |-> start_flags[15:12] == 4'd0);
 
   // ==========================================================================
   // Latency, record to first byte, ready held high

@@ -25,7 +25,10 @@ module mbt_ing_sva (
     input wire [ 7:0] mbt_ing_evt_code,
     input wire        mbt_ing_hold_valid_s5,
     input wire        mbt_ing_hold_smp,
-    input wire        mbt_ing_cor_valid_s4
+    input wire        mbt_ing_cor_valid_s4,
+    input wire        mbt_ing_tok_valid,
+    input wire [ 1:0] mbt_ing_tok_kind,
+    input wire        mbt_ing_accept
 );
 
   localparam [1:0] KIND_I0 = 2'd0;
@@ -89,6 +92,29 @@ module mbt_ing_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     (mbt_ing_hold_valid_s5 && !mbt_ing_hold_smp && !mbt_ing_cor_valid_s4) |=>
       !mbt_ing_hold_valid_s5);
+
+  // --------------------------------------------------------------------------
+  // Latency, token to stream and packet end to record
+  // --------------------------------------------------------------------------
+  // I0 and CLOSE leave 6 cycles after their token, a sample 5 cycles after
+  // the token that follows it
+  bit sample_waits;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sample_waits <= 1'b0;
+    else if (mbt_ing_tok_valid) sample_waits <= (mbt_ing_tok_kind == KIND_SAMPLE);
+  end
+
+  a_token_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_tok_valid && (mbt_ing_tok_kind == KIND_I0 || mbt_ing_tok_kind == KIND_CLOSE) |->
+      ##6 mbt_ing_smp_valid && mbt_ing_smp_kind == $past(mbt_ing_tok_kind, 6));
+
+  a_sample_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mbt_ing_tok_valid && sample_waits |-> ##5 mbt_ing_smp_valid && mbt_ing_smp_kind == KIND_SAMPLE);
+
+  a_record_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_ing_accept |=> mbt_ing_rec_valid);
 
   // --------------------------------------------------------------------------
   // Record, sequence number and events
@@ -195,5 +221,8 @@ bind mbt_ing mbt_ing_sva u_ing_sva (
     .mbt_ing_evt_code     (mbt_ing_evt_code),
     .mbt_ing_hold_valid_s5(u_repl.mbt_ing_hold_valid_s5),
     .mbt_ing_hold_smp     (u_repl.mbt_ing_hold_smp),
-    .mbt_ing_cor_valid_s4 (mbt_ing_cor_valid_s4)
+    .mbt_ing_cor_valid_s4 (mbt_ing_cor_valid_s4),
+    .mbt_ing_tok_valid    (mbt_ing_tok_valid),
+    .mbt_ing_tok_kind     (mbt_ing_tok_kind),
+    .mbt_ing_accept       (u_frame.mbt_ing_accept)
 );

@@ -16,7 +16,8 @@ module glk_frames_formal #(
     loop_latency,
     rb_tvalid,
     rb_tdata,
-    rb_tuser
+    rb_tuser,
+    watch
 );
 
   `include "mbt_defs.vh"
@@ -47,6 +48,7 @@ module glk_frames_formal #(
   input wire rb_tvalid;
   input wire [MBT_MA_W-1:0] rb_tdata;
   input wire [MBT_SEQ_W-1:0] rb_tuser;
+  input wire [MBT_GLK_SLOT_W-1:0] watch;
 
   reg                 first_cycle = 1'b1;
   wire                rst_n = !first_cycle;
@@ -314,6 +316,128 @@ module glk_frames_formal #(
   end
 
   // ==========================================================================
+  // Watched ack table entry
+  // ==========================================================================
+  // One entry, chosen freely and held, follows the states, deadlines and
+  // acks of the specification. The entries are alike, so the proof covers
+  // all sixteen. The deadline is static and held too.
+  reg  [MBT_GLK_SLOT_W-1:0] watch_q;
+  reg  [MBT_DEADLINE_W-1:0] deadline_q;
+
+  always @(posedge clk) begin
+    watch_q    <= watch;
+    deadline_q <= deadline;
+  end
+
+  always @(*) begin
+    if (!first_cycle) begin
+      assume (watch == watch_q);
+      assume (deadline == deadline_q);
+    end
+  end
+
+  reg  [  MBT_GLK_ST_W-1:0] w_state;
+  reg                       w_armed;
+  reg  [MBT_DEADLINE_W-1:0] w_timer;
+  reg                       ack_valid_d;
+  reg  [     MBT_SEQ_W-1:0] ack_seq_d;
+  reg                       w_give_up_last;
+  reg                       w_evict_last;
+
+  wire w_hit = ack_valid_d && (w_state != MBT_GLK_ST_FREE) &&
+      (ack_seq_d[MBT_GLK_SLOT_W-1:0] == watch) && (m_sent_seq[watch] == ack_seq_d);
+  wire w_expire = w_armed && (w_timer == {MBT_DEADLINE_W{1'b0}});
+  wire w_alloc = start_new && (new_slot == watch);
+  wire w_resend = start_resend && (resend_slot == watch);
+  wire w_last = transfer && cmd_tlast && (m_frame[MBT_GLK_SLOT_W-1:0] == watch);
+  wire w_last_resend = m_frame[MBT_SEQ_W+MBT_FLG_RESEND];
+  wire w_arm = !w_hit && w_last && (w_last_resend ? (w_state == MBT_GLK_ST_WAIT2) :
+                                                    (w_state == MBT_GLK_ST_WAIT1));
+  reg  [MBT_GLK_ST_W-1:0] w_after;
+
+  // state after this cycle's ack and expiry
+  always @(*) begin
+    w_after = w_state;
+    if (w_hit) begin
+      case (w_state)
+        MBT_GLK_ST_WAIT2: w_after = MBT_GLK_ST_ACKRS;
+        MBT_GLK_ST_GONE:  w_after = MBT_GLK_ST_GONE;
+        default:          w_after = MBT_GLK_ST_FREE;
+      endcase
+    end else if (w_expire) begin
+      if (w_state == MBT_GLK_ST_WAIT1) w_after = MBT_GLK_ST_PEND;
+      if (w_state == MBT_GLK_ST_WAIT2) w_after = MBT_GLK_ST_GONE;
+    end
+  end
+
+  wire w_give_up = w_expire && !w_hit && (w_state == MBT_GLK_ST_WAIT2);
+  wire w_evict = w_alloc && ((w_after == MBT_GLK_ST_WAIT1) || (w_after == MBT_GLK_ST_PEND) ||
+                             (w_after == MBT_GLK_ST_WAIT2));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_state        <= MBT_GLK_ST_FREE;
+      w_armed        <= 1'b0;
+      w_timer        <= {MBT_DEADLINE_W{1'b0}};
+      ack_valid_d    <= 1'b0;
+      ack_seq_d      <= {MBT_SEQ_W{1'b0}};
+      w_give_up_last <= 1'b0;
+      w_evict_last   <= 1'b0;
+    end else begin
+      ack_valid_d    <= rb_tvalid;
+      if (rb_tvalid) ack_seq_d <= rb_tuser;
+      w_give_up_last <= w_give_up;
+      w_evict_last   <= w_evict;
+      if (w_alloc) begin
+        w_state <= MBT_GLK_ST_WAIT1;
+        w_armed <= 1'b0;
+      end else begin
+        w_state <= (w_after == MBT_GLK_ST_PEND && w_state == MBT_GLK_ST_PEND && w_resend) ?
+            MBT_GLK_ST_WAIT2 : w_after;
+        if (w_arm) begin
+          w_armed <= 1'b1;
+          w_timer <= deadline;
+        end else if (w_expire || w_hit) begin
+          w_armed <= 1'b0;
+        end else if (w_armed) begin
+          w_timer <= w_timer - 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // the resend's deadline expiring without its ack is in the link's
+      // causes in the next cycle, and so is a new frame evicting one
+      if (w_give_up_last) assert (cause[MBT_CAUSE_ACK]);
+      if (w_evict_last) assert (cause[MBT_CAUSE_OVERFLOW]);
+
+      // a resend starts only for a pending frame whose ack is not just in
+      if (w_resend) assert (w_state == MBT_GLK_ST_PEND && !w_hit);
+
+      // invariants of the watched entry
+      assert (u_glk.u_acktab.state[watch] == w_state);
+      assert (u_glk.u_acktab.armed[watch] == w_armed);
+      if (w_armed) assert (u_glk.u_acktab.timer[watch] == w_timer);
+      assert (w_state <= MBT_GLK_ST_GONE);
+      if (w_armed) assert (w_state == MBT_GLK_ST_WAIT1 || w_state == MBT_GLK_ST_WAIT2);
+      if ((w_state == MBT_GLK_ST_WAIT1 || w_state == MBT_GLK_ST_WAIT2) && !w_armed) begin
+        assert (m_busy && m_frame[MBT_GLK_SLOT_W-1:0] == watch);
+        assert (w_last_resend == (w_state == MBT_GLK_ST_WAIT2));
+      end
+      if (m_busy && m_frame[MBT_GLK_SLOT_W-1:0] == watch) begin
+        assert (!w_armed);
+        if (w_last_resend) assert (w_state == MBT_GLK_ST_WAIT2 || w_state == MBT_GLK_ST_ACKRS ||
+                                   w_state == MBT_GLK_ST_FREE);
+        else assert (w_state == MBT_GLK_ST_WAIT1 || w_state == MBT_GLK_ST_FREE);
+      end
+      assert (u_glk.ack_valid_s1 == ack_valid_d);
+      if (ack_valid_d) assert (u_glk.ack_seq_s1 == ack_seq_d);
+    end
+  end
+
+  // ==========================================================================
   // Induction invariants
   // ==========================================================================
   // The model against the state of the link: queue pointers and entries, the
@@ -332,6 +456,7 @@ module glk_frames_formal #(
         assert (u_glk.q_target[i] == m_q_target[i]);
         assert (u_glk.q_flags[i] == m_q_flags[i]);
         assert (u_glk.q_sp[i] == m_q_sp[i]);
+        assert ((m_q_flags[i] & ~MBT_FLG_SENT_MASK) == 0 && !m_q_flags[i][MBT_FLG_RESEND]);
       end
       for (i = 0; i < SLOTS; i = i + 1) begin
         assert (u_glk.u_acktab.entry_seq[i] == m_sent_seq[i]);
@@ -340,11 +465,14 @@ module glk_frames_formal #(
         assert (u_glk.u_acktab.entry_sp[i] == m_sent_sp[i]);
         if (u_glk.u_acktab.state[i] != MBT_GLK_ST_FREE) assert (m_sent_valid[i]);
         if (m_sent_valid[i]) assert (m_sent_seq[i][3:0] == i);
+        assert ((m_sent_flags[i] & ~MBT_FLG_SENT_MASK) == 0 && !m_sent_flags[i][MBT_FLG_RESEND]);
       end
       if (u_glk.u_acktab.rs_valid_q) assert (m_sent_valid[u_glk.u_acktab.rs_slot_q]);
       if (m_busy) begin
         assert (u_glk.u_tx.payload == m_frame);
         assert (u_glk.u_tx.byte_idx == m_byte);
+        assert (u_glk.tx_slot == m_frame[MBT_GLK_SLOT_W-1:0]);
+        assert (u_glk.tx_resend == m_frame[MBT_SEQ_W+MBT_FLG_RESEND]);
       end
     end
   end
