@@ -5,6 +5,9 @@
 // No property of the link proofs reads a CRC byte and no control decision
 // depends on one, so the step is replaced by a free value. This keeps the
 // XOR network out of the solver, and the abstraction can only add behaviour.
+// The value is left undriven, and the setundef pass of the .sby script makes
+// it a free value in every cycle, because read_slang drops the anyseq
+// attribute.
 module mbt_crc32_step (
     input  wire [31:0] crc_in,
     input  wire [31:0] data,

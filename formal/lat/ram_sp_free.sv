@@ -4,6 +4,9 @@
 
 // No latency proof reads a stored value, so read data is free in every
 // cycle. Valid timing never depends on it, which the proofs confirm.
+// The value is left undriven, and the setundef pass of the .sby script makes
+// it a free value in every cycle, because read_slang drops the anyseq
+// attribute.
 module mbt_ram_sp #(
     parameter DEPTH  = 4096,
     parameter WIDTH  = 32,

@@ -4,6 +4,9 @@
 
 // The heat bound only shapes the safe setpoint, which no safe-state
 // property reads, so it is free in every cycle.
+// The value is left undriven, and the setundef pass of the .sby script makes
+// it a free value in every cycle, because read_slang drops the anyseq
+// attribute.
 module mbt_chk_bound (
     input  wire        clk,
     input  wire        rst_n,

@@ -5,6 +5,9 @@
 // The safe-state proofs read no value of the heat, budget or slew history,
 // so every output is free in every cycle. The abstraction can only add
 // behaviour.
+// The value is left undriven, and the setundef pass of the .sby script makes
+// it a free value in every cycle, because read_slang drops the anyseq
+// attribute.
 module mbt_chk_hist #(
     parameter RING_DEPTH = 16,
     parameter RING_AW    = 4
