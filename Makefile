@@ -87,7 +87,8 @@ elab:
 # the run limit are listed as known issues and are not run here.
 # formal-long holds the runs that take about half an hour of one core each,
 # which is too long for every landing. They run before a release.
-FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency safe:safe_entry:entry \
+FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
+               safe:safe_entry:entry \
                lat:unit_latency:log lat:unit_latency:red lat:unit_latency:ang \
                lat:unit_latency:zrf lat:unit_latency:fit lat:unit_latency:mod \
                lat:unit_latency:lim lat:unit_latency:chk lat:ing_latency:stream \

@@ -203,6 +203,11 @@ Run                        Property                                    Abstracti
                            for the others); only a clear with no                                               ``a_only_clear_lowers``
                            cause present lowers it and empties the
                            causes
+``glk:rb_trip:trip``       a compared readback word reaches the count  ``mbt_glk_rbmon`` alone, abc pdr,       ``mbt_glk_rbmon_sva``:
+                           stage at most 5 cycles after it is taken    history read data free, frame starts    ``a_word_bound``,
+                                                                       16 and dropped records 21 cycles        ``a_word_order``;
+                                                                       apart, no more first acks than frames   ``mbt_glk_sva``:
+                                                                       started and at most 16 waiting          ``a_cause_readback``
 ``lat:ing_latency:stream`` I0 and CLOSE on the stream 6 cycles after   table read data and CRC step free       ``mbt_ing_sva``:
                            their token, a sample 5 after the next                                              ``a_token_latency``,
                            token, the record 1 cycle after TLAST or                                            ``a_sample_latency``,
@@ -223,9 +228,16 @@ resend whose deadline expires without its ack, a new frame that evicts an
 outstanding one and a record that does not fit each pulse their cause on
 ``mbt_glk_cause`` in the next cycle. ``safe:safe_entry:entry`` proves that
 the checker is in safe state in the cycle after any cause pulse, so these
-causes take 2 cycles from detection. The readback monitor is left out of the
-link proofs (``READBACK_ON`` = 0), so for the readback cause only the second
-step is proved and the first is checked in simulation (``glk_readback``).
+causes take 2 cycles from detection. For the readback cause,
+``glk:rb_trip:trip`` proves on the monitor alone that a compared word reaches
+the count stage, where the trip is decided, at most 5 cycles after it is
+taken, which is 6 cycles after its beat on the readback port. The trip
+pulses ``MBT_CAUSE_READBACK`` in the next cycle and the safe state follows
+one cycle later, 8 cycles after the beat that completes the count, with no
+margin. The wait comes from history writes that take the port first, and 4
+cycles are not enough: the run with a bound of 4 fails after 261 cycles,
+when 16 outstanding frames are acknowledged back to back across a frame
+start and a dropped record.
 The bounded run ``chk:chk:safe`` (``formal/chk``) covers the same safe-state
 rules as ``safe:safe_entry:entry`` and stays in ``make formal``. The
 link runs were bounded (depths 40 and 45) before they were replaced by the

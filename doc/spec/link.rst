@@ -444,9 +444,18 @@ cycles, and proves that at most one record waits in the queue and that its
 first byte is offered at most 17 cycles after it arrives. Neither task
 proves that a frame is eventually sent while ready may stay low.
 
+The ``trip`` task of ``rb_trip.sby`` proves with abc pdr, on the monitor
+alone, that a compared readback word reaches the stage that decides the trip
+at most 5 cycles after it is taken (6 after its beat), so the cause is pulsed
+at most 7 cycles after the beat that completes the count. History read data
+are free, frame starts come at least 16 and dropped records at least 21
+cycles apart, and first acks never outnumber the frames started, with at
+most 16 waiting. A bound of 4 fails, because history writes take the port
+first while a burst of acks waits.
+
 The same properties are the assertions ``a_in_order``, ``a_no_loss``,
 ``a_resend_repeats``, ``a_internal_flags``, ``a_hold``, ``a_frame_len``,
-``a_cause_ack``, ``a_cause_overflow``, ``a_pick_pending`` and ``a_latency``
-of the bound checkers, which run in every unit test. The proofs
-are run by ``make formal`` (runs ``glk:glk_frames:order`` and
-``glk:glk_frames:latency``).
+``a_cause_ack``, ``a_cause_overflow``, ``a_cause_readback``,
+``a_pick_pending``, ``a_word_bound`` and ``a_latency`` of the bound checkers, which run in every unit test. The proofs
+are run by ``make formal`` (runs ``glk:glk_frames:order``,
+``glk:glk_frames:latency`` and ``glk:rb_trip:trip``).

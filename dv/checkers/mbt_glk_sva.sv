@@ -27,7 +27,8 @@ module mbt_glk_sva (
     input logic [15:0] fallback,
     input logic [15:0] rec_seq,
     input logic        give_up,
-    input logic        table_overflow
+    input logic        table_overflow,
+    input logic        rb_trip_s3
 );
 
   localparam int FLG_SAFE = 2;
@@ -116,6 +117,8 @@ module mbt_glk_sva (
   assert property (give_up |=> mbt_glk_cause[4]);
   a_cause_overflow :
   assert property (q_drop || table_overflow |=> mbt_glk_cause[5]);
+  a_cause_readback :
+  assert property (rb_trip_s3 |=> mbt_glk_cause[3]);
 
   // ==========================================================================
   // A resend repeats its frame
@@ -229,8 +232,12 @@ module mbt_glk_rbmon_sva (
     input logic wait_pop,
     input logic wait_full,
     input logic mbt_glk_hist_we,
-    input logic hist_read
+    input logic hist_read,
+    input logic compare_s1,
+    input logic valid_s3
 );
+
+  localparam int WORD_BOUND = 5;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -238,6 +245,30 @@ module mbt_glk_rbmon_sva (
   assert property (wait_push |-> !wait_full || wait_pop);
   a_port_one :
   assert property (!(mbt_glk_hist_we && hist_read));
+
+  // a compared word reaches the count stage within WORD_BOUND cycles
+  int unsigned cycle;
+  int unsigned taken[$];
+  int unsigned head_age;
+  bit have_word;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      taken.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (valid_s3 && taken.size() != 0) void'(taken.pop_front());
+      if (compare_s1) taken.push_back(cycle);
+    end
+  end
+  always @(*) begin
+    have_word = (taken.size() != 0);
+    head_age  = have_word ? cycle - taken[0] : 0;
+  end
+  a_word_order :
+  assert property (valid_s3 |-> have_word);
+  a_word_bound :
+  assert property (valid_s3 |-> head_age <= WORD_BOUND);
 
 endmodule
 

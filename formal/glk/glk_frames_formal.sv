@@ -34,8 +34,9 @@ module glk_frames_formal #(
   // Environment
   // ==========================================================================
   // Every input is free in every cycle, apart from the sequence field of the
-  // record, which counts records from a free start. The latency task holds
-  // ready high and spaces records by the shortest view.
+  // record, which counts records from a free start, and the static deadline
+  // and the watched table entry, which hold a free value. The latency task
+  // holds ready high and spaces records by the shortest view.
   input wire clk;
   input wire rec_valid;
   input wire [MBT_REC_W-1:0] rec_free;
