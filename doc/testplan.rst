@@ -174,51 +174,51 @@ rotation, every unit switches at that view            ``top_commit``, ``top_comm
 The following table lists the unbounded proofs of ``make formal`` that
 carry the ordering, safe-state and latency rules. Each is a k-induction by
 SymbiYosys with smtbmc, whose harness states the invariants that make the
-induction step hold as assertions, at 16 channels, an 8-view window and 16
+induction step hold as assertions, or an abc pdr run where the table says
+so, at 16 channels, an 8-view window and 16
 views per rotation wherever the unit has those sizes. A run is named
 folder:file:task of ``formal/``. Every property is also an assertion of the
 named bound checker, which runs in Verilator in every test of its unit and
 at the top level.
 
-=========================  ==========================================  ======================================  ==============================
-Run                        Property                                    Abstraction and environment             Checker assertions
-=========================  ==========================================  ======================================  ==============================
-``glk:glk_frames:order``   every queued record leaves once as a new    ``READBACK_ON`` = 0, every input free   ``mbt_glk_sva``: ``a_in_order``,
-                           frame in record order with its payload,     in every cycle, deadline held, CRC      ``a_no_loss``, ``a_new_first``,
-                           FLAGS 15:12 and ``RESEND`` cleared and      step free (CRC bytes left to            ``a_resend_repeats``,
-                           the safe rules applied, a drop pulses       simulation)                             ``a_internal_flags``,
-                           the overflow cause, new frames go before                                            ``a_hold``, ``a_frame_len``,
-                           resends, a resend repeats a sent frame,                                             ``a_cause_ack``,
-                           16 bytes held while stalled, ack given up                                           ``a_cause_overflow``;
-                           and table overflow pulse their causes                                               ``mbt_glk_acktab_sva``:
-                           in the next cycle                                                                   ``a_pick_pending``
-``glk:glk_frames:latency`` record to first byte at most 17 cycles      ready held high, records 21 cycles      ``mbt_glk_sva.a_latency``
-                                                                       apart, acks and safe state free
-``safe:safe_entry:entry``  reset, cap (max, min and power from the     ``mbt_chk`` with its heat, budget and   ``mbt_chk_sva``:
-                           record, any failed verdict), backward       slew history and its heat bound free    ``a_safe_within_bound``,
-                           angle, watchdog at 1.5 view periods and     (stubs in ``formal/safe``), static      ``a_link_cause_next``,
-                           every link cause put the block in safe      fields held, records 16 cycles apart    ``a_failure_next``,
-                           state with the cause recorded within 8                                              ``a_cap_from_record``,
-                           cycles of detection (6 for the cap, 1                                               ``a_clear_leaves``,
-                           for the others); only a clear with no                                               ``a_only_clear_lowers``
-                           cause present lowers it and empties the
-                           causes
-``glk:rb_trip:trip``       a compared readback word reaches the count  ``mbt_glk_rbmon`` alone, abc pdr,       ``mbt_glk_rbmon_sva``:
-                           stage at most 5 cycles after it is taken    history read data free, frame starts    ``a_word_bound``,
-                                                                       16 and dropped records 21 cycles        ``a_word_order``;
-                                                                       apart, no more first acks than frames   ``mbt_glk_sva``:
-                                                                       started and at most 16 waiting          ``a_cause_readback``
-``lat:ing_latency:stream`` I0 and CLOSE on the stream 6 cycles after   table read data and CRC step free       ``mbt_ing_sva``:
-                           their token, a sample 5 after the next                                              ``a_token_latency``,
-                           token, the record 1 cycle after TLAST or                                            ``a_sample_latency``,
-                           the cutting timeout                                                                 ``a_record_latency``
-``lat:unit_latency:<u>``   output valid equals input valid delayed by  RAM read data, data and configuration   the unit's ``a_latency`` or
-                           the design figure of section 1 of the       inputs free; records 16 cycles apart    ``a_fixed_latency``
-                           microarchitecture (log, red, ang, zrf,      for the view-path units
-                           fit, mod, lim, chk)
-``lat:join_latency:pair``  a view leaves 2 cycles after its later      each side at most 4 ahead               ``mbt_view_join_sva``:
-                           half                                                                                ``a_latency``, ``a_no_extra``
-=========================  ==========================================  ======================================  ==============================
+==========================  ============================================  ========================================  ==================================
+Run                         Property                                      Abstraction and environment               Checker assertions
+==========================  ============================================  ========================================  ==================================
+``glk:glk_frames:order``    every queued record leaves once as a new      ``READBACK_ON`` = 0, every input free in  ``mbt_glk_sva``: ``a_in_order``,
+                            frame in record order with its payload,       every cycle, deadline held, CRC step      ``a_no_loss``, ``a_new_first``,
+                            FLAGS 15:12 and ``RESEND`` cleared and the    free (CRC bytes left to simulation)       ``a_resend_repeats``,
+                            safe rules applied, a drop pulses the                                                   ``a_internal_flags``, ``a_hold``,
+                            overflow cause, new frames go before                                                    ``a_frame_len``, ``a_cause_ack``,
+                            resends, a resend repeats a sent frame, 16                                              ``a_cause_overflow``;
+                            bytes held while stalled, ack given up and                                              ``mbt_glk_acktab_sva``:
+                            table overflow pulse their causes in the                                                ``a_pick_pending``
+                            next cycle
+``glk:glk_frames:latency``  record to first byte at most 17 cycles        ready held high, records 21 cycles        ``mbt_glk_sva``: ``a_latency``
+                                                                          apart, acks and safe state free
+``glk:rb_trip:trip``        a compared readback word reaches the count    ``mbt_glk_rbmon`` alone, abc pdr,         ``mbt_glk_rbmon_sva``:
+                            stage at most 5 cycles after it is taken      history read data free, frame starts 16   ``a_word_bound``,
+                                                                          and dropped records 21 cycles apart, no   ``a_word_order``; ``mbt_glk_sva``:
+                                                                          more first acks than frames started and   ``a_cause_readback``
+                                                                          at most 16 waiting
+``safe:safe_entry:entry``   reset, cap (max, min and power from the       ``mbt_chk`` with its heat, budget and     ``mbt_chk_sva``:
+                            record, any failed verdict), backward angle,  slew history and its heat bound free      ``a_safe_within_bound``,
+                            watchdog at 1.5 view periods and every link   (stubs in ``formal/safe``), static        ``a_link_cause_next``,
+                            cause put the block in safe state with the    fields held, records 16 cycles apart      ``a_failure_next``,
+                            cause recorded within 8 cycles of detection                                             ``a_cap_from_record``,
+                            (6 for the cap, 1 for the others); only a                                               ``a_clear_leaves``,
+                            clear with no cause present lowers it and                                               ``a_only_clear_lowers``
+                            empties the causes
+``lat:ing_latency:stream``  I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
+                            their token, a sample 5 after the next                                                  ``a_token_latency``,
+                            token, the record 1 cycle after TLAST or the                                            ``a_sample_latency``,
+                            cutting timeout                                                                         ``a_record_latency``
+``lat:unit_latency:<u>``    output valid equals input valid delayed by    RAM read data, data and configuration     the unit's ``a_latency`` or
+                            the design figure of section 1 of the         inputs free, records 16 cycles apart for  ``a_fixed_latency``
+                            microarchitecture (log, red, ang, zrf, fit,   the view-path units
+                            mod, lim, chk)
+``lat:join_latency:pair``   a view leaves 2 cycles after its later half   each side at most 4 ahead                 ``mbt_view_join_sva``:
+                                                                                                                    ``a_latency``, ``a_no_extra``
+==========================  ============================================  ========================================  ==================================
 
 The free values can only add behaviour, so each property holds for every
 stored value and operand. The link's causes reach safe state in two steps.
@@ -236,8 +236,9 @@ pulses ``MBT_CAUSE_READBACK`` in the next cycle and the safe state follows
 one cycle later, 8 cycles after the beat that completes the count, with no
 margin. The wait comes from history writes that take the port first, and 4
 cycles are not enough: the run with a bound of 4 fails after 261 cycles,
-when 16 outstanding frames are acknowledged back to back across a frame
-start and a dropped record.
+when a burst of acks for 15 outstanding frames meets two frame starts and a
+dropped record.
+
 The bounded run ``chk:chk:safe`` (``formal/chk``) covers the same safe-state
 rules as ``safe:safe_entry:entry`` and stays in ``make formal``. The
 link runs were bounded (depths 40 and 45) before they were replaced by the
