@@ -43,7 +43,7 @@ fit            ``mbt_fit``         56      26                                 ``
 modulation     ``mbt_mod``         24      17                                 ``lat:unit_latency:mod``
 limiter        ``mbt_lim``         12      8                                  ``lat:unit_latency:lim``
 checker        ``mbt_chk``         12      6                                  ``lat:unit_latency:chk``
-link           ``mbt_glk``         8       2 with the link idle               --
+link           ``mbt_glk``         8       2 with the link idle               ``glk:glk_frames:latency``
 frame on link  ``mbt_glk``         16      17 at most from the record         ``glk:glk_frames:latency``
 margin                             24
 total                              192

@@ -193,8 +193,8 @@ Run                         Property                                      Abstra
                             bytes held while stalled, ack given up and                                              ``mbt_glk_acktab_sva``:
                             table overflow pulse their causes in the                                                ``a_pick_pending``
                             next cycle
-``glk:glk_frames:latency``  record to first byte at most 17 cycles        ready held high, records 21 cycles        ``mbt_glk_sva``: ``a_latency``
-                                                                          apart, acks and safe state free
+``glk:glk_frames:latency``  record to first byte at most 17 cycles, and   ready held high, records 21 cycles        ``mbt_glk_sva``: ``a_latency``
+                            2 when the link is free                       apart, acks and safe state free
 ``glk:rb_trip:trip``        a compared readback word reaches the count    ``mbt_glk_rbmon`` alone, abc pdr,         ``mbt_glk_rbmon_sva``:
                             stage at most 5 cycles after it is taken      history read data free, frame starts 16   ``a_word_bound``,
                                                                           and dropped records 21 cycles apart, no   ``a_word_order``; ``mbt_glk_sva``:
