@@ -53,7 +53,9 @@ Each proof is an unbounded k-induction at 16 channels, an 8-view window and
 16 views per rotation where the unit has those sizes. It shows that the
 unit's output valid equals its input valid delayed by the design figure in
 every cycle, from any input sequence, so no record is early, late, doubled
-or lost. Stored values and operands are left free in these proofs, and only
+or lost. For the view-path units it also shows that the record leaving
+carries the sequence number of the record that arrived that many cycles
+earlier. Stored values and operands are left free in these proofs, and only
 the valid pipelines decide the result. The link proof holds the command
 ready high, spaces records by 21 cycles and leaves acks, resends and the
 safe state free.

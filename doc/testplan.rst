@@ -215,7 +215,9 @@ Run                         Property                                      Abstra
 ``lat:unit_latency:<u>``    output valid equals input valid delayed by    RAM read data, data and configuration     the unit's ``a_latency`` or
                             the design figure of section 1 of the         inputs free, records 16 cycles apart for  ``a_fixed_latency``
                             microarchitecture (log, red, ang, zrf, fit,   the view-path units
-                            mod, lim, chk)
+                            mod, lim, chk), and for the view-path units
+                            the record leaving has the sequence number
+                            of the record that arrived
 ``lat:join_latency:pair``   a view leaves 2 cycles after its later half   each side at most 4 ahead                 ``mbt_view_join_sva``:
                                                                                                                     ``a_latency``, ``a_no_extra``
 ==========================  ============================================  ========================================  ==================================

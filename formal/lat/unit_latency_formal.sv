@@ -60,11 +60,14 @@ module unit_latency_formal #(
   // stored value and every operand.
   reg  [         LAT:1] delay_valid;
   reg  [MBT_KIND_W-1:0] delay_kind  [1:LAT];
+  reg  [ MBT_SEQ_W-1:0] delay_seq   [1:LAT];
   wire                  out_valid;
+  wire [ MBT_REC_W-1:0] out_rec;
   wire [MBT_KIND_W-1:0] out_kind;
   wire                  in_counted;
 
 `ifdef UNIT_LOG
+  assign out_rec = {MBT_REC_W{1'b0}};
   assign in_counted = in_valid;
   wire [MBT_P_W-1:0] log_p;
   wire [        9:0] log_ch;
@@ -92,6 +95,7 @@ module unit_latency_formal #(
 `endif
 
 `ifdef UNIT_RED
+  assign out_rec = {MBT_REC_W{1'b0}};
   // the metric follows the CLOSE beat of the view
   assign in_counted = in_valid && (in_kind == MBT_KIND_CLOSE);
   assign out_kind   = delay_kind[LAT];
@@ -119,6 +123,7 @@ module unit_latency_formal #(
   assign out_kind   = delay_kind[LAT];
   wire                 ang_attached;
   wire [MBT_REC_W-1:0] ang_rec;
+  assign out_rec = ang_rec;
 
   mbt_ang u_unit (
       .clk                    (clk),
@@ -141,6 +146,7 @@ module unit_latency_formal #(
   assign out_kind   = delay_kind[LAT];
   wire [MBT_ZTAB_W-1:0] zrf_rdata;
   wire [ MBT_REC_W-1:0] zrf_rec;
+  assign out_rec = zrf_rec;
 
   mbt_zrf #(
       .ZREF_ON(1)
@@ -167,6 +173,7 @@ module unit_latency_formal #(
   assign in_counted = in_valid;
   assign out_kind   = delay_kind[LAT];
   wire [MBT_REC_W-1:0] fit_rec;
+  assign out_rec = fit_rec;
 
   mbt_fit #(
       .RING_DEPTH(16),
@@ -191,6 +198,7 @@ module unit_latency_formal #(
   assign in_counted = in_valid;
   assign out_kind   = delay_kind[LAT];
   wire [MBT_REC_W-1:0] mod_rec;
+  assign out_rec = mod_rec;
 
   mbt_mod #(
       .ORGAN_WINDOW_ON(1)
@@ -216,6 +224,7 @@ module unit_latency_formal #(
   assign in_counted = in_valid;
   assign out_kind   = delay_kind[LAT];
   wire [     MBT_REC_W-1:0] lim_rec;
+  assign out_rec = lim_rec;
   wire [    MBT_HEAT_W-1:0] lim_heat;
   wire                      lim_evt_valid;
   wire [MBT_EVT_CODE_W-1:0] lim_evt_code;
@@ -267,6 +276,7 @@ module unit_latency_formal #(
   assign in_counted = in_valid;
   assign out_kind   = delay_kind[LAT];
   wire [     MBT_REC_W-1:0] chk_rec;
+  assign out_rec = chk_rec;
   wire                      chk_fin_valid;
   wire [      MBT_MA_W-1:0] chk_fin_ma;
   wire                      chk_safe;
@@ -339,9 +349,11 @@ module unit_latency_formal #(
     end else begin
       delay_valid[1] <= in_counted;
       delay_kind[1]  <= in_kind;
+      delay_seq[1]   <= in_rec[MBT_REC_SEQ_LSB+:MBT_SEQ_W];
       for (i = 2; i <= LAT; i = i + 1) begin
         delay_valid[i] <= delay_valid[i-1];
         delay_kind[i]  <= delay_kind[i-1];
+        delay_seq[i]   <= delay_seq[i-1];
       end
     end
   end
@@ -350,7 +362,71 @@ module unit_latency_formal #(
     if (rst_n) begin
       assert (out_valid == delay_valid[LAT]);
       if (out_valid) assert (out_kind == delay_kind[LAT]);
+`ifdef RECORD_SEQ
+      // the record that leaves is the one that came in
+      if (out_valid) assert (out_rec[MBT_REC_SEQ_LSB+:MBT_SEQ_W] == delay_seq[LAT]);
+`endif
     end
   end
+
+`ifdef RECORD_SEQ
+`ifdef REC_FIFO
+  // ==========================================================================
+  // Induction invariants, record queue
+  // ==========================================================================
+  // Records wait in the unit's queue from the cycle after they arrive until
+  // they leave, oldest at the read pointer.
+  localparam QUEUE_DEPTH = `REC_DEPTH;
+  integer k;
+  reg [3:0] in_queue;
+  reg [LAT:1] older_seen;
+  reg [MBT_SEQ_W-1:0] first_seq;
+  reg [MBT_SEQ_W-1:0] second_seq;
+  reg [3:0] found;
+  integer newest;
+
+  always @(*) begin
+    in_queue   = 4'd0;
+    found      = 4'd0;
+    first_seq  = {MBT_SEQ_W{1'b0}};
+    second_seq = {MBT_SEQ_W{1'b0}};
+    for (k = LAT - 1; k >= 1; k = k - 1) begin
+      if (delay_valid[k]) begin
+        if (found == 4'd0) first_seq = delay_seq[k];
+        if (found == 4'd1) second_seq = delay_seq[k];
+        found = found + 1'b1;
+      end
+    end
+    in_queue = found;
+    newest   = 0;
+    for (k = LAT; k >= 1; k = k - 1) begin
+      if (delay_valid[k]) newest = k;
+    end
+  end
+
+  integer m;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (newest != 0) assert (since_in == ((newest < GAP) ? newest : GAP));
+      for (k = 1; k <= LAT; k = k + 1) begin
+        for (m = k + 1; m <= LAT; m = m + 1) begin
+          if (delay_valid[k] && delay_valid[m]) assert (m - k >= GAP);
+        end
+      end
+      assert (since_in <= GAP);
+      assert (`REC_FIFO.fill == in_queue);
+      assert (`REC_FIFO.wr_ptr == ((`REC_FIFO.rd_ptr + in_queue >= QUEUE_DEPTH) ?
+                                   `REC_FIFO.rd_ptr + in_queue - QUEUE_DEPTH :
+                                   `REC_FIFO.rd_ptr + in_queue));
+      if (in_queue >= 1)
+        assert (`REC_FIFO.mem[`REC_FIFO.rd_ptr][MBT_REC_SEQ_LSB+:MBT_SEQ_W] == first_seq);
+      if (in_queue >= 2)
+        assert (`REC_FIFO.mem[(`REC_FIFO.rd_ptr == QUEUE_DEPTH - 1) ? 0 : `REC_FIFO.rd_ptr + 1]
+                [MBT_REC_SEQ_LSB+:MBT_SEQ_W] == second_seq);
+    end
+  end
+`endif
+`endif
 
 endmodule
