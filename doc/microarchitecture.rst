@@ -27,25 +27,7 @@ latency of the design. Each unit's section of the specification defines the
 point its latency is counted from. The last column names the ``make formal``
 run that proves the design figure.
 
-=============  ==================  ======  =================================  ===========================
-Unit           Module              Budget  Design                             Proof
-=============  ==================  ======  =================================  ===========================
-ingest         ``mbt_ing``         8       6, sample beat to log input when   ``lat:ing_latency:stream``
-                                           the next beat follows, 1 from
-                                           TLAST to the record
-log            ``mbt_log``         16      12                                 ``lat:unit_latency:log``
-reduce         ``mbt_red``         16      6 after CLOSE                      ``lat:unit_latency:red``
-angle          ``mbt_ang``         --      10, parallel to log and reduce     ``lat:unit_latency:ang``
-z reference    ``mbt_zrf``         --      17, parallel to log and reduce     ``lat:unit_latency:zrf``
-join           ``mbt_view_join``   --      2 after the later of record and    ``lat:join_latency:pair``
-                                           metric
-fit            ``mbt_fit``         56      26                                 ``lat:unit_latency:fit``
-modulation     ``mbt_mod``         24      17                                 ``lat:unit_latency:mod``
-limiter        ``mbt_lim``         12      8                                  ``lat:unit_latency:lim``
-checker        ``mbt_chk``         12      6                                  ``lat:unit_latency:chk``
-link           ``mbt_glk``         8       2 with the link idle               ``glk:glk_frames:latency``
-frame on link  ``mbt_glk``         16      17 at most from the record         ``glk:glk_frames:latency``
-margin                             24
+=============  ==================  ======  =================================  ====================margin                             24
 total                              192
 =============  ==================  ======  =================================  ===========================
 
@@ -65,9 +47,9 @@ t+1, the two halves of the view reach the join as follows. The record leaves
 ingest in t+2, angle in t+12 and the z reference in t+29. The last corrected
 sample reaches log in t+6, CLOSE in t+7, and the metric leaves reduce in
 t+25. The record is therefore the later half, and the join emits the view in
-t+31. Fit, modulation, limiter and checker add 57 cycles, so the record
-reaches the link in t+88 and its first byte is offered by t+105 at the
-latest (t+90 with the link idle). The proven figures thus sum to 105 cycles,
+t+31. Fit, modulation, limiter and checker add 56 cycles, so the record
+reaches the link in t+87 and its first byte is offered by t+104 at the
+latest (t+89 with the link idle). The proven figures thus sum to 104 cycles,
 against the bound of 192. The top-level tests measure the largest latency
 seen over every test (``make test``, test ``top_latency``).
 

@@ -20,16 +20,18 @@ testbench by rule (setpoint at most the fallback, SAFE set).
 
 from angle import Angle, sincos
 from fit import Fit
-from limits import (Active, History, Static, check, limit, safe_setpoint, validate)
+from limits import (Active, History, Static, bound_code, check, limit, safe_setpoint, validate)
 from modulation import Modulation
 from regs import FEATURE_OF
 from packets import (FLG_COMMIT, FLG_CAP_CUT, FLG_CRC_BAD, FLG_FIT_USED, FLG_FRAME_ERR,
                      FLG_OPP_USED, FLG_PRED_ONLY, FLG_REF_ONLY, FLG_ROT_START, FLG_SAFE,
                      FLG_SAFE_REDUCED, encode_frame)
 from sample_path import (CRC_FAIL, FRAME_ERR, GOOD, RUNT, SamplePath, header_fields, judge)
+from stats import Statistics
 from zref import ZRef
 
 CAUSE_RESET = 6
+EVT_ROT_CLOSE = 0x10
 EVT_CRC_FAIL = 0x01
 EVT_FRAME_ERR = 0x02
 EVT_RUNT = 0x03
@@ -58,7 +60,7 @@ def default_registers():
         "Z_ORIGIN": 0, "Z_SCALE": 0,
         "SLEW_UP": 0xFFFF, "SLEW_DOWN": 0xFFFF, "POWER_CAP": 0xFFFFFFFF,
         "HEAT_LIMIT": 0xFFFFFFFF, "BUDGET": 0xFFFFFFFF, "FALLBACK": 1600,
-        "RB_TOL": 0xFFFF, "RB_COUNT": 0,
+        "RB_TOL": 0xFFFF, "RB_COUNT": 0, "OPP_WEIGHT": 0,
     }
 
 
@@ -69,7 +71,8 @@ STATIC_NAMES = ["GEOMETRY", "NVIEWS", "LOOKAHEAD", "SCAN_MODE", "KV_SEL",
                 "ACK_DEADLINE", "LOOP_LATENCY", "VIEW_PERIOD", "FIT_DET_FLOOR"]
 SHADOW_NAMES = ["MA_REF", "GAMMA", "P_REF", "BLEND", "ORGAN_START", "ORGAN_WIDTH",
                 "ORGAN_RAMP", "ORGAN_FLOOR", "Z_ORIGIN", "Z_SCALE", "SLEW_UP", "SLEW_DOWN",
-                "POWER_CAP", "HEAT_LIMIT", "BUDGET", "FALLBACK", "RB_TOL", "RB_COUNT"]
+                "POWER_CAP", "HEAT_LIMIT", "BUDGET", "FALLBACK", "RB_TOL", "RB_COUNT",
+                "OPP_WEIGHT"]
 FIELD_MASKS = {
     "GEOMETRY": 0x000F07FF, "NVIEWS": 0x1FFF, "LOOKAHEAD": 0x1FF, "SCAN_MODE": 0x3,
     "KV_SEL": 0x3, "KV0": 0xFF, "KV1": 0xFF, "KV2": 0xFF, "KV3": 0xFF,
@@ -78,7 +81,7 @@ FIELD_MASKS = {
     "VIEW_PERIOD": 0xFFFFFF, "MA_REF": 0xFFFF, "GAMMA": 0xFFFF, "P_REF": 0xFFFF,
     "BLEND": 0xFFFF, "ORGAN_START": 0xFFFFF, "ORGAN_WIDTH": 0xFFFFF, "ORGAN_RAMP": 0xFFFFF,
     "ORGAN_FLOOR": 0xFFFF, "SLEW_UP": 0xFFFF, "SLEW_DOWN": 0xFFFF, "FALLBACK": 0xFFFF,
-    "RB_TOL": 0xFFFF, "RB_COUNT": 0xFF,
+    "RB_TOL": 0xFFFF, "RB_COUNT": 0xFF, "OPP_WEIGHT": 0xFFFF,
 }
 def visible(build, regs):
     """Register values as the block holds them: fields masked and the
@@ -114,6 +117,7 @@ class Block:
         self.build = dict(build)
         self.gtab = list(gtab) if gtab is not None else [0x4000] * 8192
         self.ztab = list(ztab) if ztab is not None else [0x4000] * 4096
+        self.stats = Statistics()
         self.reset()
 
     def reset(self):
@@ -139,6 +143,7 @@ class Block:
         self.fifo = []
         self.causes = 1 << CAUSE_RESET
         self.last_seq_out = 0
+        self.stats.reset()
 
     # ------------------------------------------------------------------
     # Software
@@ -164,8 +169,12 @@ class Block:
         reasons = validate(self.regs, self.present_heat(), True, self.hist_kept,
                            self.hist_budget, will_clear)
         if reasons:
+            self.stats.enable(False)
             return reasons
         r = self.regs
+        self.stats.enable(True, {"deadline": r["ACK_DEADLINE"], "latency": r["LOOP_LATENCY"],
+                                 "tol": r["RB_TOL"], "count": r["RB_COUNT"],
+                                 "readback": self.build["READBACK_ON"], "first_seq": self.seq})
         self.static = st
         self.active = Active(st, r)
         self.nch = r["GEOMETRY"] & 0x7FF
@@ -189,7 +198,8 @@ class Block:
         self.hist_budget = r["BUDGET"]
         self.angle.load((1 << 32) // st.n)
         self.zref.load(r["Z_ORIGIN"], r["Z_SCALE"])
-        self.fit.load(st.n // 2, r["P_REF"], r["BLEND"] if self.build["OPPOSITE_ON"] else 0)
+        self.fit.load(st.n // 2, r["P_REF"], r["BLEND"] if self.build["OPPOSITE_ON"] else 0,
+                      r["OPP_WEIGHT"] if self.build["OPPOSITE_ON"] else 0)
         self.mod.load(r)
         self.chk_angle = None
         self.enabled = True
@@ -197,6 +207,9 @@ class Block:
 
     def disable(self, cooling_steps=0):
         self.enabled = False
+        self.stats.disable()
+        for data in self.stats.take_events():
+            self.fifo.append((EVT_ROT_CLOSE, self.seq, data))
         if self.commit_armed is not None and not self.commit_armed.get("attached"):
             self.commit_armed = None
         if self.static is not None:
@@ -232,6 +245,7 @@ class Block:
     def packet(self, beats):
         """Frame of one packet that starts while ``enabled`` is as given,
         or None for a skipped packet or a runt."""
+        self.stats.packet(len(beats), self.enabled)
         if not self.enabled:
             return None
         outcome = judge(beats, self.nch, self.nrg)
@@ -282,6 +296,7 @@ class Block:
 
         st, act, hist = self.static, self.active, self.hist
         malim, cut = limit(hist, st, act, mareq)
+        code = bound_code(hist, st, act, mareq)
         if cut:
             flags |= FLG_CAP_CUT
         failed = check(hist, st, act, malim, cut)
@@ -296,6 +311,12 @@ class Block:
         else:
             final = malim
         hist.apply(st, act, final, self.safe)
+        self.stats.record(seq, flags, code, final, metric, hist.h, hist.h)
+        # The close is raised when the closing record reaches the link, so
+        # its sequence field and its place among the ingest events of the
+        # views that follow depend on timing.
+        for data in self.stats.take_events():
+            self.fifo.append((EVT_ROT_CLOSE, None, data))
         self.last_seq_out = seq
         if self.safe:
             final = min(final, act.fallback)
@@ -303,7 +324,8 @@ class Block:
 
     def load_commit(self, regs):
         self.zref.commit(regs["Z_ORIGIN"], regs["Z_SCALE"])
-        self.fit.commit(regs["P_REF"], regs["BLEND"] if self.build["OPPOSITE_ON"] else 0)
+        self.fit.commit(regs["P_REF"], regs["BLEND"] if self.build["OPPOSITE_ON"] else 0,
+                        regs["OPP_WEIGHT"] if self.build["OPPOSITE_ON"] else 0)
         self.mod.load(regs)
         self.active = Active(self.static, regs)
         self.hist_budget = max(self.hist_budget, regs["BUDGET"])

@@ -7,16 +7,19 @@ TOP_CASES    := axial helical large errors ring_wrap lookahead_wrap ack_deadline
                 safe_queue watchdog_idle halt_timeout reset_traffic enable_disable \
                 commit commit_budget dr1_budget dr6_readback dr7_heat heat_cooling \
                 dr8_slew disable_drain zref_bad_view apb_map random1 random2 random3 \
-                prediction
+                prediction prediction16
+TOP_CASES    += stats_axial stats_errors stats_acks stats_caps stats_dr12 stats_dr13 \
+                stats_dr14 stats_reset stats_saturate stats_edges stats_helical
 TOP_BUILDS   := default minimum
+TOP_CASES    += dr11_opposite opposite_random1 opposite_random2 opposite_limits
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 TOP_DIR      := $(BUILD)/top
-TOP_TB       := dv/top/mbt_tb_if.sv dv/top/mbt_tb_pkg.sv dv/top/tb_top.sv
+TOP_TB       := dv/top/mbt_tb_if.sv dv/top/mbt_tb_pkg.sv dv/top/mbt_tb_stats.sv dv/top/tb_top.sv
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TOP_RTL      := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
 TOP_MODEL    := $(wildcard dv/model/*.py)
 
-TESTS += top_model_selftest $(TOP_TESTS) top_latency
+TESTS += top_model_selftest top_stats_selftest $(TOP_TESTS) top_latency
 
 # The model runs from the source tree, so it must leave no bytecode there
 export PYTHONDONTWRITEBYTECODE := 1
@@ -56,9 +59,12 @@ test-top_$(1)_$(2): $(TOP_DIR)/$(2)/Vtb_top $(TOP_MODEL)
 endef
 $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),$(eval $(call TOP_TEST_RULE,$(c),$(b)))))
 
-.PHONY: test-top_model_selftest test-top_latency
+.PHONY: test-top_model_selftest test-top_stats_selftest test-top_latency
 test-top_model_selftest:
 	@$(RUN_TEST) top_model_selftest $(RESULTS) $(TEST_TIMEOUT) $(PYTHON) dv/model/selftest.py
+
+test-top_stats_selftest:
+	@$(RUN_TEST) top_stats_selftest $(RESULTS) $(TEST_TIMEOUT) $(PYTHON) dv/model/stats_selftest.py
 
 # The latency figure is the maximum over every top-level test that ran.
 test-top_latency: $(addprefix test-,$(TOP_TESTS))

@@ -187,6 +187,7 @@ module unit_latency_formal #(
       .mbt_reg_drv_window       (free[MBT_WINDOW_W+63:64]),
       .mbt_reg_shd_p_ref        (free[MBT_P_W+95:96]),
       .mbt_reg_shd_blend        (free[MBT_Q15_W+127:128]),
+      .mbt_reg_shd_opp_weight   (free[MBT_Q15_W+159:160]),
       .mbt_join_rec_valid       (in_valid),
       .mbt_join_rec             (in_rec),
       .mbt_fit_rec_valid        (out_valid),
