@@ -127,17 +127,22 @@ number
 4.2: beats past the trailer dropped                   ``ing_framing``
 4.2: packet started while disabled never accepted     ``ing_framing``, ``top_enable_disable``
 5.1: frame layout, byte order and CRC                 ``glk_crc``, every top-level test
-5.1: sequence numbers without gap or duplicate        every top-level test, ``glk_overflow``
+5.1: sequence numbers without gap or duplicate        every top-level test, ``glk_overflow``,
+                                                      ``glk:glk_frames:order`` (proof)
 5.1: sequence number wraps at 2^16                    ``ing_wrap``
 5.1: target view is view number plus d                ``ang_unit``, every top-level test
 5.2: every flag bit                                   cover points CP-GLK-1 to CP-GLK-12
 5.3: resend repeats the frame with ``RESEND``,        ``glk_deadline``, ``glk_safe``,
-lowered when safe state began                         ``top_ack_deadline``
-5.3: new frames before resends, no frame cut          ``glk_backpressure``, ``glk_latency``
+lowered when safe state began                         ``top_ack_deadline``,
+                                                      ``glk:glk_frames:order`` (proof)
+5.3: new frames before resends, no frame cut          ``glk_backpressure``, ``glk_latency``,
+                                                      ``glk:glk_frames:order`` (proof)
 6: each cause sets safe state within 8 cycles         ``chk_safe``, ``glk_readback``,
                                                       ``glk_deadline``, ``glk_overflow``,
-                                                      ``top_safe_*``
-6: only a software clear resets the safe state        ``chk_safe``, ``top_safe_watchdog``
+                                                      ``top_safe_*``,
+                                                      ``safe:safe_entry:entry`` (proof)
+6: only a software clear resets the safe state        ``chk_safe``, ``top_safe_watchdog``,
+                                                      ``safe:safe_entry:entry`` (proof)
 6: safe setpoint keeps slew, heat and budget, never   ``chk_safe``
 below min
 6: queued and outstanding frames lowered to the       ``glk_safe``, ``top_safe_queue``
@@ -152,7 +157,8 @@ drained
 sets together
 7: commit attached to the first view of the next      ``reg_commit``, ``ang_unit``,
 rotation, every unit switches at that view            ``top_commit``, ``top_commit_budget``
-8: latency at most 192 cycles with ready held high    ``top_latency``
+8: latency at most 192 cycles with ready held high    ``top_latency``, ``lat:*`` and
+                                                      ``glk:glk_frames:latency`` (proofs)
 9: table access while enabled or not drained          ``reg_apb``, ``top_disable_drain``
 9: shadow write while a commit is armed or attached   ``reg_commit``, ``top_commit``
 9: event push and pop in one cycle                    ``reg_events``
@@ -162,6 +168,84 @@ rotation, every unit switches at that view            ``top_commit``, ``top_comm
 9: readback and frame write on the history RAM        ``glk_readback``
 9: commit and disable in one cycle                    ``reg_commit``
 ====================================================  ===========================================
+
+3.1 Proofs
+----------
+
+The following table lists the unbounded proofs of ``make formal`` that
+carry the ordering, safe-state and latency rules. Each is a k-induction by
+SymbiYosys with smtbmc, whose harness states the invariants that make the
+induction step hold as assertions, or an abc pdr run where the table says
+so, at 16 channels, an 8-view window and 16
+views per rotation wherever the unit has those sizes. A run is named
+folder:file:task of ``formal/``. Every property is also an assertion of the
+named bound checker, which runs in Verilator in every test of its unit and
+at the top level.
+
+==========================  ============================================  ========================================  ==================================
+Run                         Property                                      Abstraction and environment               Checker assertions
+==========================  ============================================  ========================================  ==================================
+``glk:glk_frames:order``    every queued record leaves once as a new      ``READBACK_ON`` = 0, every input free in  ``mbt_glk_sva``: ``a_in_order``,
+                            frame in record order with its payload,       every cycle, deadline held, CRC step      ``a_no_loss``, ``a_new_first``,
+                            FLAGS 15:12 and ``RESEND`` cleared and the    free (CRC bytes left to simulation)       ``a_resend_repeats``,
+                            safe rules applied, a drop pulses the                                                   ``a_internal_flags``, ``a_hold``,
+                            overflow cause, new frames go before                                                    ``a_frame_len``, ``a_cause_ack``,
+                            resends, a resend repeats a sent frame, 16                                              ``a_cause_overflow``;
+                            bytes held while stalled, ack given up and                                              ``mbt_glk_acktab_sva``:
+                            table overflow pulse their causes in the                                                ``a_pick_pending``
+                            next cycle
+``glk:glk_frames:latency``  record to first byte at most 17 cycles, and   ready held high, records 21 cycles        ``mbt_glk_sva``: ``a_latency``
+                            2 when the link is free                       apart, acks and safe state free
+``glk:rb_trip:trip``        a compared readback word reaches the count    ``mbt_glk_rbmon`` alone, abc pdr,         ``mbt_glk_rbmon_sva``:
+                            stage at most 5 cycles after it is taken      history read data free, frame starts 16   ``a_word_bound``,
+                                                                          and dropped records 21 cycles apart, no   ``a_word_order``; ``mbt_glk_sva``:
+                                                                          more first acks than frames started and   ``a_cause_readback``
+                                                                          at most 16 waiting
+``safe:safe_entry:entry``   reset, cap (max, min and power from the       ``mbt_chk`` with its heat, budget and     ``mbt_chk_sva``:
+                            record, any failed verdict), backward angle,  slew history and its heat bound free      ``a_safe_within_bound``,
+                            watchdog at 1.5 view periods and every link   (stubs in ``formal/safe``), static        ``a_link_cause_next``,
+                            cause put the block in safe state with the    fields held, records 16 cycles apart      ``a_failure_next``,
+                            cause recorded within 8 cycles of detection                                             ``a_cap_from_record``,
+                            (6 for the cap, 1 for the others); only a                                               ``a_clear_leaves``,
+                            clear with no cause present lowers it and                                               ``a_only_clear_lowers``
+                            empties the causes
+``lat:ing_latency:stream``  I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
+                            their token, a sample 5 after the next                                                  ``a_token_latency``,
+                            token, the record 1 cycle after TLAST or the                                            ``a_sample_latency``,
+                            cutting timeout                                                                         ``a_record_latency``
+``lat:unit_latency:<u>``    output valid equals input valid delayed by    RAM read data, data and configuration     the unit's ``a_latency`` or
+                            the design figure of section 1 of the         inputs free, records 16 cycles apart for  ``a_fixed_latency``
+                            microarchitecture (log, red, ang, zrf, fit,   the view-path units
+                            mod, lim, chk), and for the view-path units
+                            the record leaving has the sequence number
+                            of the record that arrived
+``lat:join_latency:pair``   a view leaves 2 cycles after its later half   each side at most 4 ahead                 ``mbt_view_join_sva``:
+                                                                                                                    ``a_latency``, ``a_no_extra``
+==========================  ============================================  ========================================  ==================================
+
+The free values can only add behaviour, so each property holds for every
+stored value and operand. The link's causes reach safe state in two steps.
+``glk:glk_frames:order`` follows one freely chosen ack table entry through
+the states, deadlines and acks of the link specification and proves that a
+resend whose deadline expires without its ack, a new frame that evicts an
+outstanding one and a record that does not fit each pulse their cause on
+``mbt_glk_cause`` in the next cycle. ``safe:safe_entry:entry`` proves that
+the checker is in safe state in the cycle after any cause pulse, so these
+causes take 2 cycles from detection. For the readback cause,
+``glk:rb_trip:trip`` proves on the monitor alone that a compared word reaches
+the count stage, where the trip is decided, at most 5 cycles after it is
+taken, which is 6 cycles after its beat on the readback port. The trip
+pulses ``MBT_CAUSE_READBACK`` in the next cycle and the safe state follows
+one cycle later, 8 cycles after the beat that completes the count, with no
+margin. The wait comes from history writes that take the port first, and 4
+cycles are not enough: the run with a bound of 4 fails after 261 cycles,
+when a burst of acks for 15 outstanding frames meets two frame starts and a
+dropped record.
+
+The bounded run ``chk:chk:safe`` (``formal/chk``) covers the same safe-state
+rules as ``safe:safe_entry:entry`` and stays in ``make formal``. The
+link runs were bounded (depths 40 and 45) before they were replaced by the
+unbounded runs above.
 
 4 Unit rules
 ============
