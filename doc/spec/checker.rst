@@ -87,7 +87,11 @@ than the slew limit and only ask that the event is logged. A wrong cut can
 only lower the current, so the checker does not recompute it.
 
 The heat test is exact. The checker forms δ(H) from the heat of the last view
-while the record passes the limiter, and adds a(m) of the record itself.
+while the record passes the limiter, and adds a(m) of the record itself. It
+forms a(m) as ((kV·m)·kh) >> s in the pipeline that forms the heat of its
+final setpoints, which takes the command in the cycle it enters and the
+final setpoint in every other cycle, and takes kV·m for the power test from
+the first stage of that pipeline.
 
 The checker keeps its history with logic of its own, so that a fault in the
 limiter's history cannot hide a cap violation. It forms the heat of a final
@@ -205,12 +209,12 @@ that entered k cycles earlier.
 =======  ===================================================================
 Stage    Work
 =======  ===================================================================
-c0       active copies loaded on COMMIT, kV·m, partial products of K·m,
-         m − r, L ⊖ Psnap
-c1       a(m), S + m, cap and slew tests, limb products of (L ⊖ Psnap)·R
-c2       δ(H) + a(m), budget test, row sums of the limb products
-c3       heat test, 80-bit product, min(F, r + up, B ⊖ S)
-c4       C(Psnap), scaled up by 2^s
+c0       active copies loaded on COMMIT, kV·m, m − r, L ⊖ Psnap
+c1       partial products of (kV·m)·kh, S + m, cap and slew tests, limb
+         products of (L ⊖ Psnap)·R
+c2       a(m), budget test, row sums of the limb products
+c3       δ(H) + a(m), 80-bit product, min(F, r + up, B ⊖ S)
+c4       heat test, C(Psnap) scaled up by 2^s
 c5       failed-check vector, h_c, sp, safe state of the next cycle
 c6       output register, history update starts
 =======  ===================================================================

@@ -32,7 +32,13 @@ module mbt_chk_sva (
     input wire [ 31:0] mbt_chk_sum,
     input wire [ 31:0] mbt_chk_heat,
     input wire         cap_fail,
-    input wire         backward
+    input wire         backward,
+    input wire         heat_test,
+    input wire         step_now,
+    input wire [ 31:0] heat_decayed,
+    input wire [ 31:0] heat_decayed2,
+    input wire [  7:0] decay_step,
+    input wire [ 31:0] kcool_seen
 );
 
   localparam MAFIN_LSB = 264;
@@ -94,6 +100,26 @@ module mbt_chk_sva (
   a_heat :
   assert property (@(posedge clk) disable iff (!rst_n)
       mbt_chk_fin_valid |-> heat_after <= 64'(mbt_chk_act_limit));
+
+  // ==========================================================================
+  // Shared decay pipeline
+  // ==========================================================================
+  wire [63:0] decay_1 = 64'(mbt_chk_heat) - ((64'(mbt_chk_heat) * 64'(mbt_reg_cfg_heat_kcool)) >> 32);
+  wire [63:0] decay_2 = 64'(heat_decayed) - ((64'(heat_decayed) * 64'(mbt_reg_cfg_heat_kcool)) >> 32);
+
+  a_decay_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decay_step == 8'd0 && kcool_seen == mbt_reg_cfg_heat_kcool
+      |-> 64'(heat_decayed) == decay_1 && 64'(heat_decayed2) == decay_2);
+
+  a_decay_ready_for_heat_test :
+  assert property (@(posedge clk) disable iff (!rst_n) heat_test |-> decay_step[3:0] == 4'd0);
+
+  a_decay_ready_for_cooling :
+  assert property (@(posedge clk) disable iff (!rst_n) step_now |-> decay_step[3:0] == 4'd0);
+
+  a_decay_ready_for_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_chk_fin_valid |-> decay_step == 8'd0);
 
   // ==========================================================================
   // Safe state
@@ -203,5 +229,11 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .mbt_chk_sum           (mbt_chk_sum),
     .mbt_chk_heat          (mbt_chk_heat),
     .cap_fail              (u_safe.cap_fail),
-    .backward              (u_safe.backward)
+    .backward              (u_safe.backward),
+    .heat_test             (mbt_chk_valid_s[2]),
+    .step_now              (u_hist.step_now),
+    .heat_decayed          (u_hist.heat_decayed),
+    .heat_decayed2         (u_hist.heat_decayed2),
+    .decay_step            (u_hist.decay_step),
+    .kcool_seen            (u_hist.kcool_seen)
 );

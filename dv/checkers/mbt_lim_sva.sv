@@ -28,7 +28,11 @@ module mbt_lim_sva (
     input wire [ 15:0] mbt_lim_heat_cap_s6,
     input wire [ 15:0] mbt_lim_budget_cap_s6,
     input wire         tick,
-    input wire         in_flight
+    input wire         in_flight,
+    input wire [ 31:0] heat_decayed,
+    input wire [ 31:0] heat_decayed2,
+    input wire [  3:0] decay_count,
+    input wire [ 31:0] decay_kcool
 );
 
   localparam MALIM_LSB = 248;
@@ -121,6 +125,25 @@ module mbt_lim_sva (
   )) |-> mbt_lim_rec[FLAGS_LSB+FLG_CAP_CUT] && mbt_lim_evt_valid);
 
   // ==========================================================================
+  // Shared decay pipeline
+  // ==========================================================================
+  localparam [3:0] DECAY_IDLE = 4'd8;
+  wire [63:0] decay_1 = 64'(mbt_lim_heat) - ((64'(mbt_lim_heat) * 64'(mbt_reg_cfg_heat_kcool)) >> 32);
+  wire [63:0] decay_2 = 64'(heat_decayed) - ((64'(heat_decayed) * 64'(mbt_reg_cfg_heat_kcool)) >> 32);
+
+  a_decay_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decay_count == DECAY_IDLE && decay_kcool == mbt_reg_cfg_heat_kcool
+      |-> 64'(heat_decayed) == decay_1 && 64'(heat_decayed2) == decay_2);
+
+  a_decay_ready_for_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) tick |-> decay_count > 4'd3);
+
+  a_decay_ready_for_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid |-> decay_count == DECAY_IDLE);
+
+  // ==========================================================================
   // Bound code names a limit equal to the result
   // ==========================================================================
   a_bound_code_range :
@@ -181,7 +204,11 @@ bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
     .mbt_lim_heat_cap_s6   (mbt_lim_heat_cap_s6),
     .mbt_lim_budget_cap_s6 (mbt_lim_budget_cap_s6),
     .tick                  (u_hist.tick),
-    .in_flight             (u_hist.in_flight)
+    .in_flight             (u_hist.in_flight),
+    .heat_decayed          (u_hist.heat_decayed),
+    .heat_decayed2         (u_hist.heat_decayed2),
+    .decay_count           (u_hist.decay_count),
+    .decay_kcool           (u_hist.decay_kcool)
 );
 
 // ----------------------------------------------------------------------------

@@ -135,25 +135,17 @@ module mbt_chk (
     end
   end
 
-  // kV x k_heat from the static fields
-  reg [MBT_LIM_K_W-1:0] mbt_chk_heat_k;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mbt_chk_heat_k <= {MBT_LIM_K_W{1'b0}};
-    end else begin
-      mbt_chk_heat_k <= {8'd0, mbt_reg_cfg_kv} * mbt_reg_cfg_heat_kheat;
-    end
-  end
-
   // ==========================================================================
   // History
   // ==========================================================================
-  wire [    MBT_MA_W-1:0] mbt_chk_ref;
-  wire [MBT_BUDGET_W-1:0] mbt_chk_sum;
-  wire [  MBT_HEAT_W-1:0] mbt_chk_decayed;
-  wire [  MBT_HEAT_W-1:0] mbt_chk_snap;
-  wire [    MBT_MA_W-1:0] mbt_chk_fsnap;
+  wire [       MBT_MA_W-1:0] mbt_chk_cmd = mbt_lim_rec[MBT_REC_MALIM_LSB+:MBT_MA_W];
+  wire [       MBT_MA_W-1:0] mbt_chk_ref;
+  wire [   MBT_BUDGET_W-1:0] mbt_chk_sum;
+  wire [     MBT_HEAT_W-1:0] mbt_chk_decayed;
+  wire [     MBT_HEAT_W-1:0] mbt_chk_snap;
+  wire [       MBT_MA_W-1:0] mbt_chk_fsnap;
+  wire [    MBT_LIM_K_W-1:0] mbt_chk_power_s1;
+  wire [MBT_LIM_AHEAT_W-1:0] mbt_chk_cmd_heat_s3;
 
   mbt_chk_hist #(
       .RING_DEPTH(RING_DEPTH),
@@ -178,6 +170,10 @@ module mbt_chk (
       .rec_seen       (mbt_lim_rec_valid),
       .fin_valid      (mbt_chk_fin_valid),
       .fin_ma         (mbt_chk_fin_ma),
+      .cmd_valid      (mbt_lim_rec_valid),
+      .cmd_ma         (mbt_chk_cmd),
+      .cmd_power      (mbt_chk_power_s1),
+      .cmd_heat       (mbt_chk_cmd_heat_s3),
       .slew_ref       (mbt_chk_ref),
       .window_sum     (mbt_chk_sum),
       .heat           (mbt_chk_heat),
@@ -206,7 +202,6 @@ module mbt_chk (
   // ==========================================================================
   // c0: products and differences of the command
   // ==========================================================================
-  wire [MBT_MA_W-1:0] mbt_chk_cmd = mbt_lim_rec[MBT_REC_MALIM_LSB+:MBT_MA_W];
   wire [  MBT_HEAT_W-1:0] mbt_chk_limit_use =
       mbt_chk_commit ? mbt_reg_shd_heat_limit : mbt_chk_act_limit;
   wire [  MBT_HEAT_W-1:0] mbt_chk_headroom =
@@ -216,9 +211,6 @@ module mbt_chk (
   reg [MBT_REC_W-1:0] mbt_chk_rec_s1;
   reg [MBT_MA_W-1:0] mbt_chk_cmd_s1;
   reg [MBT_MA_W-1:0] mbt_chk_ref_s1;
-  reg [MBT_LIM_K_W-1:0] mbt_chk_power_s1;
-  reg [27:0] mbt_chk_heat_hi_s1;
-  reg [27:0] mbt_chk_heat_lo_s1;
   reg [MBT_MA_W:0] mbt_chk_rise_s1;
   reg [MBT_MA_W:0] mbt_chk_fall_s1;
   reg [MBT_HEAT_W-1:0] mbt_chk_headroom_s1;
@@ -228,9 +220,6 @@ module mbt_chk (
       mbt_chk_valid_s     <= {(LAT - 1) {1'b0}};
       mbt_chk_cmd_s1      <= {MBT_MA_W{1'b0}};
       mbt_chk_ref_s1      <= {MBT_MA_W{1'b0}};
-      mbt_chk_power_s1    <= {MBT_LIM_K_W{1'b0}};
-      mbt_chk_heat_hi_s1  <= 28'd0;
-      mbt_chk_heat_lo_s1  <= 28'd0;
       mbt_chk_rise_s1     <= {(MBT_MA_W + 1) {1'b0}};
       mbt_chk_fall_s1     <= {(MBT_MA_W + 1) {1'b0}};
       mbt_chk_headroom_s1 <= {MBT_HEAT_W{1'b0}};
@@ -239,9 +228,6 @@ module mbt_chk (
       if (mbt_lim_rec_valid) begin
         mbt_chk_cmd_s1      <= mbt_chk_cmd;
         mbt_chk_ref_s1      <= mbt_chk_ref_d3;
-        mbt_chk_power_s1    <= {8'd0, mbt_reg_cfg_kv} * mbt_chk_cmd;
-        mbt_chk_heat_hi_s1  <= {4'd0, mbt_chk_heat_k[23:12]} * mbt_chk_cmd;
-        mbt_chk_heat_lo_s1  <= {4'd0, mbt_chk_heat_k[11:0]} * mbt_chk_cmd;
         mbt_chk_rise_s1     <= {1'b0, mbt_chk_cmd} - {1'b0, mbt_chk_ref_d3};
         mbt_chk_fall_s1     <= {1'b0, mbt_chk_ref_d3} - {1'b0, mbt_chk_cmd};
         mbt_chk_headroom_s1 <= mbt_chk_headroom;
@@ -259,22 +245,16 @@ module mbt_chk (
   wire mbt_chk_cut_s1 = mbt_chk_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT];
 
   // ==========================================================================
-  // c1: heat of the command, the single-term tests
+  // c1: the single-term tests
   // ==========================================================================
-  wire [MBT_LIM_AHEAT_W-1:0] mbt_chk_heat_prod =
-      {mbt_chk_heat_hi_s1, 12'd0} + {12'd0, mbt_chk_heat_lo_s1};
-
-  reg [MBT_LIM_AHEAT_W-1:0] mbt_chk_cmd_heat_s2;
   reg [MBT_BUDGET_W:0] mbt_chk_window_s2;
   reg [MBT_CHK_FAIL_W-1:0] mbt_chk_fail_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_chk_cmd_heat_s2 <= {MBT_LIM_AHEAT_W{1'b0}};
-      mbt_chk_window_s2   <= {(MBT_BUDGET_W + 1) {1'b0}};
-      mbt_chk_fail_s2     <= {MBT_CHK_FAIL_W{1'b0}};
+      mbt_chk_window_s2 <= {(MBT_BUDGET_W + 1) {1'b0}};
+      mbt_chk_fail_s2   <= {MBT_CHK_FAIL_W{1'b0}};
     end else if (mbt_chk_valid_s[0]) begin
-      mbt_chk_cmd_heat_s2 <= mbt_chk_heat_prod >> mbt_reg_cfg_heat_shift;
       mbt_chk_window_s2 <= {1'b0, mbt_chk_sum} + {{(MBT_BUDGET_W - MBT_MA_W + 1) {1'b0}}, mbt_chk_cmd_s1};
       mbt_chk_fail_s2 <= {MBT_CHK_FAIL_W{1'b0}};
       mbt_chk_fail_s2[MBT_CHK_FAIL_MIN] <= mbt_chk_cmd_s1 < mbt_reg_cfg_ma_min;
@@ -301,24 +281,21 @@ module mbt_chk (
   );
 
   // ==========================================================================
-  // c2: heat after the command, budget test
+  // c2: budget test
   // ==========================================================================
-  reg [ MBT_LIM_AHEAT_W:0] mbt_chk_heat_after_s3;
   reg [MBT_CHK_FAIL_W-1:0] mbt_chk_fail_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_chk_heat_after_s3 <= {(MBT_LIM_AHEAT_W + 1) {1'b0}};
-      mbt_chk_fail_s3       <= {MBT_CHK_FAIL_W{1'b0}};
+      mbt_chk_fail_s3 <= {MBT_CHK_FAIL_W{1'b0}};
     end else if (mbt_chk_valid_s[1]) begin
-      mbt_chk_heat_after_s3 <= {9'd0, mbt_chk_decayed} + {1'b0, mbt_chk_cmd_heat_s2};
       mbt_chk_fail_s3 <= mbt_chk_fail_s2;
       mbt_chk_fail_s3[MBT_CHK_FAIL_BUDGET] <= mbt_chk_window_s2 > {1'b0, mbt_chk_act_budget};
     end
   end
 
   // ==========================================================================
-  // c3: heat test, safe setpoint without the heat bound
+  // c3: heat after the command, safe setpoint without the heat bound
   // ==========================================================================
   wire [MBT_MA_W:0] mbt_chk_safe_rise = {1'b0, mbt_chk_ref_s1} + {1'b0, mbt_chk_act_up};
   wire [MBT_MA_W-1:0] mbt_chk_safe_slew = mbt_chk_safe_rise[MBT_MA_W] ? MA_FULL :
@@ -330,23 +307,25 @@ module mbt_chk (
   wire [MBT_MA_W-1:0] mbt_chk_slew_budget =
       (mbt_chk_safe_slew < mbt_chk_budget_cap) ? mbt_chk_safe_slew : mbt_chk_budget_cap;
 
+  reg [MBT_LIM_AHEAT_W:0] mbt_chk_heat_after_s4;
   reg [MBT_CHK_FAIL_W-1:0] mbt_chk_fail_s4;
   reg [MBT_MA_W-1:0] mbt_chk_partial_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_chk_fail_s4    <= {MBT_CHK_FAIL_W{1'b0}};
-      mbt_chk_partial_s4 <= {MBT_MA_W{1'b0}};
+      mbt_chk_heat_after_s4 <= {(MBT_LIM_AHEAT_W + 1) {1'b0}};
+      mbt_chk_fail_s4       <= {MBT_CHK_FAIL_W{1'b0}};
+      mbt_chk_partial_s4    <= {MBT_MA_W{1'b0}};
     end else if (mbt_chk_valid_s[2]) begin
+      mbt_chk_heat_after_s4 <= {9'd0, mbt_chk_decayed} + {1'b0, mbt_chk_cmd_heat_s3};
       mbt_chk_fail_s4 <= mbt_chk_fail_s3;
-      mbt_chk_fail_s4[MBT_CHK_FAIL_HEAT] <= mbt_chk_heat_after_s3 > {9'd0, mbt_chk_act_limit};
       mbt_chk_partial_s4 <= (mbt_chk_act_fallback < mbt_chk_slew_budget) ? mbt_chk_act_fallback :
           mbt_chk_slew_budget;
     end
   end
 
   // ==========================================================================
-  // c4: hold for the heat bound
+  // c4: heat test
   // ==========================================================================
   reg [MBT_CHK_FAIL_W-1:0] mbt_chk_fail_s5;
   reg [      MBT_MA_W-1:0] mbt_chk_partial_s5;
@@ -357,6 +336,7 @@ module mbt_chk (
       mbt_chk_partial_s5 <= {MBT_MA_W{1'b0}};
     end else if (mbt_chk_valid_s[3]) begin
       mbt_chk_fail_s5    <= mbt_chk_fail_s4;
+      mbt_chk_fail_s5[MBT_CHK_FAIL_HEAT] <= mbt_chk_heat_after_s4 > {9'd0, mbt_chk_act_limit};
       mbt_chk_partial_s5 <= mbt_chk_partial_s4;
     end
   end

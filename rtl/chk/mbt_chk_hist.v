@@ -22,6 +22,10 @@ module mbt_chk_hist (
     rec_seen,
     fin_valid,
     fin_ma,
+    cmd_valid,
+    cmd_ma,
+    cmd_power,
+    cmd_heat,
     slew_ref,
     window_sum,
     heat,
@@ -58,10 +62,14 @@ module mbt_chk_hist (
   input wire rec_seen;
   input wire fin_valid;
   input wire [MBT_MA_W-1:0] fin_ma;
+  input wire cmd_valid;
+  input wire [MBT_MA_W-1:0] cmd_ma;
+  output wire [MBT_LIM_K_W-1:0] cmd_power;
+  output wire [MBT_LIM_AHEAT_W-1:0] cmd_heat;
   output reg [MBT_MA_W-1:0] slew_ref;
   output reg [MBT_BUDGET_W-1:0] window_sum;
   output reg [MBT_HEAT_W-1:0] heat;
-  output wire [MBT_HEAT_W-1:0] heat_decayed;
+  output reg [MBT_HEAT_W-1:0] heat_decayed;
   output reg [MBT_HEAT_W-1:0] heat_snap;
   output reg [MBT_MA_W-1:0] fin_snap;
 
@@ -148,8 +156,12 @@ module mbt_chk_hist (
   // Anode heat
   // ==========================================================================
 
-  // Heat of the final setpoint as ((kV x f) x k_heat) >> s
-  reg  [    MBT_LIM_K_W-1:0] kv_fin_s1;
+  // Heat of a setpoint as ((kV x m) x k_heat) >> s, for the command in the
+  // cycle it enters and for the final setpoint in every other cycle. The
+  // next command comes ten cycles after a final setpoint at the earliest,
+  // so the two never meet.
+  wire [       MBT_MA_W-1:0] heat_source = cmd_valid ? cmd_ma : fin_ma;
+  reg  [    MBT_LIM_K_W-1:0] kv_ma_s1;
   reg  [               27:0] part_hi_s2;
   reg  [               27:0] part_lo_s2;
   reg  [MBT_LIM_AHEAT_W-1:0] added_s3;
@@ -159,37 +171,61 @@ module mbt_chk_hist (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kv_fin_s1  <= {MBT_LIM_K_W{1'b0}};
+      kv_ma_s1   <= {MBT_LIM_K_W{1'b0}};
       part_hi_s2 <= 28'd0;
       part_lo_s2 <= 28'd0;
       added_s3   <= {MBT_LIM_AHEAT_W{1'b0}};
       add_stage  <= 3'd0;
     end else begin
       add_stage  <= {add_stage[1:0], fin_valid};
-      kv_fin_s1  <= {8'd0, cfg_kv} * fin_ma;
-      part_hi_s2 <= {4'd0, kv_fin_s1[23:12]} * cfg_kheat;
-      part_lo_s2 <= {4'd0, kv_fin_s1[11:0]} * cfg_kheat;
+      kv_ma_s1   <= {8'd0, cfg_kv} * heat_source;
+      part_hi_s2 <= {4'd0, kv_ma_s1[23:12]} * cfg_kheat;
+      part_lo_s2 <= {4'd0, kv_ma_s1[11:0]} * cfg_kheat;
       added_s3   <= added_full >> cfg_shift;
     end
   end
 
-  wire [MBT_HEAT_W-1:0] heat_decayed2;
+  assign cmd_power = kv_ma_s1;
+  assign cmd_heat  = added_s3;
 
-  mbt_chk_decay u_decay_1 (
+  // Decay of H, then of decay(H), through one pipeline, formed again after
+  // H or k_cool changes. decay(H) is ready four cycles and decay(decay(H))
+  // eight cycles after the change, and both are held.
+  reg  [           7:0] decay_step;
+  reg  [          31:0] kcool_seen;
+  reg  [MBT_HEAT_W-1:0] heat_decayed2;
+  wire [MBT_HEAT_W-1:0] decay_source = (|decay_step[3:0]) ? heat : heat_decayed;
+  wire [MBT_HEAT_W-1:0] decay_result;
+  wire                  decay_restart;
+  wire                  heat_update;
+
+  mbt_chk_decay u_decay (
       .clk     (clk),
       .rst_n   (rst_n),
-      .heat_in (heat),
+      .heat_in (decay_source),
       .kcool   (cfg_kcool),
-      .heat_out(heat_decayed)
+      .heat_out(decay_result)
   );
 
-  mbt_chk_decay u_decay_2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .heat_in (heat_decayed),
-      .kcool   (cfg_kcool),
-      .heat_out(heat_decayed2)
-  );
+  assign decay_restart = heat_update || (kcool_seen != cfg_kcool);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decay_step    <= 8'd0;
+      kcool_seen    <= 32'd0;
+      heat_decayed  <= {MBT_HEAT_W{1'b0}};
+      heat_decayed2 <= {MBT_HEAT_W{1'b0}};
+    end else begin
+      kcool_seen <= cfg_kcool;
+      decay_step <= decay_restart ? 8'd1 : {decay_step[6:0], 1'b0};
+      if (decay_step[3]) begin
+        heat_decayed <= decay_result;
+      end
+      if (decay_step[7]) begin
+        heat_decayed2 <= decay_result;
+      end
+    end
+  end
 
   // Cooling steps while disabled
   reg  [MBT_PERIOD_W-1:0] since_step;
@@ -215,6 +251,8 @@ module mbt_chk_hist (
   end
 
   // Heat state
+  assign heat_update = heat_init || add_stage[2] || step_now;
+
   wire [MBT_LIM_AHEAT_W:0] heat_next = {9'd0, heat_decayed} + {1'b0, added_s3};
 
   always @(posedge clk or negedge rst_n) begin

@@ -59,7 +59,7 @@ module mbt_lim_hist (
   output reg [MBT_MA_W-1:0] slew_ref;
   output reg [MBT_BUDGET_W-1:0] window_sum;
   output reg [MBT_HEAT_W-1:0] heat;
-  output wire [MBT_HEAT_W-1:0] heat_decayed2;
+  output reg [MBT_HEAT_W-1:0] heat_decayed2;
   output reg [MBT_HEAT_W-1:0] heat_snap;
   output reg [MBT_MA_W-1:0] fin_snap;
 
@@ -179,24 +179,52 @@ module mbt_lim_hist (
     end
   end
 
-  // Decay of H and of decay(H), each settling three cycles after a change
-  wire [MBT_HEAT_W-1:0] heat_decayed;
+  // Decay of H, then of decay(H), through one pipeline. H changes at most
+  // once in a record interval, so both are formed again only after H or
+  // k_cool changes. decay(H) is ready four cycles and decay(decay(H)) eight
+  // cycles after the change, and both are held.
+  localparam [3:0] DECAY_FIRST = 4'd3;
+  localparam [3:0] DECAY_SECOND = 4'd7;
+  localparam [3:0] DECAY_IDLE = 4'd8;
 
-  mbt_lim_decay u_decay_1 (
+  reg  [MBT_HEAT_W-1:0] heat_decayed;
+  reg  [           3:0] decay_count;
+  reg  [          31:0] decay_kcool;
+  wire [MBT_HEAT_W-1:0] decay_in;
+  wire [MBT_HEAT_W-1:0] decay_out;
+  wire                  heat_change;
+
+  assign decay_in = (decay_count > DECAY_FIRST) ? heat_decayed : heat;
+
+  mbt_lim_decay u_decay (
       .clk     (clk),
       .rst_n   (rst_n),
-      .heat_in (heat),
+      .heat_in (decay_in),
       .kcool   (cfg_kcool),
-      .heat_out(heat_decayed)
+      .heat_out(decay_out)
   );
 
-  mbt_lim_decay u_decay_2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .heat_in (heat_decayed),
-      .kcool   (cfg_kcool),
-      .heat_out(heat_decayed2)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decay_count   <= DECAY_IDLE;
+      decay_kcool   <= 32'd0;
+      heat_decayed  <= {MBT_HEAT_W{1'b0}};
+      heat_decayed2 <= {MBT_HEAT_W{1'b0}};
+    end else begin
+      decay_kcool <= cfg_kcool;
+      if (heat_change || (decay_kcool != cfg_kcool)) begin
+        decay_count <= 4'd0;
+      end else if (decay_count != DECAY_IDLE) begin
+        decay_count <= decay_count + 1'b1;
+      end
+      if (decay_count == DECAY_FIRST) begin
+        heat_decayed <= decay_out;
+      end
+      if (decay_count == DECAY_SECOND) begin
+        heat_decayed2 <= decay_out;
+      end
+    end
+  end
 
   // Cooling steps while disabled
   reg  [MBT_PERIOD_W-1:0] period_count;
@@ -243,6 +271,8 @@ module mbt_lim_hist (
   end
 
   // Heat state
+  assign heat_change = heat_init || add_s3 || tick;
+
   wire [MBT_LIM_AHEAT_W:0] heat_sum = {9'd0, heat_decayed} + {1'b0, add_heat_s3};
   wire heat_over = |heat_sum[MBT_LIM_AHEAT_W:MBT_HEAT_W];
 
