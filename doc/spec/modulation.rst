@@ -158,6 +158,13 @@ Step 14 is formed as two partial products of Q2 with the halves of Q1. Step
 16 rounds half up and saturates at 0xFFFF. With h of 51 or more the result
 is 0, because Q3 < 2^50.
 
+Steps 4, 12, 13 and 14 share two unsigned 16 × 18 multipliers, which a
+record uses in stages s1 (Q1), s4 (both products of step 4), s13 (M · w) and
+s14 (both products of step 14). Records are at least ``MBT_MOD_II`` cycles
+apart, so two uses never fall in one cycle, and Q1 is held in one register
+from s2 to s14. The signed product G · v_h is formed as G · (v_h + 2^11), an
+unsigned product, from which G · 2^23 is subtracted in the sum of step 4.
+
 10.7.7 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

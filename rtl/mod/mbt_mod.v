@@ -117,13 +117,60 @@ module mbt_mod #(
   end
 
   // ==========================================================================
-  // Stages 1 and 2: inputs, exponent difference, reference product
+  // Shared multipliers
   // ==========================================================================
-  reg [     MBT_P_W-1:0] mbt_mod_ppred_s1;
-  reg [ MBT_ANGLE_W-1:0] mbt_mod_pangle_s1;
-  reg [  MBT_ZFAC_W-1:0] mbt_mod_zfac_s1;
-  reg [ MBT_MOD_E_W-1:0] mbt_mod_e_s2;
+  // A record uses the two multipliers in stages 1, 4, 13 and 14 only, and
+  // records are at least 16 cycles apart, so two uses never meet. Q1 is held
+  // from s2 to s14 for the same reason.
+  wire mbt_mod_use_q1 = mbt_mod_valid_pipe[1];
+  wire mbt_mod_use_exp = mbt_mod_valid_pipe[4];
+  wire mbt_mod_use_mw = mbt_mod_valid_pipe[13];
+  wire mbt_mod_use_q3 = mbt_mod_valid_pipe[14];
   reg [MBT_MOD_Q1_W-1:0] mbt_mod_q1_s2;
+  reg [MBT_ZFAC_W-1:0] mbt_mod_zfac_s1;
+  reg [MBT_MOD_V_W-1:0] mbt_mod_v_s4;
+  reg [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s13;
+  wire [MBT_Q15_W-1:0] mbt_mod_weight;
+  reg [MBT_MOD_Q2_W-1:0] mbt_mod_q2_s14;
+
+  // v_high + 2^11 is v_high with its sign bit inverted
+  wire [V_HIGH_W-1:0] mbt_mod_v_high_ofs = {
+    ~mbt_mod_v_s4[MBT_MOD_V_W-1], mbt_mod_v_s4[MBT_MOD_V_W-2:12]
+  };
+
+  wire [HALF_W-1:0] mbt_mod_mul_a0 =
+      ({HALF_W{mbt_mod_use_q1}} & mbt_mod_ma_ref) |
+      ({HALF_W{mbt_mod_use_exp}} & mbt_mod_gamma) |
+      ({HALF_W{mbt_mod_use_mw}} & mbt_mod_mant_s13) |
+      ({HALF_W{mbt_mod_use_q3}} & mbt_mod_q1_s2[2*HALF_W-1:HALF_W]);
+  wire [MBT_MOD_Q2_W-1:0] mbt_mod_mul_b0 =
+      ({MBT_MOD_Q2_W{mbt_mod_use_q1}} & {2'd0, mbt_mod_zfac_s1}) |
+      ({MBT_MOD_Q2_W{mbt_mod_use_exp}} & {6'd0, mbt_mod_v_high_ofs}) |
+      ({MBT_MOD_Q2_W{mbt_mod_use_mw}} & {2'd0, mbt_mod_weight}) |
+      ({MBT_MOD_Q2_W{mbt_mod_use_q3}} & mbt_mod_q2_s14);
+  wire [HALF_W-1:0] mbt_mod_mul_a1 =
+      ({HALF_W{mbt_mod_use_exp}} & mbt_mod_gamma) |
+      ({HALF_W{mbt_mod_use_q3}} & mbt_mod_q1_s2[HALF_W-1:0]);
+  wire [MBT_MOD_Q2_W-1:0] mbt_mod_mul_b1 =
+      ({MBT_MOD_Q2_W{mbt_mod_use_exp}} & {6'd0, mbt_mod_v_s4[11:0]}) |
+      ({MBT_MOD_Q2_W{mbt_mod_use_q3}} & mbt_mod_q2_s14);
+  wire [PP_W-1:0] mbt_mod_mul_0 = mbt_mod_mul_a0 * mbt_mod_mul_b0;
+  wire [PP_W-1:0] mbt_mod_mul_1 = mbt_mod_mul_a1 * mbt_mod_mul_b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_mod_q1_s2 <= {MBT_MOD_Q1_W{1'b0}};
+    end else if (mbt_mod_use_q1) begin
+      mbt_mod_q1_s2 <= mbt_mod_mul_0[MBT_MOD_Q1_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Stages 1 and 2: inputs, exponent difference
+  // ==========================================================================
+  reg [    MBT_P_W-1:0] mbt_mod_ppred_s1;
+  reg [MBT_ANGLE_W-1:0] mbt_mod_pangle_s1;
+  reg [MBT_MOD_E_W-1:0] mbt_mod_e_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,15 +178,13 @@ module mbt_mod #(
       mbt_mod_pangle_s1 <= {MBT_ANGLE_W{1'b0}};
       mbt_mod_zfac_s1   <= {MBT_ZFAC_W{1'b0}};
       mbt_mod_e_s2      <= {MBT_MOD_E_W{1'b0}};
-      mbt_mod_q1_s2     <= {MBT_MOD_Q1_W{1'b0}};
     end else begin
       if (mbt_fit_rec_valid) begin
         mbt_mod_ppred_s1  <= mbt_fit_rec[MBT_REC_PPRED_LSB+:MBT_P_W];
         mbt_mod_pangle_s1 <= mbt_fit_rec[MBT_REC_PANGLE_LSB+:MBT_ANGLE_W];
         mbt_mod_zfac_s1   <= mbt_fit_rec[MBT_REC_ZFAC_LSB+:MBT_ZFAC_W];
       end
-      mbt_mod_e_s2  <= {1'b0, mbt_mod_ppred_s1} - {1'b0, mbt_mod_p_ref};
-      mbt_mod_q1_s2 <= mbt_mod_ma_ref * mbt_mod_zfac_s1;
+      mbt_mod_e_s2 <= {1'b0, mbt_mod_ppred_s1} - {1'b0, mbt_mod_p_ref};
     end
   end
 
@@ -153,26 +198,16 @@ module mbt_mod #(
   wire signed [       MBT_MOD_Y_W-1:0] mbt_mod_y_round;
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed  [       MBT_MOD_U_W-1:0] mbt_mod_u_s3;
-  reg signed  [       MBT_MOD_V_W-1:0] mbt_mod_v_s4;
-  reg signed  [V_HIGH_W+MBT_Q15_W-1:0] mbt_mod_pp_high_s5;
-  // gamma * v_high is below 2^27 in magnitude, so its top bit is a copy of
-  // the sign and is dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  V_HIGH_W+MBT_Q15_W:0] mbt_mod_pp_high;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg         [V_HIGH_W+MBT_Q15_W-1:0] mbt_mod_pp_high_s5;
   reg         [      12+MBT_Q15_W-1:0] mbt_mod_pp_low_s5;
   reg signed  [       MBT_MOD_X_W-1:0] mbt_mod_x_s6;
 
   assign mbt_mod_u = $signed(mbt_mod_e_s2) * $signed({1'b0, LOG2E});
-  assign mbt_mod_pp_high = $signed({1'b0, mbt_mod_gamma}) * $signed(mbt_mod_v_s4[MBT_MOD_V_W-1:12]);
   assign mbt_mod_u_round = mbt_mod_u_s3 + $signed(U_HALF);
-  assign mbt_mod_y_round = $signed(
-      {mbt_mod_pp_high_s5, 12'd0}
-  ) + $signed(
-      {12'd0, mbt_mod_pp_low_s5}
-  ) + $signed(
-      Y_HALF
-  );
+  // The high partial product is gamma * (v_high + 2^11), so gamma * 2^11 is
+  // taken off again here, scaled by 2^12.
+  assign mbt_mod_y_round = {mbt_mod_pp_high_s5, 12'd0} + {12'd0, mbt_mod_pp_low_s5} -
+      {1'b0, mbt_mod_gamma, 23'd0} + Y_HALF;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,8 +219,10 @@ module mbt_mod #(
     end else begin
       mbt_mod_u_s3 <= mbt_mod_u;
       mbt_mod_v_s4 <= mbt_mod_u_round[11+MBT_MOD_V_W-1:11];
-      mbt_mod_pp_high_s5 <= mbt_mod_pp_high[V_HIGH_W+MBT_Q15_W-1:0];
-      mbt_mod_pp_low_s5 <= mbt_mod_gamma * mbt_mod_v_s4[11:0];
+      if (mbt_mod_use_exp) begin
+        mbt_mod_pp_high_s5 <= mbt_mod_mul_0[V_HIGH_W+MBT_Q15_W-1:0];
+        mbt_mod_pp_low_s5  <= mbt_mod_mul_1[12+MBT_Q15_W-1:0];
+      end
       mbt_mod_x_s6 <= mbt_mod_y_round[17+MBT_MOD_X_W-1:17];
     end
   end
@@ -207,8 +244,6 @@ module mbt_mod #(
   // ==========================================================================
   // Stages 2 to 13: window
   // ==========================================================================
-  wire [MBT_Q15_W-1:0] mbt_mod_weight;
-
   generate
     if (ORGAN_WINDOW_ON != 0) begin : g_window
       reg [MBT_ANGLE_W-1:0] mbt_mod_win_start;
@@ -256,20 +291,10 @@ module mbt_mod #(
   // ==========================================================================
   // Stages 12 to 16: product, rounding and saturation
   // ==========================================================================
-  reg     [  MBT_MOD_Q1_W-1:0] mbt_mod_q1_pipe  [3:MBT_MOD_LAT-3];
-  reg     [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s12;
-  reg     [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s13;
-  reg     [ MBT_MOD_INT_W-1:0] mbt_mod_int_s12;
-  reg     [ MBT_MOD_INT_W-1:0] mbt_mod_int_s13;
-  reg     [ MBT_MOD_INT_W-1:0] mbt_mod_int_s14;
-  integer                      stage;
-
-  always @(posedge clk) begin
-    mbt_mod_q1_pipe[3] <= mbt_mod_q1_s2;
-    for (stage = 4; stage <= MBT_MOD_LAT - 3; stage = stage + 1) begin
-      mbt_mod_q1_pipe[stage] <= mbt_mod_q1_pipe[stage-1];
-    end
-  end
+  reg [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s12;
+  reg [ MBT_MOD_INT_W-1:0] mbt_mod_int_s12;
+  reg [ MBT_MOD_INT_W-1:0] mbt_mod_int_s13;
+  reg [ MBT_MOD_INT_W-1:0] mbt_mod_int_s14;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,22 +315,20 @@ module mbt_mod #(
   // 2^f * w
   // The rounded product keeps bits 30:13 only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        MW_W-1:0] mbt_mod_mw;
+  wire [MW_W-1:0] mbt_mod_mw;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [MBT_MOD_Q2_W-1:0] mbt_mod_q2_s14;
 
-  assign mbt_mod_mw = mbt_mod_mant_s13 * mbt_mod_weight + MW_HALF;
+  assign mbt_mod_mw = mbt_mod_mul_0[MW_W-1:0] + MW_HALF;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mbt_mod_q2_s14 <= {MBT_MOD_Q2_W{1'b0}};
-    end else begin
+    end else if (mbt_mod_use_mw) begin
       mbt_mod_q2_s14 <= mbt_mod_mw[13+MBT_MOD_Q2_W-1:13];
     end
   end
 
   // partial products and shift
-  wire        [   MBT_MOD_Q1_W-1:0] mbt_mod_q1_s14;
   // The shift is always positive, so its sign bit is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [    MBT_MOD_INT_W:0] mbt_mod_shift_full;
@@ -314,7 +337,6 @@ module mbt_mod #(
   reg         [           PP_W-1:0] mbt_mod_pp_low_s15;
   reg         [MBT_MOD_SHIFT_W-1:0] mbt_mod_shift_s15;
 
-  assign mbt_mod_q1_s14 = mbt_mod_q1_pipe[MBT_MOD_LAT-3];
   assign mbt_mod_shift_full = $signed(
       SHIFT_BASE
   ) - $signed(
@@ -327,9 +349,11 @@ module mbt_mod #(
       mbt_mod_pp_low_s15  <= {PP_W{1'b0}};
       mbt_mod_shift_s15   <= {MBT_MOD_SHIFT_W{1'b0}};
     end else begin
-      mbt_mod_pp_high_s15 <= mbt_mod_q1_s14[2*HALF_W-1:HALF_W] * mbt_mod_q2_s14;
-      mbt_mod_pp_low_s15  <= mbt_mod_q1_s14[HALF_W-1:0] * mbt_mod_q2_s14;
-      mbt_mod_shift_s15   <= mbt_mod_shift_full[MBT_MOD_SHIFT_W-1:0];
+      if (mbt_mod_use_q3) begin
+        mbt_mod_pp_high_s15 <= mbt_mod_mul_0;
+        mbt_mod_pp_low_s15  <= mbt_mod_mul_1;
+      end
+      mbt_mod_shift_s15 <= mbt_mod_shift_full[MBT_MOD_SHIFT_W-1:0];
     end
   end
 
