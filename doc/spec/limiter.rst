@@ -247,7 +247,7 @@ Constant                Value  Meaning
 The checker latency is ``MBT_CHK_LAT`` (6). A final setpoint returned in
 cycle t is written to fsnap, S and ref at the edge ending cycle t, and H
 takes its new value at the edge ending cycle t + 3. The decayed heat δ(H)
-follows four cycles later and δ(δ(H)) eight cycles later, because one decay
+follows four cycles later and δ(δ(H)) seven cycles later, because one decay
 pipeline forms both in turn after every change of H or k_cool and holds
 them. The limiter can use
 the final setpoint for a record that is in s5 in cycle t + 1, and the

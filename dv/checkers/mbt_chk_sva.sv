@@ -37,7 +37,7 @@ module mbt_chk_sva (
     input wire         step_now,
     input wire [ 31:0] heat_decayed,
     input wire [ 31:0] heat_decayed2,
-    input wire [  7:0] decay_step,
+    input wire [  6:0] decay_step,
     input wire [ 31:0] kcool_seen
 );
 
@@ -109,7 +109,7 @@ module mbt_chk_sva (
 
   a_decay_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decay_step == 8'd0 && kcool_seen == mbt_reg_cfg_heat_kcool
+      decay_step == 7'd0 && kcool_seen == mbt_reg_cfg_heat_kcool
       |-> 64'(heat_decayed) == decay_1 && 64'(heat_decayed2) == decay_2);
 
   a_decay_ready_for_heat_test :
@@ -118,8 +118,11 @@ module mbt_chk_sva (
   a_decay_ready_for_cooling :
   assert property (@(posedge clk) disable iff (!rst_n) step_now |-> decay_step[3:0] == 4'd0);
 
+  a_heat_pipeline_one_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mbt_lim_rec_valid && mbt_chk_fin_valid));
+
   a_decay_ready_for_snapshot :
-  assert property (@(posedge clk) disable iff (!rst_n) mbt_chk_fin_valid |-> decay_step == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_chk_fin_valid |-> decay_step == 7'd0);
 
   // ==========================================================================
   // Safe state

@@ -31,7 +31,7 @@ module mbt_lim_sva (
     input wire         in_flight,
     input wire [ 31:0] heat_decayed,
     input wire [ 31:0] heat_decayed2,
-    input wire [  3:0] decay_count,
+    input wire [  2:0] decay_count,
     input wire [ 31:0] decay_kcool
 );
 
@@ -127,7 +127,7 @@ module mbt_lim_sva (
   // ==========================================================================
   // Shared decay pipeline
   // ==========================================================================
-  localparam [3:0] DECAY_IDLE = 4'd8;
+  localparam [2:0] DECAY_IDLE = 3'd7;
   wire [63:0] decay_1 = 64'(mbt_lim_heat) - ((64'(mbt_lim_heat) * 64'(mbt_reg_cfg_heat_kcool)) >> 32);
   wire [63:0] decay_2 = 64'(heat_decayed) - ((64'(heat_decayed) * 64'(mbt_reg_cfg_heat_kcool)) >> 32);
 
@@ -137,7 +137,7 @@ module mbt_lim_sva (
       |-> 64'(heat_decayed) == decay_1 && 64'(heat_decayed2) == decay_2);
 
   a_decay_ready_for_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) tick |-> decay_count > 4'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) tick |-> decay_count > 3'd3);
 
   a_decay_ready_for_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,7 +15,8 @@ module mbt_mod_sva (
     input logic         mbt_mod_out_fire,
     input logic [ 15:0] mbt_mod_weight,
     input logic [ 15:0] mbt_mod_mant,
-    input logic [  5:0] mbt_mod_shift_s15
+    input logic [  5:0] mbt_mod_shift_s15,
+    input logic [  3:0] mbt_mod_mul_use
 );
 
   // Shared definitions are included whole, so most of them go unused here.
@@ -109,6 +110,10 @@ module mbt_mod_sva (
   ))
   else $error("a field other than MAREQ changed");
 
+  a_multiplier_one_use :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mbt_mod_mul_use))
+  else $error("two uses of the shared multipliers in one cycle");
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
@@ -133,5 +138,6 @@ bind mbt_mod mbt_mod_sva u_mbt_mod_sva (
     .mbt_mod_out_fire  (mbt_mod_out_fire),
     .mbt_mod_weight    (mbt_mod_weight),
     .mbt_mod_mant      (mbt_mod_mant),
-    .mbt_mod_shift_s15 (mbt_mod_shift_s15)
+    .mbt_mod_shift_s15 (mbt_mod_shift_s15),
+    .mbt_mod_mul_use   ({mbt_mod_use_q1, mbt_mod_use_exp, mbt_mod_use_mw, mbt_mod_use_q3})
 );

@@ -189,13 +189,13 @@ module mbt_chk_hist (
   assign cmd_heat  = added_s3;
 
   // Decay of H, then of decay(H), through one pipeline, formed again after
-  // H or k_cool changes. decay(H) is ready four cycles and decay(decay(H))
-  // eight cycles after the change, and both are held.
-  reg  [           7:0] decay_step;
+  // H or k_cool changes. decay(H) is fed back as it leaves, so it is held
+  // from four cycles and decay(decay(H)) from seven cycles after the change.
+  reg  [           6:0] decay_step;
   reg  [          31:0] kcool_seen;
   reg  [MBT_HEAT_W-1:0] heat_decayed2;
-  wire [MBT_HEAT_W-1:0] decay_source = (|decay_step[3:0]) ? heat : heat_decayed;
   wire [MBT_HEAT_W-1:0] decay_result;
+  wire [MBT_HEAT_W-1:0] decay_source = (|decay_step[5:3]) ? decay_result : heat;
   wire                  decay_restart;
   wire                  heat_update;
 
@@ -211,17 +211,17 @@ module mbt_chk_hist (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decay_step    <= 8'd0;
+      decay_step    <= 7'd0;
       kcool_seen    <= 32'd0;
       heat_decayed  <= {MBT_HEAT_W{1'b0}};
       heat_decayed2 <= {MBT_HEAT_W{1'b0}};
     end else begin
       kcool_seen <= cfg_kcool;
-      decay_step <= decay_restart ? 8'd1 : {decay_step[6:0], 1'b0};
+      decay_step <= decay_restart ? 7'd1 : {decay_step[5:0], 1'b0};
       if (decay_step[3]) begin
         heat_decayed <= decay_result;
       end
-      if (decay_step[7]) begin
+      if (decay_step[6]) begin
         heat_decayed2 <= decay_result;
       end
     end

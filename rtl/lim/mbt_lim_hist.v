@@ -181,20 +181,22 @@ module mbt_lim_hist (
 
   // Decay of H, then of decay(H), through one pipeline. H changes at most
   // once in a record interval, so both are formed again only after H or
-  // k_cool changes. decay(H) is ready four cycles and decay(decay(H)) eight
-  // cycles after the change, and both are held.
-  localparam [3:0] DECAY_FIRST = 4'd3;
-  localparam [3:0] DECAY_SECOND = 4'd7;
-  localparam [3:0] DECAY_IDLE = 4'd8;
+  // k_cool changes. decay(H) leaves the pipeline three cycles after the
+  // change and goes straight back in, so decay(H) is held from four cycles
+  // and decay(decay(H)) from seven cycles after the change.
+  localparam [2:0] DECAY_FIRST = 3'd3;
+  localparam [2:0] DECAY_SECOND = 3'd6;
+  localparam [2:0] DECAY_IDLE = 3'd7;
 
   reg  [MBT_HEAT_W-1:0] heat_decayed;
-  reg  [           3:0] decay_count;
+  reg  [           2:0] decay_count;
   reg  [          31:0] decay_kcool;
   wire [MBT_HEAT_W-1:0] decay_in;
   wire [MBT_HEAT_W-1:0] decay_out;
   wire                  heat_change;
 
-  assign decay_in = (decay_count > DECAY_FIRST) ? heat_decayed : heat;
+  assign decay_in = ((decay_count >= DECAY_FIRST) && (decay_count < DECAY_SECOND)) ? decay_out :
+      heat;
 
   mbt_lim_decay u_decay (
       .clk     (clk),
@@ -213,7 +215,7 @@ module mbt_lim_hist (
     end else begin
       decay_kcool <= cfg_kcool;
       if (heat_change || (decay_kcool != cfg_kcool)) begin
-        decay_count <= 4'd0;
+        decay_count <= 3'd0;
       end else if (decay_count != DECAY_IDLE) begin
         decay_count <= decay_count + 1'b1;
       end
