@@ -247,3 +247,92 @@ The following checks were not run, and no result is claimed for them.
   section 6 was simulated at gate level.
 * Timing of the full design after placement. Section 4 gives the
   pre-placement figures only, without wire load.
+
+8 Area
+======
+
+The limiter, checker and modulation units carried arithmetic that was
+duplicated or idle for most of the record interval. A view-path unit
+accepts a record at most every 16 cycles, and views are at least 21 cycles
+apart, so an operator that a record needs in a few fixed cycles can serve
+several steps. Such operators were shared inside each unit. Limiter and
+checker share no module with each other, because the checker must stay a
+diverse recomputation, and the loop from one final setpoint to the next
+keeps its length of ``MBT_LIM_LOOP`` (11) cycles, within the 14 allowed.
+
+8.1 Results
+-----------
+
+The following table lists the cell counts and the worst setup slack (WNS) of
+``make synth-unit`` at the slow corner before and after the sharing. Before
+is the design without the changes of this section, in which the checker
+also used the limiter's heat bound module.
+
+=========  ===================  ============  ===========  ==========  ==========
+Unit       Target               Cells before  Cells after  WNS before  WNS after
+=========  ===================  ============  ===========  ==========  ==========
+mbt_chk    ``make synth-unit``  42,176        30,495       584.1 ps    575.2 ps
+mbt_lim    ``make synth-unit``  34,871        29,298       473.6 ps    547.7 ps
+mbt_mod    ``make synth-unit``  24,206        19,275       1,392.5 ps  1,231.6 ps
+=========  ===================  ============  ===========  ==========  ==========
+
+8.2 Shared
+----------
+
+The following table lists what is shared. The module sizes come from the
+flow's synthesis step run with ``SYNTH_HIERARCHICAL=1``, which keeps every
+module, so they add up to slightly more than the flat counts above.
+
+=========  ==========================================================  ==================
+Unit       Change                                                      Cells
+=========  ==========================================================  ==================
+mbt_chk    δ(H) and δ(δ(H)) formed in turn by one ``mbt_chk_decay``    two of 6,923 to
+           pipeline and held, instead of two pipelines running every   one
+           cycle
+mbt_chk    a(m) of the command and kV·m of the power test taken from   top level 11,332
+           the pipeline that forms the heat of the final setpoint,     to 7,291
+           which is idle when a command enters, so the kV·k_heat
+           register and the command's own heat products are gone
+mbt_lim    δ(H) and δ(δ(H)) formed in turn by one ``mbt_lim_decay``    two of 6,771 to
+           pipeline                                                    one
+mbt_mod    Q1, both products of step 4, M·w and both products of Q3    top level 16,058
+           on two 16 × 18 multipliers instead of six, and Q1 held in   to 11,560
+           one register instead of a twelve-stage delay line
+=========  ==========================================================  ==================
+
+The decay pipelines restart when H or k_cool changes. H changes at most
+once in a record interval (one final setpoint, or one cooling step while
+disabled), so δ(H) is ready four cycles and δ(δ(H)) seven cycles after the
+change, before the checker's heat test of the next record and before the
+next heat snapshot. The bound assertions in ``dv/checkers/`` check that each
+held value equals the decay of its input whenever the sequence is idle, and
+that no two uses of a shared operator fall in one cycle.
+
+The checker's own heat bound (``mbt_chk_bound``, 10,499 cells) replaced the
+shared ``mbt_lim_bound`` instance (10,792 cells in the checker), so the
+diversity of section 10.9.3 of the specification costs no area.
+
+8.3 Left as they are
+--------------------
+
+The following operators were looked at and left, with the reason.
+
+* The limiter's heat bound (``mbt_lim_bound``, 10,750 cells). It is needed
+  in stage s1 of every record, and at the shortest record spacing the
+  limiter's decay pipeline is still busy with the previous final setpoint
+  then, so the two cannot share multipliers.
+* The checker's heat bound. It starts in c1, after the decay sequence of the
+  previous final setpoint has ended, so its six limb products could also
+  form the decay's partial products. This was not attempted, and the saving
+  was not measured.
+* The limiter's heat of the final setpoint, (K·f) >> s. The limiter forms no
+  other product of that shape.
+* The exp2 product of modulation (17 × 18, stage s10). It could join the two
+  shared multipliers, but it sits inside ``mbt_mod_exp2``, whose ports its
+  own unit test (``mod_exp2``) drives.
+* The organ window's divider (seven pipelined stages of two quotient bits)
+  and its drop product. The window runs free from the target angle without a
+  record valid, so an iterative divider or a shared product needs a start
+  signal and a new window stage plan. The saving was not measured.
+* The record FIFO of modulation (two records). Its latency of 17 cycles
+  exceeds the record spacing of 16, so two records can be in flight.
