@@ -4,11 +4,12 @@
 # The integer part moves down the pipeline in every cycle and reaches the
 # output record only under the valid bit of its record, which is clear for
 # the whole latency after reset. The integer-part stages, the shift and sum
-# that follow from them, and the valid pipeline stay out of the matched
-# points. The output partitions need 24 steps of induction because the valid
-# pipeline is 16 bits long. The FIFO is flattened so that its pop port does
-# not cut the valid pipeline, and the exponent table is mapped to logic
-# because xprop cannot handle ROM cells.
+# that follow from them, and the valid pipeline, with the multiplier selects
+# that are copies of its bits, stay out of the matched points. The output
+# partitions need 24 steps of induction because the valid pipeline is 16
+# bits long. The FIFO is flattened so that its pop port does not cut the
+# valid pipeline, and the exponent table is mapped to logic because xprop
+# cannot handle ROM cells.
 
 [gold]
 read_verilog -sv -Igold/rtl/include gold/rtl/common/mbt_fifo.v gold/rtl/mod/mbt_mod_exp2_rom.v gold/rtl/mod/mbt_mod_exp2.v gold/rtl/mod/mbt_mod_window.v gold/rtl/mod/mbt_mod.v
@@ -36,6 +37,7 @@ gold-nomatch mbt_mod_ma_req
 gold-nomatch mbt_mod_valid_pipe
 gold-nomatch mbt_mod_out_fire
 gold-nomatch u_fifo.pop
+gold-nomatch mbt_mod_use_*
 gate-nomatch mbt_mod_int_s13
 gate-nomatch mbt_mod_int_s14
 gate-nomatch mbt_mod_shift_*
@@ -47,6 +49,7 @@ gate-nomatch mbt_mod_ma_req
 gate-nomatch mbt_mod_valid_pipe
 gate-nomatch mbt_mod_out_fire
 gate-nomatch u_fifo.pop
+gate-nomatch mbt_mod_use_*
 
 [strategy sby]
 use sby
