@@ -6,6 +6,7 @@ module mbt_chk_sva (
     input wire         clk,
     input wire         rst_n,
     input wire         mbt_lim_rec_valid,
+    input wire [295:0] mbt_lim_rec,
     input wire         mbt_chk_rec_valid,
     input wire [295:0] mbt_chk_rec,
     input wire         mbt_chk_fin_valid,
@@ -32,14 +33,23 @@ module mbt_chk_sva (
     input wire [ 31:0] mbt_chk_sum,
     input wire [ 31:0] mbt_chk_heat,
     input wire         cap_fail,
-    input wire         backward
+    input wire         backward,
+    input wire         expire,
+    input wire         heat_test,
+    input wire         step_now,
+    input wire [ 31:0] heat_decayed,
+    input wire [ 31:0] heat_decayed2,
+    input wire [  6:0] decay_step,
+    input wire [ 31:0] kcool_seen
 );
 
+  localparam MALIM_LSB = 248;
   localparam MAFIN_LSB = 264;
   localparam FLAGS_LSB = 280;
   localparam FLG_SAFE = 2;
   localparam LAT = 6;
   localparam SAFE_BOUND = 8;
+  localparam CAP_SAFE = 6;
 
   wire [15:0] fin = mbt_chk_fin_ma;
 
@@ -96,6 +106,29 @@ module mbt_chk_sva (
       mbt_chk_fin_valid |-> heat_after <= 64'(mbt_chk_act_limit));
 
   // ==========================================================================
+  // Shared decay pipeline
+  // ==========================================================================
+  wire [63:0] decay_1 = 64'(mbt_chk_heat) - ((64'(mbt_chk_heat) * 64'(mbt_reg_cfg_heat_kcool)) >> 32);
+  wire [63:0] decay_2 = 64'(heat_decayed) - ((64'(heat_decayed) * 64'(mbt_reg_cfg_heat_kcool)) >> 32);
+
+  a_decay_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decay_step == 7'd0 && kcool_seen == mbt_reg_cfg_heat_kcool
+      |-> 64'(heat_decayed) == decay_1 && 64'(heat_decayed2) == decay_2);
+
+  a_decay_ready_for_heat_test :
+  assert property (@(posedge clk) disable iff (!rst_n) heat_test |-> decay_step[3:0] == 4'd0);
+
+  a_decay_ready_for_cooling :
+  assert property (@(posedge clk) disable iff (!rst_n) step_now |-> decay_step[3:0] == 4'd0);
+
+  a_heat_pipeline_one_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mbt_lim_rec_valid && mbt_chk_fin_valid));
+
+  a_decay_ready_for_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_chk_fin_valid |-> decay_step == 7'd0);
+
+  // ==========================================================================
   // Safe state
   // ==========================================================================
   a_safe_in_reset :
@@ -144,6 +177,20 @@ module mbt_chk_sva (
   a_no_timeout_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !mbt_reg_enable |-> ##1 !mbt_chk_view_timeout);
 
+  // only a clear with no cause present lowers the safe state
+  a_only_clear_lowers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(mbt_chk_safe) |-> $past(mbt_reg_safe_clear && (mbt_glk_cause == 0) && !cap_fail &&
+                                    !backward && !expire));
+
+  // a command above max or below min is in safe state six cycles after the
+  // limiter's record
+  a_cap_from_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && ((mbt_lim_rec[MALIM_LSB+:16] > mbt_reg_cfg_ma_max) ||
+                            (mbt_lim_rec[MALIM_LSB+:16] < mbt_reg_cfg_ma_min))
+      |-> ##CAP_SAFE mbt_chk_safe);
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
@@ -177,6 +224,7 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .mbt_lim_rec_valid     (mbt_lim_rec_valid),
+    .mbt_lim_rec           (mbt_lim_rec),
     .mbt_chk_rec_valid     (mbt_chk_rec_valid),
     .mbt_chk_rec           (mbt_chk_rec),
     .mbt_chk_fin_valid     (mbt_chk_fin_valid),
@@ -203,5 +251,12 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .mbt_chk_sum           (mbt_chk_sum),
     .mbt_chk_heat          (mbt_chk_heat),
     .cap_fail              (u_safe.cap_fail),
-    .backward              (u_safe.backward)
+    .backward              (u_safe.backward),
+    .expire                (u_safe.expire),
+    .heat_test             (mbt_chk_valid_s[2]),
+    .step_now              (u_hist.step_now),
+    .heat_decayed          (u_hist.heat_decayed),
+    .heat_decayed2         (u_hist.heat_decayed2),
+    .decay_step            (u_hist.decay_step),
+    .kcool_seen            (u_hist.kcool_seen)
 );
