@@ -174,55 +174,145 @@ The timing exceptions and their reasons are as follows.
 
 The figures below were measured by ``make synth`` (``mbt_top``) and by
 ``make synth-unit`` (each unit) on the default build, at WC with data pins
-only. Cells include the macros, and WNS is the worst setup slack. Every
-path met its setup time, so no failing path is listed.
+only, with the constraints of section 3. Cells include the macros, and WNS
+is the worst setup slack. Every path met its setup time, so no failing
+path is listed.
 
 The following table lists the results.
 
-=========  ========================  =======  ======  ========  =======
-Top        Target                    Cells    Macros  WNS (ps)  Levels
-=========  ========================  =======  ======  ========  =======
-mbt_top    make synth                278,009  17      318.4     32
-mbt_ing    make synth-unit           5,928    4       1,176.3   15
-mbt_log    make synth-unit           11,768   0       832.9     26
-mbt_red    make synth-unit           4,651    0       1,722.0   7
-mbt_ang    make synth-unit           12,740   0       816.3     22
-mbt_zrf    make synth-unit           19,844   2       786.3     28
-mbt_fit    make synth-unit           50,532   2       865.7     31
-mbt_mod    make synth-unit           24,206   0       1,392.5   32
-mbt_lim    make synth-unit           34,871   4       473.6     34
-mbt_chk    make synth-unit           42,176   4       584.1     30
-mbt_glk    make synth-unit           16,588   1       1,226.4   18
-mbt_reg    make synth-unit           31,226   0       545.3     32
-=========  ========================  =======  ======  ========  =======
+=======  ===================  =======  ======  ========  ======
+Top      Target               Cells    Macros  WNS (ps)  Levels
+=======  ===================  =======  ======  ========  ======
+mbt_top  ``make synth``       236,059  17      117.7     40
+mbt_ing  ``make synth-unit``  6,049    4       1,123.2   17
+mbt_log  ``make synth-unit``  11,768   0       832.9     27
+mbt_red  ``make synth-unit``  4,651    0       1,722.0   8
+mbt_ang  ``make synth-unit``  12,763   0       798.3     24
+mbt_zrf  ``make synth-unit``  19,688   2       773.1     31
+mbt_fit  ``make synth-unit``  50,627   2       982.5     43
+mbt_mod  ``make synth-unit``  19,275   0       1,231.6   38
+mbt_lim  ``make synth-unit``  29,298   4       547.7     32
+mbt_chk  ``make synth-unit``  30,495   4       575.2     31
+mbt_glk  ``make synth-unit``  17,411   1       1,011.1   3
+mbt_reg  ``make synth-unit``  37,058   0       562.4     29
+=======  ===================  =======  ======  ========  ======
 
-Levels counts the cells on the worst path. The worst path of ``mbt_top``
-runs from the APB address (``mbt_paddr[2]``) through the register decode
-to the event drop counter in ``mbt_reg_evt``. In a unit run the inputs
+The ``mbt_top`` row was measured on the design before the area sharing of
+section 8 and before the rotation-close queue of ``mbt_reg``, because
+``make synth`` on the final RTL did not complete (section 7). Its worst
+path runs from the APB address through the register decode to the event
+drop counter in ``mbt_reg_evt``, over 40 cells, with 117.7 ps to spare
+before placement and without wire load.
+
+Levels counts the cells on the worst path. In a unit run the inputs
 arrive 900 ps into the cycle, so paths from configuration inputs, which
 are flops in ``mbt_reg`` at the top, are timed with more pessimism than in
-``mbt_top``. The worst unit paths are listed below.
+``mbt_top``. The worst paths are listed below.
 
-=========  ===================================  ==============================================
-Unit       Start                                End
-=========  ===================================  ==============================================
-mbt_ing    ``mbt_das_tdata[0]``                 CRC register in ``mbt_ing_frame``
-mbt_log    ``mbt_reg_cfg_bhc_c3``               Horner accumulator in ``mbt_log_bhc``
-mbt_red    ``mbt_reg_cfg_lead_last``            leading row-group select
-mbt_ang    ``mbt_reg_cfg_lookahead``            target view number
-mbt_zrf    ``mbt_reg_cfg_lookahead``            couch step product in ``mbt_zrf_core``
-mbt_fit    ``mbt_reg_cfg_load``                 correction enable in ``mbt_fit_sums``
-mbt_mod    organ window weight                  product stage ``mbt_mod_q2_s14``
-mbt_lim    ``mbt_reg_cfg_nviews``               window sum in ``mbt_lim_hist``
-mbt_chk    ``mbt_reg_cfg_heat_kcool``           cooling partial product in ``mbt_chk_decay``
-mbt_glk    ``mbt_cmd_tready``                   readback history macro
-mbt_reg    ``mbt_paddr[3]``                     event drop counter
-=========  ===================================  ==============================================
+=======  =======================================  ===================================================
+Top      Start                                    End
+=======  =======================================  ===================================================
+mbt_top  ``mbt_paddr[10]``                        ``u_reg.u_evt.mbt_reg_evt_drops[0]$_DFFE_PN0P_``
+mbt_ing  ``mbt_das_tdata[1]``                     ``u_frame.mbt_ing_crc_q[19]$_DFFE_PN1P_``
+mbt_log  ``mbt_reg_cfg_bhc_c3[9]``                ``u_bhc.g_horner.mbt_log_a_s7[29]$_DFF_P_``
+mbt_red  ``mbt_reg_cfg_lead_last``                ``mbt_red_lead_s3[10]$_DFF_P_``
+mbt_ang  ``mbt_reg_cfg_lookahead[0]``             ``mbt_ang_target_s6[31]$_DFF_PN0_``
+mbt_zrf  ``mbt_reg_cfg_lookahead[1]``             ``g_zref.u_core.u_step_mul.pp_dl_s1[24]$_DFF_PN0_``
+mbt_fit  ``u_solve.mbt_fit_step[3]$_DFFE_PN0P_``  ``u_solve.mbt_fit_prod0[34]$_DFFE_PP_``
+mbt_mod  ``mbt_mod_valid_pipe[4]$_DFF_PN0_``      ``mbt_mod_pp_low_s15[32]$_DFFE_PN0P_``
+mbt_lim  ``mbt_reg_cfg_nviews[1]``                ``u_hist.pre_sum[28]$_DFFE_PN0P_``
+mbt_chk  ``mbt_reg_cfg_heat_kcool[17]``           ``u_hist.u_decay.part_cross_b_s1[29]$_DFF_PN0_``
+mbt_glk  ``mbt_cmd_tready``                       ``mbt_glk_frame_new``
+mbt_reg  ``mbt_paddr[10]``                        ``u_evt.mbt_reg_evt_drops[31]$_DFFE_PN0P_``
+=======  =======================================  ===================================================
+
+4.1 Cells per submodule
+-----------------------
+
+The following table lists the cells of every instance below each unit, as
+printed by ``make synth-unit`` from its hierarchical run (section 2).
+Cells counts the instance with everything below it, and Own the cells of
+the module itself. A unit's total is a few percent above its flat count in
+the table above.
+
+=======  ============================  =================  ======  ======
+Unit     Instance                      Module             Cells   Own
+=======  ============================  =================  ======  ======
+mbt_ing                                mbt_ing            6,320   169
+         u_corr                        mbt_ing_corr       2,815   2,815
+         u_frame                       mbt_ing_frame      2,133   1,842
+         u_frame.u_crc                 mbt_crc32_step     291     291
+         u_repl                        mbt_ing_repl       940     940
+         u_gtab                        mbt_ram_sp         263     263
+mbt_log                                mbt_log            11,606  2,200
+         u_bhc                         mbt_log_bhc        5,916   5,916
+         u_lntab                       mbt_log_lntab      3,490   3,490
+mbt_red                                mbt_red            4,651   4,651
+mbt_ang                                mbt_ang            13,943  5,401
+         u_step_mul                    mbt_step_mul       4,607   4,607
+         u_sincos                      mbt_sincos         3,090   1,372
+         u_sincos.u_mirror_rom         mbt_sincos_rom     862     862
+         u_sincos.u_direct_rom         mbt_sincos_rom     856     856
+         u_div                         mbt_ang_div        845     845
+mbt_zrf                                mbt_zrf            21,335  0
+         g_zref.u_core                 mbt_zrf_core       21,335  12,996
+         g_zref.u_core.u_step_mul      mbt_step_mul       4,553   4,553
+         g_zref.u_core.u_fifo          mbt_fifo           3,743   3,743
+         g_zref.u_core.u_ram           mbt_ram_sp         43      43
+mbt_fit                                mbt_fit            54,259  4,125
+         u_solve                       mbt_fit_solve      24,102  23,339
+         u_solve.u_recip_rom           mbt_fit_recip_rom  763     763
+         u_sums                        mbt_fit_sums       18,630  15,478
+         u_sums.u_sincos               mbt_sincos         3,062   1,398
+         u_sums.u_sincos.u_mirror_rom  mbt_sincos_rom     842     842
+         u_sums.u_sincos.u_direct_rom  mbt_sincos_rom     822     822
+         u_sums.u_ring                 mbt_ram_sp         90      90
+         u_queue                       mbt_fifo           4,146   4,146
+         g_opposite.u_opp              mbt_fit_opp        3,003   3,003
+         u_side                        mbt_fifo           253     253
+mbt_mod                                mbt_mod            21,900  9,045
+         g_window.u_window             mbt_mod_window     4,979   4,979
+         u_exp2                        mbt_mod_exp2       4,133   3,893
+         u_exp2.u_rom                  mbt_mod_exp2_rom   240     240
+         u_fifo                        mbt_fifo           3,743   3,743
+mbt_lim                                mbt_lim            30,336  5,724
+         u_hist                        mbt_lim_hist       13,862  6,951
+         u_hist.u_decay                mbt_lim_decay      6,771   6,771
+         u_hist.u_ring                 mbt_ram_sp         140     140
+         u_bound                       mbt_lim_bound      10,750  10,750
+mbt_chk                                mbt_chk            32,602  6,711
+         u_hist                        mbt_chk_hist       14,729  7,666
+         u_hist.u_decay                mbt_chk_decay      6,923   6,923
+         u_hist.u_ring                 mbt_ram_sp         140     140
+         u_bound                       mbt_chk_bound      10,499  10,499
+         u_safe                        mbt_chk_safe       663     663
+mbt_glk                                mbt_glk            17,381  3,170
+         u_acktab                      mbt_glk_acktab     11,702  11,702
+         g_rbmon.u_rbmon               mbt_glk_rbmon      1,338   736
+         g_rbmon.u_rbmon.u_wait        mbt_fifo           600     600
+         g_rbmon.u_rbmon.u_hist        mbt_ram_sp         2       2
+         u_tx                          mbt_glk_tx         1,171   889
+         u_tx.u_crc_step               mbt_crc32_step     282     282
+mbt_reg                                mbt_reg            40,083  5,014
+         u_evt                         mbt_reg_evt        17,006  1,640
+         u_evt.u_fifo                  mbt_fifo           9,707   9,707
+         u_evt.g_src[0].u_queue        mbt_fifo           1,232   1,232
+         u_evt.g_src[1].u_queue        mbt_fifo           1,232   1,232
+         u_evt.g_src[2].u_queue        mbt_fifo           1,232   1,232
+         u_evt.g_src[3].u_queue        mbt_fifo           1,232   1,232
+         u_evt.u_rot_queue             mbt_fifo           731     731
+         u_valid                       mbt_reg_valid      10,714  8,812
+         u_valid.u_div                 mbt_reg_div        967     967
+         u_valid.u_mul                 mbt_reg_mul        935     935
+         u_stats                       mbt_reg_stats      5,728   5,728
+         u_ctl                         mbt_reg_ctl        826     826
+         u_apb                         mbt_reg_apb        795     795
+=======  ============================  =================  ======  ======
 
 5 Layout
 ========
 
-The full design has 278,009 cells, well past 40,000, so it is laid out unit
+The full design has 236,059 cells at synthesis (section 4), so it is laid out unit
 by unit with ``syn/config.mk`` and ``syn/constraints.sdc``, the same files
 as synthesis. The floorplan is sized from a core utilization of 40 % with an
 aspect ratio of 1, and the macros keep a halo of 2 µm. Hold is repaired
@@ -231,31 +321,76 @@ a few picoseconds of hold slack at BC. A larger margin runs into the
 repair's limit of hold buffers (20 % of the cells) in ``mbt_red``, whose
 boxcar window is one long shift register.
 
+5.1 Memory
+----------
+
+A layout run on ASAP7 needs about 0.3 GB per 1,000 cells (60,000 cells
+take about 18 GB), and RAM macros add to that through the larger floorplan.
+The machine that measured the figures below has 24 GB, shared with other
+jobs, and a layout run there is held under about 13 GB. The full design
+(236,059 cells) would need about 71 GB and cannot be laid out
+in one piece on it. ``mbt_fit`` (50,627 cells, about 15 GB) is
+also past that limit and is laid out in its parts ``mbt_fit_sums``,
+``mbt_fit_solve`` and ``mbt_fit_opp`` (``PNR_UNITS`` lists the parts in
+place of the unit). The glue of ``mbt_fit`` and its two record FIFOs are
+then not laid out. The largest measured peak is given in section 5.2.
+
+5.2 Results
+-----------
+
 The following table lists the layouts that were run, each with
-``make pnr-<u>`` and one flow thread. Slack is in picoseconds. Cells
-include the buffers inserted by the flow and exclude filler and tap cells.
+``make pnr-<u>`` and ``SYN_CORES=3``, on the constraints of section 3
+(``mbt_red`` excepted, see below).
+Slack is in picoseconds. Cells include the buffers inserted by the flow
+and exclude filler and tap cells. Peak is the largest resident memory of
+one process of the run, measured with ``/usr/bin/time -v`` around the make
+call.
 
-=========  =======  ======  =====  ========  ========  =======  =======  ======
-Unit       Cells    Routed  DRC    Setup WC  Setup BC  Hold WC  Hold BC  Result
-=========  =======  ======  =====  ========  ========  =======  =======  ======
-mbt_red    5,526    yes     0      1,624.8   1,887.4   26.5     5.4      PASS
-mbt_log    12,783   yes     0      771.2     1,468.0   40.5     5.0      PASS
-mbt_ing    none     no      none   none      none      none     -243.6   FAIL
-=========  =======  ======  =====  ========  ========  =======  =======  ======
+=============  ======  ======  ===  ========  ========  =======  =======  =======  =======
+Unit           Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak GB  Result
+=============  ======  ======  ===  ========  ========  =======  =======  =======  =======
+mbt_ing        8,402   yes     0    1,001.3   1,092.8   83.2     3.7      9.5      PASS
+mbt_log        12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4      PASS
+mbt_red        5,629   yes     0    1,341.8   1,543.8   80.6     -6.0     2.6      FAIL
+mbt_ang                                                                            not run
+mbt_zrf                                                                            not run
+mbt_fit_sums                                                                       not run
+mbt_fit_solve                                                                      not run
+mbt_fit_opp                                                                        not run
+mbt_mod                                                                            not run
+mbt_lim                                                                            not run
+mbt_chk                                                                            not run
+mbt_glk                                                                            not run
+mbt_reg                                                                            not run
+=============  ======  ======  ===  ========  ========  =======  =======  =======  =======
 
-``mbt_ing`` does not complete. Its port delays are given against the ideal
-clock edge, but its propagated clock reaches the registers after about
-190 ps and the four gain-table macros after about 350 ps. The minimum
-input delay of 150 ps is then too short for hold at the first flops and at
-the macro data pins (-243.6 ps at BC before repair), and the repair stops at
-its buffer limit with -38.1 ps left. Before repair, hold paths that start at
-registers are at worst -44.1 ps, and those that start at ports at
--246.1 ps. A neighbouring unit's flops would see the same insertion delay,
-so this is a property of the unit constraints and not of the RTL. The port minimum delays of the macro units need a clock
-latency term before their layouts can pass.
+``mbt_log`` needed 1,112 hold buffers after clock tree synthesis. The
+endpoints that the repair lists are register inputs (the tag pipeline
+first), not ports. The 60 ps clock uncertainty applies to hold as well, so
+a register that feeds the next one through little logic needs some tens of
+picoseconds of added delay at BC. The router's last iteration reported no
+violation.
 
-6 Gate-level reset check
-========================
+``mbt_ing`` passes with the constraints of section 3, where it failed hold
+before. It received 1,298 hold buffers after clock tree synthesis and 5
+after global routing, most on paths between its own registers, and it
+took the largest memory of the runs, 9.5 GB for 8,402 cells, because its
+four RAM macros set the size of the floorplan.
+
+``mbt_red`` was not laid out again under the constraints of section 3. Its
+only layout ran with the earlier virtual-clock constraints (section 3.1)
+and ended at -6.0 ps of hold slack at BC on the output ``mbt_red_metric[6]``
+(5,629 cells, routed, no router violation, setup 1,341.8 ps at WC and
+1,543.8 ps at BC, hold 80.6 ps at WC, 2.6 GB peak). That miss came from the
+constraints and not from the RTL, and the table shows it as the unit's
+last result.
+
+The layouts took 1 to 2.2 hours each on a machine shared with other jobs
+(load average 16 to 24 on 8 cores), so the units after ``mbt_log`` and
+``mbt_ing`` could not be run in the time available (section 7).
+
+6 Gate-level checks
+===================
 
 ``make gl-reset`` simulates the netlist of ``make synth`` in Icarus Verilog
 with the PDK's cell models and a model of the RAM macro in
@@ -275,28 +410,58 @@ its hold buffers and clock tree. After reset it sends one view of 16
 samples and fails unless ``mbt_red_valid`` is known in every cycle and
 pulses exactly once.
 
+``make gl-top`` runs one case of the top-level testbench
+(``dv/top/tb_top.sv``) on the same netlist, with the case files of
+``dv/model/cases.py`` and the frame check of ``dv/model/check.py``, as
+``make test`` does for the RTL. The case ``short`` has 16 channels, one row
+group and 48 views. The testbench uses classes, so the netlist is simulated
+in Verilator, with the PDK's cell models and the macro model above, which
+Verilator reads as they are. The cell models carry no delays (Verilator
+ignores specify blocks), so the test checks function and reset, not
+timing. Every flop starts from a random value (``+verilator+rand+reset+2``)
+and X is two-state. The netlist has no parameters and is the default
+build. The bound checkers are not compiled, because the netlist has no
+module to bind them to. The result is written to
+``build/results/gl_top.log`` and ``gl_top.rc``.
+
 The following table lists the results.
 
-===============  ========================================================
+===============  ==========================================================
 Target           Result
-===============  ========================================================
-make gl-reset    PASS, after reset the outputs read ready on both stream
-                 inputs, no frame, no interrupt and safe state held
-make gl-red      PASS, one metric out, valid known in every cycle
-===============  ========================================================
+===============  ==========================================================
+make gl-reset    PASS on the netlist of section 4 (236,059 cells), after
+                 reset the outputs read ready on both stream inputs, no
+                 frame, no interrupt and safe state held
+make gl-red      PASS on the first ``mbt_red`` layout (section 5.2), one
+                 metric out, valid known in every cycle, not run again
+make gl-top      no result, the Verilator build did not complete
+                 (section 7)
+===============  ==========================================================
 
 7 Not run
 =========
 
-The following checks were not run, and no result is claimed for them.
+The following checks were not run or did not complete, and no result is
+claimed for them.
 
-* Layouts of ``mbt_ang``, ``mbt_zrf``, ``mbt_fit``, ``mbt_mod``,
-  ``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and ``mbt_reg``, and therefore
-  ``make pnr`` as a whole. ``mbt_fit`` (50,532 cells) and
-  ``mbt_chk`` (42,176 cells) are themselves past 40,000 cells and would
-  be laid out at reduced sizes.
-* A top-level test on the synthesized netlist. Only the reset check of
-  section 6 was simulated at gate level.
+* Layouts of ``mbt_ang``, ``mbt_zrf``, ``mbt_fit`` (as ``mbt_fit_sums``,
+  ``mbt_fit_solve`` and ``mbt_fit_opp``), ``mbt_mod``, ``mbt_lim``,
+  ``mbt_chk``, ``mbt_glk`` and ``mbt_reg``, and a layout of ``mbt_red``
+  under the constraints of section 3. ``make pnr`` as a whole, and
+  ``make gl-red`` on a layout under these constraints, were therefore not
+  run either. The glue logic of ``mbt_fit`` and its record FIFOs
+  (``u_queue``, ``u_side``) have no layout target.
+* ``mbt_fit`` in one piece. It would need about 15 GB.
+* ``make synth`` on the final RTL, with the area sharing of section 8 and
+  the rotation-close queue of ``mbt_reg``, was started but did not complete.
+  The ``mbt_top`` figures of section 4 and the netlist of ``make gl-reset``
+  come from the design before those changes.
+* ``make gl-top``. Verilator had not finished elaborating the netlist of
+  ``mbt_top`` (an earlier state of the design, 277,918 cells, with the
+  PDK's cell models) after 57 minutes on the shared machine, having used
+  11 minutes of processor time and 2.7 GB, and the build was stopped. The
+  target and the case are in place, but no gate-level result of a
+  top-level test exists.
 * Timing of the full design after placement. Section 4 gives the
   pre-placement figures only, without wire load.
 
