@@ -89,8 +89,9 @@ elab:
 # which is too long for every landing. They run before a release.
 FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
-               chk:chk:safe chk:chk:caps2_short lim:lim_bound:fixed
-FORMAL_LONG_RUNS := chk:chk:caps16_short
+               chk:chk:safe chk:chk:caps chk:chk:budget \
+               lim:lim_caps:caps lim:lim_caps:budget lim:lim_bound:fixed
+FORMAL_LONG_RUNS :=
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))

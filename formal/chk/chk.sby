@@ -1,35 +1,42 @@
 # ============================================================================
-# chk.sby : checker caps, exact heat and safe-state entry, 16-entry ring
+# chk.sby : checker caps, budget, heat and safe-state entry, N = 16
 # ============================================================================
 
 [tasks]
-caps16
-caps2
-caps16_short
-caps2_short
+caps
+budget
 heat
 safe
 
 [options]
-mode bmc
-caps16: depth 44
-caps2: depth 44
-caps16_short: depth 24
-caps2_short: depth 24
-heat: depth 28
+~safe: mode prove
+~safe: depth 4
+safe: mode bmc
 safe: depth 40
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-caps16: read_slang --top chk_formal -D NVIEWS=16 -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-caps16_short: read_slang --top chk_formal -D NVIEWS=16 -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-caps2: read_slang --top chk_formal -D NVIEWS=2 -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-caps2_short: read_slang --top chk_formal -D NVIEWS=2 -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat: read_slang --top chk_formal -D NVIEWS=16 -D HEAT_PROOF -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-safe: read_slang --top chk_formal -D NVIEWS=16 -D SAFE_PROOF -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-prep -flatten -top chk_formal
+caps: read_slang --top chk_formal -D CAPS_PROOF -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+budget: read_slang --top chk_formal -D BUDGET_PROOF -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat: read_slang --top chk_formal -D HEAT_PROOF -D BOUND_K=300 -I . mbt_ram_sp.v lim_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+safe: read_slang --top chk_formal -D SAFE_PROOF -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+hierarchy -top chk_formal
+proc
+flatten
+caps: cutpoint chk_formal/w:u_chk.mbt_chk_bound_s5
+caps: cutpoint chk_formal/w:u_chk.u_hist.heat
+caps: cutpoint chk_formal/w:u_chk.u_hist.window_sum
+budget: cutpoint chk_formal/w:u_chk.mbt_chk_bound_s5
+budget: cutpoint chk_formal/w:u_chk.u_hist.heat
+budget: cutpoint chk_formal/w:u_chk.u_hist.slew_ref
+heat: cutpoint chk_formal/w:u_chk.u_bound.free_bound
+heat: cutpoint chk_formal/w:u_chk.u_hist.window_sum
+heat: cutpoint chk_formal/w:u_chk.u_hist.slew_ref
+prep -top chk_formal
+memory_map
+opt_clean
 
 [files]
 ../../rtl/include/mbt_defs.vh
@@ -41,4 +48,5 @@ prep -flatten -top chk_formal
 ../../rtl/chk/mbt_chk_hist.v
 ../../rtl/chk/mbt_chk_safe.v
 ../../rtl/chk/mbt_chk.v
+../lim/lim_bound_free.sv
 chk_formal.sv

@@ -14,165 +14,195 @@ module chk_formal (
     input wire        skip_end,
     input wire        tap_valid,
     input wire [19:0] tap_angle,
-    input wire        tap_bad
+    input wire        tap_bad,
+    input wire [15:0] ma_min,
+    input wire [15:0] ma_max,
+    input wire [31:0] heat_init,
+    input wire [15:0] slew_up,
+    input wire [15:0] slew_down,
+    input wire [31:0] power_cap,
+    input wire [31:0] heat_limit,
+    input wire [31:0] budget,
+    input wire [15:0] fallback,
+    input wire [23:0] view_period
 );
 
-  localparam REC_W = 296;
-  localparam MALIM_LSB = 248;
-  localparam MAFIN_LSB = 264;
-  localparam FLAGS_LSB = 280;
-  localparam ANGLE_LSB = 80;
-  localparam FLG_CAP_CUT = 3;
-  localparam FLG_CRC_BAD = 6;
-  localparam SPACING = 16;
-  localparam CHK_LAT = 6;
+  `include "mbt_defs.vh"
+  `include "mbt_lim_defs.vh"
+  `include "mbt_chk_defs.vh"
 
   // ==========================================================================
-  // Configuration, free initial values held for the whole run
+  // Proof sizes and heat coefficients
   // ==========================================================================
-  reg [15:0] ma_min;
-  reg [15:0] ma_max;
-  reg [31:0] heat_init;
-  reg [15:0] slew_up;
-  reg [15:0] slew_down;
-  reg [31:0] power_cap;
-  reg [31:0] heat_limit;
-  reg [31:0] budget;
-  reg [15:0] fallback;
-  reg [23:0] view_period;
+  localparam NVIEWS = 16;
+  localparam SLOTS = NVIEWS - 1;
+  localparam RING_DEPTH = 16;
+  localparam RING_AW = 4;
+  localparam AGE_MAX = 31;
+  localparam SINCE_MAX = 15;
 
-  always @(posedge clk) begin
-    ma_min      <= ma_min;
-    ma_max      <= ma_max;
-    heat_init   <= heat_init;
-    slew_up     <= slew_up;
-    slew_down   <= slew_down;
-    power_cap   <= power_cap;
-    heat_limit  <= heat_limit;
-    budget      <= budget;
-    fallback    <= fallback;
-    view_period <= view_period;
-  end
+  // The bound contract of lim_bound_free.sv is proved for these values
+  localparam [7:0] KV = 8'd100;
+  localparam [15:0] KHEAT = 16'd3;
+  localparam [5:0] SHIFT = 6'd4;
+  localparam [31:0] KCOOL = 32'h0400_0000;
+  localparam [47:0] RECIP = 48'd3665038759;  // floor(2^40 / 300)
+  localparam [63:0] HEAT_K = 64'd300;
 
-  // Views per rotation are fixed per task, because the solver cannot relate
-  // two multipliers with a free N.
-`ifndef NVIEWS
-`define NVIEWS 16
-`endif
-  wire [12:0] nviews = 13'd`NVIEWS;
+  wire [MBT_NVIEWS_W-1:0] nviews = NVIEWS;
 
-  // Fixed coefficients turn the heat products into constant multiplications.
-  // The cap task takes powers of two, so that every heat product is a shift
-  // and the solver spends its effort on the other caps.
-`ifdef HEAT_PROOF
-  wire [ 7:0] kv = 8'd100;
-  wire [15:0] kheat = 16'd3;
-  wire [ 5:0] shift = 6'd4;
-  wire [31:0] kcool = 32'h0400_0000;
-  wire [47:0] recip = 48'd3665038759;  // floor(2^40 / 300)
-`else
-  wire [ 7:0] kv = 8'd64;
-  wire [15:0] kheat = 16'd4;
-  wire [ 5:0] shift = 6'd4;
-  wire [31:0] kcool = 32'h0400_0000;
-  wire [47:0] recip = 48'h0001_0000_0000;  // 2^40 / 256
-`endif
+  // ==========================================================================
+  // Heat arithmetic of the specification
+  // ==========================================================================
+  function automatic [31:0] decay(input [31:0] heat);
+    reg [63:0] cooling;
+    begin
+      cooling = ({32'd0, heat} * {32'd0, KCOOL}) >> 32;
+      decay   = heat - cooling[31:0];
+    end
+  endfunction
 
-  wire [23:0] heat_k = kv * kheat;
-  wire [63:0] cool_at_limit = ({32'd0, heat_limit} * {32'd0, kcool}) >> 32;
-  wire [63:0] heat_min = ({40'd0, heat_k} * {48'd0, ma_min}) >> shift;
-  wire [63:0] heat_fallback = ({40'd0, heat_k} * {48'd0, fallback}) >> shift;
+  function automatic [39:0] added(input [15:0] setpoint);
+    reg [63:0] product;
+    begin
+      product = (HEAT_K * {48'd0, setpoint}) >> SHIFT;
+      added   = product[39:0];
+    end
+  endfunction
+
+  // what the register unit validates
+  wire [63:0] cool_at_limit = {32'd0, heat_limit} - {32'd0, decay(heat_limit)};
 
   always @(*) begin
     assume (view_period >= 24'd21 && view_period <= 24'd24);
     assume (ma_min <= ma_max);
     assume (fallback >= ma_min && fallback <= ma_max);
-    assume ({24'd0, kv} * {16'd0, fallback} <= power_cap);
-    assume ({16'd0, ma_min} * {19'd0, nviews} <= budget);
-    assume (heat_min <= cool_at_limit && heat_fallback <= cool_at_limit);
+    assume ({24'd0, KV} * {16'd0, fallback} <= power_cap);
+    assume ({16'd0, ma_min} * NVIEWS <= budget);
+    assume ({24'd0, added(ma_min)} <= cool_at_limit);
+    assume ({24'd0, added(fallback)} <= cool_at_limit);
     assume (heat_init <= heat_limit);
   end
 
   // ==========================================================================
   // Environment
   // ==========================================================================
-  reg              first_cycle = 1'b1;
-  reg              second_cycle = 1'b0;
-  reg  [      4:0] since_input;
-  reg              in_flight;
+  // One reset in the first cycle, enable with history clear and heat load in
+  // the second, then limited setpoints of any value at least MBT_CHK_II
+  // cycles apart. Further history clears come while no record is in flight,
+  // and a record waits eight cycles after a clear. Link causes, taps, view
+  // ends and safe-state clears are free.
+  reg        first_cycle = 1'b1;
+  reg        second_cycle = 1'b0;
+  reg  [4:0] age;
+  reg  [3:0] since_load;
+  reg  [3:0] since_fin;
+  reg  [3:0] since_heat;
+  reg  [3:0] since_init;
 
-  wire             chk_valid;
-  wire [REC_W-1:0] chk_rec;
-  wire             fin_valid;
-  wire [     15:0] fin_ma;
-  wire             safe;
-  wire [      7:0] cause;
-  wire             view_timeout;
-  wire [     31:0] chk_heat;
+  wire       post = !first_cycle && !second_cycle;
+  wire       in_flight = (age >= 5'd1) && (age <= MBT_CHK_LAT);
+  wire       load = second_cycle || hist_clear;
 
-  // records reach the unit at least eight cycles after an enable or a clear
-  reg [3:0] since_load;
+  wire       chk_valid;
+  wire [MBT_REC_W-1:0] chk_rec;
+  wire       fin_valid;
+  wire [15:0] fin_ma;
+  wire       safe;
+  wire [ 7:0] cause;
+  wire       view_timeout;
+  wire [31:0] chk_heat;
+
+  reg load_d1;
+  reg load_d2;
 
   always @(posedge clk) begin
     first_cycle  <= 1'b0;
     second_cycle <= first_cycle;
-    if (first_cycle || second_cycle || hist_clear) since_load <= 4'd0;
-    else if (since_load != 4'd8) since_load <= since_load + 4'd1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_d1 <= 1'b0;
+      load_d2 <= 1'b0;
+    end else begin
+      load_d1 <= load;
+      load_d2 <= load_d1;
+    end
+  end
+
+  // the register set is free and held for the whole run
+  wire [263:0] settings = {ma_min, ma_max, heat_init, slew_up, slew_down, power_cap, heat_limit,
+                           budget, fallback, view_period};
+  reg  [263:0] settings_q;
+
+  always @(posedge clk) settings_q <= settings;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age        <= AGE_MAX;
+      since_load <= 4'd0;
+      since_fin  <= SINCE_MAX;
+      since_heat <= SINCE_MAX;
+      since_init <= SINCE_MAX;
+    end else begin
+      if (in_valid) age <= 5'd1;
+      else if (age != AGE_MAX) age <= age + 5'd1;
+      if (load) since_load <= 4'd0;
+      else if (since_load != 4'd8) since_load <= since_load + 4'd1;
+      if (fin_valid) since_fin <= 4'd1;
+      else if (since_fin != SINCE_MAX) since_fin <= since_fin + 4'd1;
+      if (second_cycle || since_fin == 4'd3) since_heat <= 4'd1;
+      else if (since_heat != SINCE_MAX) since_heat <= since_heat + 4'd1;
+      if (second_cycle) since_init <= 4'd1;
+      else if (since_init != SINCE_MAX) since_init <= since_init + 4'd1;
+    end
   end
 
   always @(*) begin
     if (first_cycle) assume (!rst_n);
-    if (!first_cycle) assume (rst_n);
-    if (in_valid) assume (since_input >= SPACING && !second_cycle && since_load == 4'd8);
-    if (hist_clear) assume (!in_flight && !in_valid);
+    if (!first_cycle) assume (rst_n && settings == settings_q);
+    if (in_valid) assume (post && age >= MBT_CHK_II && since_load == 4'd8);
+    if (hist_clear) assume (post && !in_flight && !in_valid);
     assume ((glk_cause & 8'hC7) == 8'h00);
 `ifdef SAFE_PROOF
     assume (!in_valid);
 `endif
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_input <= SPACING;
-      in_flight   <= 1'b0;
-    end else begin
-      if (in_valid) since_input <= 5'd1;
-      else if (since_input < SPACING) since_input <= since_input + 5'd1;
-      if (in_valid) in_flight <= 1'b1;
-      else if (fin_valid) in_flight <= 1'b0;
-    end
-  end
-
-  reg [REC_W-1:0] in_rec;
-  reg [REC_W-1:0] tap_rec;
+  reg [MBT_REC_W-1:0] in_rec;
+  reg [MBT_REC_W-1:0] tap_rec;
   always @(*) begin
-    in_rec = {REC_W{1'b0}};
-    in_rec[MALIM_LSB+:16] = in_malim;
-    in_rec[FLAGS_LSB+FLG_CAP_CUT] = in_cut;
-    tap_rec = {REC_W{1'b0}};
-    tap_rec[ANGLE_LSB+:20] = tap_angle;
-    tap_rec[FLAGS_LSB+FLG_CRC_BAD] = tap_bad;
+    in_rec = {MBT_REC_W{1'b0}};
+    in_rec[MBT_REC_MALIM_LSB+:MBT_MA_W] = in_malim;
+    in_rec[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT] = in_cut;
+    tap_rec = {MBT_REC_W{1'b0}};
+    tap_rec[MBT_REC_ANGLE_LSB+:MBT_ANGLE_W] = tap_angle;
+    tap_rec[MBT_REC_FLAGS_LSB+MBT_FLG_CRC_BAD] = tap_bad;
   end
 
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
   mbt_chk #(
-      .RING_DEPTH(16),
-      .RING_AW   (4)
+      .RING_DEPTH(RING_DEPTH),
+      .RING_AW   (RING_AW)
   ) u_chk (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .mbt_reg_enable         (1'b1),
       .mbt_reg_cfg_load       (second_cycle),
-      .mbt_reg_hist_clear     (second_cycle || hist_clear),
+      .mbt_reg_hist_clear     (load),
       .mbt_reg_heat_init      (second_cycle),
       .mbt_reg_safe_clear     (safe_clear),
       .mbt_reg_cfg_nviews     (nviews),
       .mbt_reg_cfg_view_period(view_period),
-      .mbt_reg_cfg_kv         (kv),
+      .mbt_reg_cfg_kv         (KV),
       .mbt_reg_cfg_ma_min     (ma_min),
       .mbt_reg_cfg_ma_max     (ma_max),
-      .mbt_reg_cfg_heat_kcool (kcool),
-      .mbt_reg_cfg_heat_kheat (kheat),
-      .mbt_reg_cfg_heat_shift (shift),
+      .mbt_reg_cfg_heat_kcool (KCOOL),
+      .mbt_reg_cfg_heat_kheat (KHEAT),
+      .mbt_reg_cfg_heat_shift (SHIFT),
       .mbt_reg_cfg_heat_init  (heat_init),
       .mbt_reg_shd_slew_up    (slew_up),
       .mbt_reg_shd_slew_down  (slew_down),
@@ -180,7 +210,7 @@ module chk_formal (
       .mbt_reg_shd_heat_limit (heat_limit),
       .mbt_reg_shd_budget     (budget),
       .mbt_reg_shd_fallback   (fallback),
-      .mbt_reg_drv_heat_recip (recip),
+      .mbt_reg_drv_heat_recip (RECIP),
       .mbt_ing_rec_valid      (tap_valid),
       .mbt_ing_rec            (tap_rec),
       .mbt_ing_skip_end       (skip_end),
@@ -202,36 +232,68 @@ module chk_formal (
   );
 
   // ==========================================================================
-  // Own model of the slew reference and the window sum
+  // History of the specification
   // ==========================================================================
-  reg [15:0] ref_model;
-  reg [31:0] sum_model;
-  reg [15:0] window[0:15];
-  reg [4:0] count;
-  reg [3:0] head;
+  // recent[0] is the newest final setpoint. A clear fills the window with
+  // min, which counts every slot not written since as min. prefix holds the
+  // sums of the newest k entries for k = 1 to N - 1, so that each step of
+  // the induction is one addition. The solver cannot reassociate a sum of
+  // N - 1 shifted terms.
+  reg  [SLOTS*16-1:0] recent;
+  reg  [        15:0] ref_model;
+  reg  [        31:0] heat_model;
+  reg  [        31:0] heat_before;
+  reg  [        31:0] snap_model;
+  reg  [        15:0] fsnap_model;
+  wire [        31:0] window_sum;
+  integer             j;
 
-  wire [15:0] fin_cut = (fin_ma < fallback) ? fin_ma : fallback;
-  wire [15:0] ref_cut = (ref_model < fallback) ? ref_model : fallback;
-  wire [15:0] oldest = (count >= nviews - 1) ? window[(head+16-(nviews-1))&15] : ma_min;
+  wire [15:0] fin_low = (fin_ma < fallback) ? fin_ma : fallback;
+  wire [15:0] ref_low = (ref_model < fallback) ? ref_model : fallback;
+  wire [40:0] heat_next = {9'd0, decay(heat_model)} + {1'b0, added(fin_ma)};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_model <= 16'd0;
-      sum_model <= 32'd0;
-      count     <= 5'd0;
-      head      <= 4'd0;
-    end else if (second_cycle || hist_clear) begin
-      ref_model <= ma_min;
-      sum_model <= {16'd0, ma_min} * {19'd0, nviews - 13'd1};
-      count     <= 5'd0;
+      ref_model   <= 16'd0;
+      heat_model  <= 32'd0;
+      heat_before <= 32'd0;
+      snap_model  <= 32'd0;
+      fsnap_model <= 16'd0;
+    end else begin
+      if (load) ref_model <= ma_min;
+      else if (fin_valid) ref_model <= safe ? fin_low : fin_ma;
+      else if (safe) ref_model <= ref_low;
+
+      if (second_cycle) begin
+        heat_model  <= heat_init;
+        heat_before <= heat_init;
+        snap_model  <= heat_init;
+        fsnap_model <= 16'd0;
+      end else if (fin_valid) begin
+        heat_model  <= (|heat_next[40:32]) ? 32'hFFFF_FFFF : heat_next[31:0];
+        heat_before <= heat_model;
+        snap_model  <= decay(decay(heat_model));
+        fsnap_model <= fin_ma;
+      end
+    end
+  end
+
+  reg [SLOTS*32-1:0] prefix;
+  integer            k;
+  integer            n;
+
+  assign window_sum = prefix[(SLOTS-1)*32+:32];
+
+  always @(posedge clk) begin
+    if (load) begin
+      recent <= {SLOTS{ma_min}};
+      for (k = 1; k <= SLOTS; k = k + 1) prefix[(k-1)*32+:32] <= {16'd0, ma_min} * k;
     end else if (fin_valid) begin
-      ref_model    <= safe ? fin_cut : fin_ma;
-      sum_model    <= sum_model - oldest + fin_ma;
-      window[head] <= fin_ma;
-      head         <= head + 4'd1;
-      count        <= (count == 5'd16) ? count : count + 5'd1;
-    end else if (safe) begin
-      ref_model <= ref_cut;
+      recent <= {recent[(SLOTS-1)*16-1:0], fin_ma};
+      prefix[31:0] <= {16'd0, fin_ma};
+      for (k = 2; k <= SLOTS; k = k + 1) begin
+        prefix[(k-1)*32+:32] <= prefix[(k-2)*32+:32] + {16'd0, fin_ma};
+      end
     end
   end
 
@@ -241,36 +303,7 @@ module chk_formal (
   reg [15:0] ref_d3;
   reg [15:0] ref_held;
   reg [15:0] malim_held;
-  reg cut_held;
-  reg bad_held;
-  reg [2:0] age;
-  reg tracking;
-
-  wire [16:0] rise = {1'b0, in_malim} - {1'b0, ref_d3};
-  wire [16:0] fall = {1'b0, ref_d3} - {1'b0, in_malim};
-  wire        violates = (in_malim < ma_min) || (in_malim > ma_max) ||
-                         ({24'd0, kv} * {16'd0, in_malim} > power_cap) ||
-                         (!rise[16] && rise[15:0] > slew_up) ||
-                         (!in_cut && !fall[16] && fall[15:0] > slew_down) ||
-                         ({1'b0, sum_model} + {17'd0, in_malim} > {1'b0, budget});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking <= 1'b0;
-      age      <= 3'd0;
-    end else begin
-      if (in_valid) begin
-        tracking   <= 1'b1;
-        age        <= 3'd1;
-        malim_held <= in_malim;
-        bad_held   <= violates;
-      end else if (tracking && age != CHK_LAT) begin
-        age <= age + 3'd1;
-      end else begin
-        tracking <= 1'b0;
-      end
-    end
-  end
+  reg        cut_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,20 +318,292 @@ module chk_formal (
   end
 
   always @(posedge clk) begin
-    if (in_valid) ref_held <= ref_d3;
+    if (in_valid) begin
+      ref_held   <= ref_d3;
+      malim_held <= in_malim;
+      cut_held   <= in_cut;
+    end
+  end
+
+  // The harness's own verdict on the record in flight. The window sum and
+  // the heat do not change between the input and the final setpoint.
+  wire [16:0] rise = {1'b0, malim_held} - {1'b0, ref_held};
+  wire [16:0] fall = {1'b0, ref_held} - {1'b0, malim_held};
+  wire [ 6:0] failing_held;
+
+  assign failing_held[MBT_CHK_FAIL_MIN] = (malim_held < ma_min);
+  assign failing_held[MBT_CHK_FAIL_MAX] = (malim_held > ma_max);
+  assign failing_held[MBT_CHK_FAIL_POWER] = ({24'd0, KV} * {16'd0, malim_held} > power_cap);
+  assign failing_held[MBT_CHK_FAIL_SLEW_UP] = (!rise[16] && rise[15:0] > slew_up);
+  assign failing_held[MBT_CHK_FAIL_SLEW_DOWN] = (!cut_held && !fall[16] && fall[15:0] > slew_down);
+  assign failing_held[MBT_CHK_FAIL_HEAT] =
+      ({8'd0, decay(heat_model)} + added(malim_held) > {8'd0, heat_limit});
+  assign failing_held[MBT_CHK_FAIL_BUDGET] =
+      ({17'd0, malim_held} + {1'b0, window_sum} > {1'b0, budget});
+
+  // The checks that each task covers
+  localparam [6:0] CAPS_TESTS = (7'd1 << MBT_CHK_FAIL_MIN) | (7'd1 << MBT_CHK_FAIL_MAX) |
+      (7'd1 << MBT_CHK_FAIL_POWER) | (7'd1 << MBT_CHK_FAIL_SLEW_UP) |
+      (7'd1 << MBT_CHK_FAIL_SLEW_DOWN);
+  localparam [6:0] BUDGET_TESTS = 7'd1 << MBT_CHK_FAIL_BUDGET;
+  localparam [6:0] HEAT_TESTS = 7'd1 << MBT_CHK_FAIL_HEAT;
+
+`ifdef CAPS_PROOF
+  localparam [6:0] TESTS = CAPS_TESTS;
+`elsif BUDGET_PROOF
+  localparam [6:0] TESTS = BUDGET_TESTS | (7'd1 << MBT_CHK_FAIL_MIN);
+`else
+  localparam [6:0] TESTS = HEAT_TESTS;
+`endif
+
+  wire bad_held = (failing_held & TESTS) != 7'd0;
+
+  // ==========================================================================
+  // Properties of every final setpoint
+  // ==========================================================================
+  // Each task proves one group with its own invariants. The logic that a
+  // group does not read is cut in the script, which only adds behaviour.
+  wire safe_flag = chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE];
+
+`ifndef SAFE_PROOF
+  always @(*) begin
+    if (post && fin_valid) begin
+      assert (chk_valid);
+      assert (chk_rec[MBT_REC_MAFIN_LSB+:MBT_MA_W] == fin_ma);
+`ifdef CAPS_PROOF
+      assert (fin_ma >= ma_min);
+      assert (fin_ma <= ma_max);
+      assert ({24'd0, KV} * {16'd0, fin_ma} <= power_cap);
+      assert ({1'b0, fin_ma} <= {1'b0, ref_held} + {1'b0, slew_up});
+      if (!safe_flag) assert (fin_ma == malim_held);
+`endif
+`ifdef BUDGET_PROOF
+      assert (fin_ma >= ma_min);
+      assert ({17'd0, fin_ma} + {1'b0, window_sum} <= {1'b0, budget});
+`endif
+`ifdef HEAT_PROOF
+      assert ({8'd0, decay(chk_heat)} + added(fin_ma) <= {8'd0, heat_limit});
+`endif
+      // a failing command is replaced by the safe setpoint and never leaves
+      if (bad_held) assert (safe && safe_flag);
+    end
+`ifdef HEAT_PROOF
+    if (post) assert (chk_heat <= heat_limit);
+`endif
   end
 
   // ==========================================================================
-  // Properties
+  // Strengthening invariants
   // ==========================================================================
-  wire [63:0] heat_cool = ({32'd0, chk_heat} * {32'd0, kcool}) >> 32;
-  wire [63:0] heat_after = {32'd0, chk_heat} - heat_cool +
-                           (({40'd0, heat_k} * {48'd0, fin_ma}) >> shift);
+  // Records in flight against the harness counters, from the cycle after
+  // reset on
+  always @(*) begin
+    assert (!(first_cycle && second_cycle));
+    if (second_cycle) begin
+      assert (age == AGE_MAX && since_load == 4'd0 && since_fin == SINCE_MAX);
+      assert (!load_d1 && !load_d2);
+    end
+    if (!first_cycle) begin
+      assert (since_load <= 4'd8 && age != 5'd0);
+      assert (u_chk.mbt_chk_valid_s ==
+              ((age >= 5'd1 && age <= 5'd5) ? (5'd1 << (age - 5'd1)) : 5'd0));
+      assert (fin_valid == (age == MBT_CHK_LAT));
+      assert (chk_valid == fin_valid);
+      if (age >= 5'd1 && age <= MBT_CHK_LAT + 1) assert (since_load == 4'd8);
+      if (load_d2) assert (since_load <= 4'd1);
+      if (since_load == 4'd1) assert (load_d2 || second_cycle);
+    end
+    if (post) assert (load_d1 == (since_load == 4'd0));
+  end
 
+  // Active copies of the register set
+  always @(*) begin
+    if (post) begin
+      assert (u_chk.mbt_chk_act_up == slew_up);
+      assert (u_chk.mbt_chk_act_down == slew_down);
+      assert (u_chk.mbt_chk_act_power == power_cap);
+      assert (u_chk.mbt_chk_act_limit == heat_limit);
+      assert (u_chk.mbt_chk_act_budget == budget);
+      assert (u_chk.mbt_chk_act_fallback == fallback);
+      assert (u_chk.mbt_chk_act_recip == RECIP);
+    end
+  end
+
+  // The record in flight and its verdict, for the tests of the task
+  wire [16:0] safe_rise = {1'b0, ref_held} + {1'b0, slew_up};
+  wire [15:0] safe_slew = safe_rise[16] ? 16'hFFFF : safe_rise[15:0];
+  wire [31:0] budget_rest = (budget > window_sum) ? budget - window_sum : 32'd0;
+  wire [15:0] budget_cap = (|budget_rest[31:16]) ? 16'hFFFF : budget_rest[15:0];
+  wire [15:0] slew_budget = (safe_slew < budget_cap) ? safe_slew : budget_cap;
+  wire [15:0] partial = (fallback < slew_budget) ? fallback : slew_budget;
+  localparam [6:0] EARLY_TESTS = TESTS & ~(BUDGET_TESTS | HEAT_TESTS);
+  localparam [6:0] MID_TESTS = TESTS & ~HEAT_TESTS;
+
+  always @(*) begin
+    if (post) begin
+      if (age >= 5'd1 && age <= MBT_CHK_LAT) begin
+        assert (u_chk.mbt_chk_rec_s1[MBT_REC_MALIM_LSB+:MBT_MA_W] == malim_held);
+        assert (u_chk.mbt_chk_rec_s1[MBT_REC_FLAGS_LSB+:MBT_FLAGS_W] ==
+                ({15'd0, cut_held} << MBT_FLG_CAP_CUT));
+        assert (u_chk.mbt_chk_cmd_s1 == malim_held);
+        assert (u_chk.mbt_chk_power_s1 == KV * malim_held);
+      end
+      if (age >= 5'd2 && age <= MBT_CHK_LAT) begin
+        assert ((u_chk.mbt_chk_fail_s2 & EARLY_TESTS) == (failing_held & EARLY_TESTS));
+      end
+      if (age >= 5'd3 && age <= MBT_CHK_LAT) begin
+        assert ((u_chk.mbt_chk_fail_s3 & MID_TESTS) == (failing_held & MID_TESTS));
+      end
+      if (age >= 5'd4 && age <= MBT_CHK_LAT) begin
+        assert ((u_chk.mbt_chk_fail_s4 & TESTS) == (failing_held & TESTS));
+      end
+      if (age >= 5'd5 && age <= MBT_CHK_LAT) begin
+        assert ((u_chk.mbt_chk_fail_s5 & TESTS) == (failing_held & TESTS));
+      end
+    end
+  end
+
+`ifdef CAPS_PROOF
+  // Slew reference and the safe setpoint without the state caps
+  always @(*) begin
+    if (!first_cycle) begin
+      assert (u_chk.u_hist.slew_ref == ref_model);
+      assert (u_chk.mbt_chk_ref_d1 == ref_d1);
+      assert (u_chk.mbt_chk_ref_d2 == ref_d2);
+      assert (u_chk.mbt_chk_ref_d3 == ref_d3);
+    end
+    if (post) begin
+      if (age >= 5'd1 && age <= MBT_CHK_LAT) begin
+        assert (u_chk.mbt_chk_ref_s1 == ref_held);
+        assert (u_chk.mbt_chk_rise_s1 == {1'b0, malim_held} - {1'b0, ref_held});
+        assert (u_chk.mbt_chk_fall_s1 == {1'b0, ref_held} - {1'b0, malim_held});
+      end
+      assert (ref_model >= ma_min);
+      if (since_load >= 4'd2) assert (ref_d1 >= ma_min);
+      if (since_load >= 4'd3) assert (ref_d2 >= ma_min);
+      if (since_load >= 4'd4) assert (ref_d3 >= ma_min);
+      if (age >= 5'd1 && age <= MBT_CHK_LAT) assert (ref_held >= ma_min);
+      if (age >= 5'd4 && age <= MBT_CHK_LAT) begin
+        assert (u_chk.mbt_chk_partial_s4 <= fallback && u_chk.mbt_chk_partial_s4 <= safe_slew);
+      end
+      if (age >= 5'd5 && age <= MBT_CHK_LAT) begin
+        assert (u_chk.mbt_chk_partial_s5 <= fallback && u_chk.mbt_chk_partial_s5 <= safe_slew);
+      end
+    end
+  end
+`endif
+
+`ifdef BUDGET_PROOF
+  // Budget window: the ring is written downwards from slot N - 2, and the
+  // leaving value is fetched after each write.
+  reg [4:0] slot_age;
+  integer   i;
+
+  always @(*) begin
+    if (!first_cycle) begin
+      assert (u_chk.u_hist.fetch == ((age == MBT_CHK_LAT + 1) || load_d1));
+      assert (u_chk.u_hist.fetched == ((age == MBT_CHK_LAT + 2) || load_d2));
+    end
+    if (post) begin
+      if (age >= 5'd2 && age <= MBT_CHK_LAT) begin
+        assert (u_chk.mbt_chk_window_s2 == {17'd0, malim_held} + {1'b0, window_sum});
+      end
+      if (age >= 5'd4 && age <= MBT_CHK_LAT) assert (u_chk.mbt_chk_partial_s4 <= budget_cap);
+      if (age >= 5'd5 && age <= MBT_CHK_LAT) assert (u_chk.mbt_chk_partial_s5 <= budget_cap);
+      assert (u_chk.u_hist.slot < SLOTS);
+      assert (u_chk.u_hist.written <= SLOTS);
+      if (u_chk.u_hist.written < SLOTS) assert (u_chk.u_hist.slot + u_chk.u_hist.written == SLOTS - 1);
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        assert (recent[j*16+:16] >= ma_min);
+        if (j >= u_chk.u_hist.written) assert (recent[j*16+:16] == ma_min);
+      end
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_age = i + SLOTS - 1 - u_chk.u_hist.slot[4:0];
+        if (slot_age >= SLOTS) slot_age = slot_age - SLOTS;
+        if (slot_age < u_chk.u_hist.written) begin
+          assert (u_chk.u_hist.u_ring.g_model.mem[i] == recent[slot_age*16+:16]);
+        end
+      end
+      assert (u_chk.u_hist.window_sum == window_sum);
+      assert ({1'b0, window_sum} + {17'd0, ma_min} <= {1'b0, budget});
+      for (n = 1; n <= SLOTS; n = n + 1) begin
+        assert (prefix[(n-1)*32+:32] <= 32'hFFFF * n);
+        if (n == 1) assert (prefix[31:0] == {16'd0, recent[15:0]});
+        else assert (prefix[(n-1)*32+:32] == prefix[(n-2)*32+:32] + {16'd0, recent[(n-1)*16+:16]});
+      end
+      if (!u_chk.u_hist.fetch && !u_chk.u_hist.fetched) begin
+        assert (u_chk.u_hist.leaving == recent[(SLOTS-1)*16+:16]);
+      end
+      if (u_chk.u_hist.fetched && u_chk.u_hist.written == SLOTS) begin
+        assert (u_chk.u_hist.u_ring.g_model.rdata_q ==
+                u_chk.u_hist.u_ring.g_model.mem[u_chk.u_hist.slot[RING_AW-1:0]]);
+      end
+    end
+  end
+`endif
+
+`ifdef HEAT_PROOF
+  // Heat state: H, Psnap and fsnap, the lemma behind the heat bound, and the
+  // heat bound of the safe setpoint
+  wire [31:0] headroom = (heat_limit > snap_model) ? heat_limit - snap_model : 32'd0;
+  wire [63:0] bound_heat = HEAT_K * ({47'd0, u_chk.mbt_chk_bound_s5});
+
+  always @(*) begin
+    if (post) begin
+      if (since_fin >= 4'd1 && since_fin <= 4'd3) assert (chk_heat == heat_before);
+      else assert (chk_heat == heat_model);
+      assert (u_chk.u_hist.heat_snap == snap_model);
+      assert (u_chk.u_hist.fin_snap == fsnap_model);
+      assert (heat_model <= heat_limit);
+      assert (since_heat != 4'd0 && since_fin != 4'd0);
+      assert (u_chk.u_hist.add_stage[0] == (since_fin == 4'd1));
+      assert (u_chk.u_hist.add_stage[1] == (since_fin == 4'd2));
+      assert (u_chk.u_hist.add_stage[2] == (since_fin == 4'd3));
+      if (since_fin >= 4'd4 && since_fin < SINCE_MAX) assert (since_heat == since_fin - 4'd3);
+      if (since_fin <= 4'd3) assert (since_heat >= 4'd13);
+      if (age > MBT_CHK_LAT) begin
+        assert ({1'b0, since_fin} == ((age - MBT_CHK_LAT > SINCE_MAX) ? SINCE_MAX : age - MBT_CHK_LAT));
+      end
+      if (since_init != SINCE_MAX) begin
+        assert (since_fin == SINCE_MAX && since_heat == since_init);
+        assert (since_load < since_init);
+      end
+      if (since_fin == SINCE_MAX && since_init == SINCE_MAX) assert (since_heat >= 4'd12);
+      if (age >= 5'd1 && age <= MBT_CHK_LAT) begin
+        assert ({1'b0, since_init} >= ((age + 5'd8 > SINCE_MAX) ? SINCE_MAX : age + 5'd8));
+        assert ({1'b0, since_fin} >= ((age + 5'd10 > SINCE_MAX) ? SINCE_MAX : age + 5'd10));
+      end
+      assert (u_chk.mbt_chk_heat_k == HEAT_K[23:0]);
+      assert ({8'd0, decay(heat_model)} <= {8'd0, snap_model} + added(fsnap_model));
+      if (since_fin >= 4'd1 && since_fin <= 4'd3) begin
+        assert (heat_before <= heat_limit);
+        assert (snap_model == decay(decay(heat_before)));
+      end
+      if (since_heat >= 4'd4) assert (u_chk.u_hist.heat_decayed == decay(chk_heat));
+      if (since_heat >= 4'd7) assert (u_chk.u_hist.u_decay_2.heat_out == decay(decay(chk_heat)));
+      if (age >= 5'd1 && age <= MBT_CHK_LAT) assert (u_chk.mbt_chk_headroom_s1 == headroom);
+      if (age >= 5'd2 && age <= MBT_CHK_LAT) assert (u_chk.u_bound.headroom_d1 == headroom);
+      if (age >= 5'd3 && age <= MBT_CHK_LAT) assert (u_chk.u_bound.headroom_d2 == headroom);
+      if (age >= 5'd4 && age <= MBT_CHK_LAT) assert (u_chk.u_bound.headroom_d3 == headroom);
+      if (age >= 5'd5 && age <= MBT_CHK_LAT) assert (u_chk.u_bound.headroom_d4 == headroom);
+      if (age >= 5'd2 && age <= MBT_CHK_LAT) begin
+        assert (u_chk.mbt_chk_cmd_heat_s2 == added(malim_held));
+      end
+      if (age >= 5'd3 && age <= MBT_CHK_LAT) begin
+        assert (u_chk.mbt_chk_heat_after_s3 == {9'd0, decay(heat_model)} + {1'b0, added(malim_held)});
+      end
+    end
+  end
+`endif
+`endif
+
+  // ==========================================================================
+  // Safe-state entry
+  // ==========================================================================
   // watchdog age since the last restart, a timeout restarts it too
-  reg [5:0] quiet;
+  reg  [ 5:0] quiet;
   wire [24:0] expiry = {1'b0, view_period} + {2'b0, view_period[23:1]};
-  wire restart = tap_valid || skip_end || safe_clear || second_cycle || view_timeout;
+  wire        restart = tap_valid || skip_end || safe_clear || second_cycle || view_timeout;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) quiet <= 6'd0;
@@ -315,6 +620,7 @@ module chk_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       have_angle <= 1'b0;
+      last_angle <= 20'd0;
     end else if (second_cycle) begin
       have_angle <= 1'b0;
     end else if (tap_valid && !tap_bad) begin
@@ -326,30 +632,24 @@ module chk_formal (
   reg past_cause;
   always @(posedge clk) past_cause <= (glk_cause != 8'd0) || backward;
 
-  always @(posedge clk) begin
+  always @(*) begin
+    if (!first_cycle) begin
+      assert (u_chk.u_safe.have_angle == have_angle);
+      if (have_angle) assert (u_chk.u_safe.last_angle == last_angle);
+    end
+  end
+
+  always @(*) begin
     if (!rst_n) begin
       assert (safe);
-    end else begin
-`ifndef SAFE_PROOF
-      if (fin_valid) begin
-`ifdef HEAT_PROOF
-        assert (heat_after <= {32'd0, heat_limit});
-`else
-        assert (fin_ma >= ma_min);
-        assert (fin_ma <= ma_max);
-        assert ({24'd0, kv} * {16'd0, fin_ma} <= power_cap);
-        assert ({1'b0, fin_ma} <= {1'b0, ref_held} + {1'b0, slew_up});
-        assert ({1'b0, sum_model} + {17'd0, fin_ma} <= {1'b0, budget});
-        // a command above a cap never leaves, and the safe state follows
-        if (bad_held) assert (safe && chk_rec[FLAGS_LSB+2]);
-`endif
-      end
-`endif
+    end else if (post) begin
       // link causes and backward angles, safe in the next cycle
-      if (past_cause && !first_cycle && !second_cycle) assert (safe);
+      if (past_cause) assert (safe);
+`ifdef SAFE_PROOF
       // the watchdog expires exactly at 1.5 view periods and enters safe state
       if ({19'd0, quiet} == expiry) assert (view_timeout && safe);
       if (view_timeout) assert (safe && {19'd0, quiet} == expiry);
+`endif
     end
   end
 

@@ -8,7 +8,7 @@ free
 
 [options]
 mode bmc
-depth 8
+depth 6
 
 [engines]
 smtbmc bitwuzla

@@ -4,40 +4,48 @@
 
 module lim_bound_formal (
     input wire        clk,
-    input wire [31:0] headroom
+    input wire [31:0] headroom,
+    input wire [ 7:0] free_kv,
+    input wire [15:0] free_kheat,
+    input wire [ 5:0] free_shift,
+    input wire [47:0] free_recip
 );
 
+  `include "mbt_defs.vh"
+  `include "mbt_lim_defs.vh"
+
 `ifdef FIXED_COEFFICIENTS
+  // the coefficients of the cap proofs
   wire [ 7:0] kv = 8'd100;
   wire [15:0] kheat = 16'd3;
   wire [ 5:0] shift = 6'd4;
   wire [47:0] recip = 48'd3665038759;  // floor(2^40 / 300)
-  wire [23:0] heat_k = kv * kheat;
 `else
-  // Free coefficients held for the whole run, with the reciprocal as the
+  // free coefficients held for the whole run, with the reciprocal as the
   // register unit prepares it
-  reg  [ 7:0] kv;
-  reg  [15:0] kheat;
-  reg  [ 5:0] shift;
-  reg  [47:0] recip;
+  wire [ 7:0] kv = free_kv;
+  wire [15:0] kheat = free_kheat;
+  wire [ 5:0] shift = free_shift;
+  wire [47:0] recip = free_recip;
+`endif
+
+  wire [23:0] heat_k = kv * kheat;
+  reg  [77:0] held;
+  reg         started = 1'b0;
 
   always @(posedge clk) begin
-    kv    <= kv;
-    kheat <= kheat;
-    shift <= shift;
-    recip <= recip;
+    held    <= {kv, kheat, shift, recip};
+    started <= 1'b1;
   end
 
-  wire [23:0] heat_k = kv * kheat;
-
   always @(*) begin
+    if (started) assume ({kv, kheat, shift, recip} == held);
     assume (heat_k != 24'd0);
     assume ({32'd0, recip} * {56'd0, heat_k} <= (80'd1 << 40));
   end
-`endif
 
   // the limiter pipeline, bound valid four cycles after the headroom
-  wire [16:0] bound;
+  wire [MBT_LIM_BOUND_W-1:0] bound;
 
   mbt_lim_bound u_bound (
       .clk     (clk),
@@ -63,10 +71,10 @@ module lim_bound_formal (
   end
 
   // K x C <= headroom x 2^s, so every m + f <= C adds at most the headroom
-  wire [127:0] lhs = {104'd0, heat_k} * {111'd0, bound};
+  wire [127:0] lhs = {104'd0, heat_k} * {{(128 - MBT_LIM_BOUND_W) {1'b0}}, bound};
   wire [127:0] rhs = {96'd0, headroom_d4} << shift;
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (filled == 3'd4) assert (lhs <= rhs);
   end
 

@@ -1,33 +1,45 @@
 # ============================================================================
-# lim_caps.sby : limiter cap invariants, 16-entry ring
+# lim_caps.sby : limiter cap, budget and heat invariants, N = 16
 # ============================================================================
 
 [tasks]
-caps16
-caps2
+caps
+budget
 heat
 
 [options]
-mode bmc
-caps16: depth 44
-caps2: depth 44
-heat: depth 28
+mode prove
+depth 4
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-caps16: read_slang --top lim_caps_formal -D NVIEWS=16 -I . mbt_ram_sp.v mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
-caps2: read_slang --top lim_caps_formal -D NVIEWS=2 -I . mbt_ram_sp.v mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
-heat: read_slang --top lim_caps_formal -D NVIEWS=16 -D HEAT_PROOF -I . mbt_ram_sp.v mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
-prep -flatten -top lim_caps_formal
+caps: read_slang --top lim_caps_formal -D CAPS_PROOF -I . mbt_ram_sp.v mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+budget: read_slang --top lim_caps_formal -D BUDGET_PROOF -I . mbt_ram_sp.v mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat: read_slang --top lim_caps_formal -D HEAT_PROOF -D BOUND_K=300 -I . mbt_ram_sp.v mbt_lim_decay.v lim_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+hierarchy -top lim_caps_formal
+proc
+flatten
+caps: cutpoint lim_caps_formal/w:u_lim.mbt_lim_bound_s5
+caps: cutpoint lim_caps_formal/w:u_lim.u_hist.window_sum
+budget: cutpoint lim_caps_formal/w:u_lim.mbt_lim_bound_s5
+budget: cutpoint lim_caps_formal/w:u_lim.u_hist.slew_ref
+heat: cutpoint lim_caps_formal/w:u_lim.u_hist.window_sum
+heat: cutpoint lim_caps_formal/w:u_lim.u_hist.slew_ref
+heat: cutpoint lim_caps_formal/w:u_lim.u_bound.free_bound
+prep -top lim_caps_formal
+memory_map
+opt_clean
 
 [files]
 ../../rtl/include/mbt_defs.vh
 ../../rtl/include/mbt_lim_defs.vh
+../../rtl/include/mbt_chk_defs.vh
 ../../rtl/common/mbt_ram_sp.v
 ../../rtl/lim/mbt_lim_decay.v
 ../../rtl/lim/mbt_lim_bound.v
 ../../rtl/lim/mbt_lim_hist.v
 ../../rtl/lim/mbt_lim.v
+lim_bound_free.sv
 lim_caps_formal.sv

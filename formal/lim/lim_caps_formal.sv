@@ -1,5 +1,5 @@
 // ============================================================================
-// lim_caps_formal.sv : proof harness, limiter cap invariants
+// lim_caps_formal.sv : proof harness, limiter cap and budget invariants
 // ============================================================================
 
 module lim_caps_formal (
@@ -10,149 +10,184 @@ module lim_caps_formal (
     input wire        in_cut,
     input wire [15:0] fin_value,
     input wire        safe,
-    input wire        hist_clear
+    input wire        hist_clear,
+    input wire [15:0] ma_min,
+    input wire [15:0] ma_max,
+    input wire [31:0] heat_init,
+    input wire [15:0] slew_up,
+    input wire [15:0] slew_down,
+    input wire [31:0] heat_limit,
+    input wire [31:0] budget,
+    input wire [15:0] fallback,
+    input wire [15:0] pcap_ma
 );
 
-  localparam REC_W = 296;
-  localparam MAREQ_LSB = 232;
-  localparam MALIM_LSB = 248;
-  localparam FLAGS_LSB = 280;
-  localparam FLG_CAP_CUT = 3;
-  localparam SPACING = 16;
-  localparam LIM_LAT = 8;
-  localparam CHK_LAT = 6;
+  `include "mbt_defs.vh"
+  `include "mbt_lim_defs.vh"
+  `include "mbt_chk_defs.vh"
 
   // ==========================================================================
-  // Configuration, constant and valid
+  // Proof sizes and heat coefficients
   // ==========================================================================
-  reg [15:0] ma_min;
-  reg [15:0] ma_max;
-  reg [31:0] heat_init;
-  reg [15:0] slew_up;
-  reg [15:0] slew_down;
-  reg [31:0] heat_limit;
-  reg [31:0] budget;
-  reg [15:0] fallback;
-  reg [15:0] pcap_ma;
+  localparam NVIEWS = 16;
+  localparam SLOTS = NVIEWS - 1;
+  localparam RING_DEPTH = 16;
+  localparam RING_AW = 4;
+  localparam FIN_AT = MBT_LIM_LAT + MBT_CHK_LAT;
+  localparam AGE_MAX = 31;
+  localparam SINCE_MAX = 15;
 
+  // The bound contract of lim_bound_free.sv is proved for these values
+  localparam [7:0] KV = 8'd100;
+  localparam [15:0] KHEAT = 16'd3;
+  localparam [5:0] SHIFT = 6'd4;
+  localparam [31:0] KCOOL = 32'h0400_0000;
+  localparam [47:0] RECIP = 48'd3665038759;  // floor(2^40 / 300)
+  localparam [63:0] HEAT_K = 64'd300;
 
-  // free initial values, held for the whole run
-  always @(posedge clk) begin
-    ma_min <= ma_min;
-    ma_max <= ma_max;
-    heat_init <= heat_init;
-    slew_up <= slew_up;
-    slew_down <= slew_down;
-    heat_limit <= heat_limit;
-    budget <= budget;
-    fallback <= fallback;
-    pcap_ma <= pcap_ma;
-  end
+  wire [MBT_NVIEWS_W-1:0] nviews = NVIEWS;
 
-  // Views per rotation are fixed per task, because the solver cannot relate
-  // two multipliers with a free N.
-`ifndef NVIEWS
-`define NVIEWS 16
-`endif
-  wire [12:0] nviews = 13'd`NVIEWS;
+  // ==========================================================================
+  // Heat arithmetic of the specification
+  // ==========================================================================
+  function automatic [31:0] decay(input [31:0] heat);
+    reg [63:0] cooling;
+    begin
+      cooling = ({32'd0, heat} * {32'd0, KCOOL}) >> 32;
+      decay   = heat - cooling[31:0];
+    end
+  endfunction
 
-  // Fixed coefficients turn the heat products into constant multiplications.
-  // The cap task takes powers of two, so that every heat product is a shift.
-`ifdef HEAT_PROOF
-  wire [ 7:0] kv = 8'd100;
-  wire [15:0] kheat = 16'd3;
-  wire [ 5:0] shift = 6'd4;
-  wire [31:0] kcool = 32'h0400_0000;
-  wire [47:0] recip = 48'd3665038759;  // floor(2^40 / 300)
-`else
-  wire [ 7:0] kv = 8'd64;
-  wire [15:0] kheat = 16'd4;
-  wire [ 5:0] shift = 6'd4;
-  wire [31:0] kcool = 32'h0400_0000;
-  wire [47:0] recip = 48'h0001_0000_0000;  // 2^40 / 256
-`endif
+  function automatic [39:0] added(input [15:0] setpoint);
+    reg [63:0] product;
+    begin
+      product = (HEAT_K * {48'd0, setpoint}) >> SHIFT;
+      added   = product[39:0];
+    end
+  endfunction
 
-  wire [23:0] heat_k = kv * kheat;
+  // what the register unit validates
+  wire [63:0] cool_at_limit = {32'd0, heat_limit} - {32'd0, decay(heat_limit)};
 
   always @(*) begin
     assume (ma_min <= ma_max);
     assume (ma_min <= pcap_ma);
     assume (fallback >= ma_min && fallback <= ma_max);
-    assume ({16'd0, ma_min} * {19'd0, nviews} <= budget);
+    assume ({16'd0, ma_min} * NVIEWS <= budget);
+`ifdef HEAT_PROOF
+    assume ({24'd0, added(ma_min)} <= cool_at_limit);
+    assume ({24'd0, added(fallback)} <= cool_at_limit);
+    assume (heat_init <= heat_limit);
+`endif
   end
 
   // ==========================================================================
   // Environment
   // ==========================================================================
-  reg       first_cycle = 1'b1;
-  reg       second_cycle = 1'b0;
-  reg [4:0] since_input;
-  reg [4:0] to_final;
-  reg       in_flight;
+  // One reset in the first cycle, enable with history clear and heat load in
+  // the second, then records at least MBT_LIM_II cycles apart. The final
+  // setpoint of each record returns MBT_CHK_LAT cycles after the limiter
+  // output. Its value is free within the caps that the checker proof
+  // establishes for it. Further history clears come while no record is in
+  // flight, and a record waits eight cycles after a clear.
+  reg        first_cycle = 1'b1;
+  reg        second_cycle = 1'b0;
+  reg  [4:0] age;
+  reg  [3:0] since_load;
+  reg  [3:0] since_fin;
+  reg  [3:0] since_heat;
+  reg  [3:0] since_init;
 
-  // records reach the unit at least eight cycles after an enable or a clear
-  reg [3:0] since_load;
+  wire       post = !first_cycle && !second_cycle;
+  wire       fin_valid = (age == FIN_AT);
+  wire       in_flight = (age >= 5'd1) && (age <= FIN_AT);
+  wire       load = second_cycle || hist_clear;
+
+  reg load_d1;
+  reg load_d2;
 
   always @(posedge clk) begin
     first_cycle  <= 1'b0;
     second_cycle <= first_cycle;
-    if (first_cycle || second_cycle || hist_clear) since_load <= 4'd0;
-    else if (since_load != 4'd8) since_load <= since_load + 4'd1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_d1 <= 1'b0;
+      load_d2 <= 1'b0;
+    end else begin
+      load_d1 <= load;
+      load_d2 <= load_d1;
+    end
+  end
+
+  // the register set is free and held for the whole run
+  wire [207:0] settings = {ma_min, ma_max, heat_init, slew_up, slew_down, heat_limit, budget,
+                           fallback, pcap_ma};
+  reg  [207:0] settings_q;
+
+  always @(posedge clk) settings_q <= settings;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age        <= AGE_MAX;
+      since_load <= 4'd0;
+      since_fin  <= SINCE_MAX;
+      since_heat <= SINCE_MAX;
+      since_init <= SINCE_MAX;
+    end else begin
+      if (in_valid) age <= 5'd1;
+      else if (age != AGE_MAX) age <= age + 5'd1;
+      if (load) since_load <= 4'd0;
+      else if (since_load != 4'd8) since_load <= since_load + 4'd1;
+      if (fin_valid) since_fin <= 4'd1;
+      else if (since_fin != SINCE_MAX) since_fin <= since_fin + 4'd1;
+      if (second_cycle || since_fin == 4'd3) since_heat <= 4'd1;
+      else if (since_heat != SINCE_MAX) since_heat <= since_heat + 4'd1;
+      if (second_cycle) since_init <= 4'd1;
+      else if (since_init != SINCE_MAX) since_init <= since_init + 4'd1;
+    end
   end
 
   always @(*) begin
     if (first_cycle) assume (!rst_n);
-    if (!first_cycle) assume (rst_n);
-    if (in_valid) assume (since_input >= SPACING && !second_cycle && since_load == 4'd8);
-    if (hist_clear) assume (!in_flight && !in_valid);
+    if (!first_cycle) assume (rst_n && settings == settings_q);
+    if (in_valid) assume (post && age >= MBT_LIM_II && since_load == 4'd8);
+    if (hist_clear) assume (post && !in_flight && !in_valid);
   end
 
-  wire             lim_valid;
-  wire [REC_W-1:0] lim_rec;
-  wire [     31:0] lim_heat;
-  wire             fin_valid = (to_final == 5'd1);
-
-  // final setpoint returned by a checker stand-in, any value
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_input <= SPACING;
-      to_final    <= 5'd0;
-      in_flight   <= 1'b0;
-    end else begin
-      if (in_valid) since_input <= 5'd1;
-      else if (since_input < SPACING) since_input <= since_input + 5'd1;
-      if (lim_valid) to_final <= CHK_LAT;
-      else if (to_final != 5'd0) to_final <= to_final - 5'd1;
-      if (in_valid) in_flight <= 1'b1;
-      else if (fin_valid) in_flight <= 1'b0;
-    end
-  end
-
-  reg [REC_W-1:0] in_rec;
+  reg [MBT_REC_W-1:0] in_rec;
   always @(*) begin
-    in_rec = {REC_W{1'b0}};
-    in_rec[MAREQ_LSB+:16] = in_request;
-    in_rec[FLAGS_LSB+FLG_CAP_CUT] = in_cut;
+    in_rec = {MBT_REC_W{1'b0}};
+    in_rec[MBT_REC_MAREQ_LSB+:MBT_MA_W] = in_request;
+    in_rec[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT] = in_cut;
   end
+
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
+  wire                 lim_valid;
+  wire [MBT_REC_W-1:0] lim_rec;
+  wire [ MBT_HEAT_W-1:0] lim_heat;
 
   mbt_lim #(
-      .RING_DEPTH(16),
-      .RING_AW   (4)
+      .RING_DEPTH(RING_DEPTH),
+      .RING_AW   (RING_AW)
   ) u_lim (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .mbt_reg_enable         (1'b1),
       .mbt_reg_cfg_load       (second_cycle),
-      .mbt_reg_hist_clear     (second_cycle || hist_clear),
+      .mbt_reg_hist_clear     (load),
       .mbt_reg_heat_init      (second_cycle),
       .mbt_reg_cfg_nviews     (nviews),
       .mbt_reg_cfg_view_period(24'd1000),
-      .mbt_reg_cfg_kv         (kv),
+      .mbt_reg_cfg_kv         (KV),
       .mbt_reg_cfg_ma_min     (ma_min),
       .mbt_reg_cfg_ma_max     (ma_max),
-      .mbt_reg_cfg_heat_kcool (kcool),
-      .mbt_reg_cfg_heat_kheat (kheat),
-      .mbt_reg_cfg_heat_shift (shift),
+      .mbt_reg_cfg_heat_kcool (KCOOL),
+      .mbt_reg_cfg_heat_kheat (KHEAT),
+      .mbt_reg_cfg_heat_shift (SHIFT),
       .mbt_reg_cfg_heat_init  (heat_init),
       .mbt_reg_shd_slew_up    (slew_up),
       .mbt_reg_shd_slew_down  (slew_down),
@@ -160,7 +195,7 @@ module lim_caps_formal (
       .mbt_reg_shd_budget     (budget),
       .mbt_reg_shd_fallback   (fallback),
       .mbt_reg_drv_pcap_ma    (pcap_ma),
-      .mbt_reg_drv_heat_recip (recip),
+      .mbt_reg_drv_heat_recip (RECIP),
       .mbt_chk_safe           (safe),
       .mbt_chk_fin_valid      (fin_valid),
       .mbt_chk_fin_ma         (fin_value),
@@ -176,80 +211,308 @@ module lim_caps_formal (
   );
 
   // ==========================================================================
-  // Own model of the slew reference and the window sum
+  // History of the specification
   // ==========================================================================
-  reg [15:0] ref_model;
-  reg [31:0] sum_model;
-  reg [15:0] window [0:15];
-  reg [ 4:0] count;
-  reg [ 3:0] head;
-  reg [15:0] ref_at_loop;
-  integer    i;
+  // recent[0] is the newest final setpoint. A clear fills the window with
+  // min, which counts every slot not written since as min. prefix holds the
+  // sums of the newest k entries for k = 1 to N - 1, so that each step of
+  // the induction is one addition. The solver cannot reassociate a sum of
+  // N - 1 shifted terms.
+  reg  [SLOTS*16-1:0] recent;
+  reg  [15:0] ref_model;
+  reg  [31:0] heat_model;
+  reg  [31:0] heat_before;
+  reg  [31:0] snap_model;
+  reg  [15:0] fsnap_model;
+  wire [31:0] window_sum;
+  integer     j;
 
-  wire [15:0] fin_cut = (fin_value < fallback) ? fin_value : fallback;
-  wire [15:0] ref_cut = (ref_model < fallback) ? ref_model : fallback;
-  wire [15:0] oldest = (count >= nviews - 1) ? window[(head + 16 - (nviews - 1)) & 15] : ma_min;
+  wire [15:0] fin_low = (fin_value < fallback) ? fin_value : fallback;
+  wire [15:0] ref_low = (ref_model < fallback) ? ref_model : fallback;
+  wire [40:0] heat_next = {9'd0, decay(heat_model)} + {1'b0, added(fin_value)};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_model <= 16'd0;
-      sum_model <= 32'd0;
-      count     <= 5'd0;
-      head      <= 4'd0;
-    end else if (second_cycle || hist_clear) begin
-      ref_model <= ma_min;
-      sum_model <= {16'd0, ma_min} * {19'd0, nviews - 13'd1};
-      count     <= 5'd0;
-    end else if (fin_valid) begin
-      ref_model    <= safe ? fin_cut : fin_value;
-      sum_model    <= sum_model - oldest + fin_value;
-      window[head] <= fin_value;
-      head         <= head + 4'd1;
-      count        <= (count == 5'd16) ? count : count + 5'd1;
-    end else if (safe) begin
-      ref_model <= ref_cut;
-    end
-  end
-
-  // reference in the loop stage, three cycles before the output
-  reg [15:0] ref_d1;
-  reg [15:0] ref_d2;
-  reg [15:0] ref_d3;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_d1 <= 16'd0;
-      ref_d2 <= 16'd0;
-      ref_d3 <= 16'd0;
+      ref_model   <= 16'd0;
+      heat_model  <= 32'd0;
+      heat_before <= 32'd0;
+      snap_model  <= 32'd0;
+      fsnap_model <= 16'd0;
     end else begin
-      ref_d1 <= ref_model;
-      ref_d2 <= ref_d1;
-      ref_d3 <= ref_d2;
-    end
-  end
+      if (load) ref_model <= ma_min;
+      else if (fin_valid) ref_model <= safe ? fin_low : fin_value;
+      else if (safe) ref_model <= ref_low;
 
-  // ==========================================================================
-  // Invariants of the limited setpoint
-  // ==========================================================================
-  wire [15:0] malim = lim_rec[MALIM_LSB+:16];
-  wire floor = (malim == ma_min);
-  wire [63:0] heat_cool = ({32'd0, lim_heat} * {32'd0, kcool}) >> 32;
-  wire [63:0] heat_after = {32'd0, lim_heat} - heat_cool +
-                           (({40'd0, heat_k} * {48'd0, malim}) >> shift);
-
-  always @(posedge clk) begin
-    if (rst_n && lim_valid) begin
-      assert (malim >= ma_min);
-      if (!floor) begin
-`ifdef HEAT_PROOF
-        assert (heat_after <= {32'd0, heat_limit});
-`else
-        assert (malim <= ma_max);
-        assert (malim <= pcap_ma);
-        assert ({1'b0, malim} <= {1'b0, ref_d3} + {1'b0, slew_up});
-        assert ({1'b0, sum_model} + {17'd0, malim} <= {1'b0, budget});
-`endif
+      if (second_cycle) begin
+        heat_model  <= heat_init;
+        heat_before <= heat_init;
+        snap_model  <= heat_init;
+        fsnap_model <= 16'd0;
+      end else if (fin_valid) begin
+        heat_model  <= (|heat_next[40:32]) ? 32'hFFFF_FFFF : heat_next[31:0];
+        heat_before <= heat_model;
+        snap_model  <= decay(decay(heat_model));
+        fsnap_model <= fin_value;
       end
     end
   end
+
+  reg [SLOTS*32-1:0] prefix;
+  integer            k;
+  integer            n;
+
+  assign window_sum = prefix[(SLOTS-1)*32+:32];
+
+  always @(posedge clk) begin
+    if (load) begin
+      recent <= {SLOTS{ma_min}};
+      for (k = 1; k <= SLOTS; k = k + 1) prefix[(k-1)*32+:32] <= {16'd0, ma_min} * k;
+    end else if (fin_valid) begin
+      recent <= {recent[(SLOTS-1)*16-1:0], fin_value};
+      prefix[31:0] <= {16'd0, fin_value};
+      for (k = 2; k <= SLOTS; k = k + 1) begin
+        prefix[(k-1)*32+:32] <= prefix[(k-2)*32+:32] + {16'd0, fin_value};
+      end
+    end
+  end
+
+  // The checker proof establishes these for every final setpoint
+  always @(*) begin
+    if (fin_valid) begin
+      assume (fin_value >= ma_min);
+      assume ({17'd0, fin_value} + {1'b0, window_sum} <= {1'b0, budget});
+`ifdef HEAT_PROOF
+      assume ({8'd0, decay(heat_model)} + added(fin_value) <= {8'd0, heat_limit});
+`endif
+    end
+  end
+
+  // slew reference in the loop stage, three cycles before the output
+  reg [15:0] ref_d1;
+  reg [15:0] ref_d2;
+  reg [15:0] ref_d3;
+
+  always @(posedge clk) begin
+    ref_d1 <= ref_model;
+    ref_d2 <= ref_d1;
+    ref_d3 <= ref_d2;
+  end
+
+  // ==========================================================================
+  // Properties of every limited setpoint
+  // ==========================================================================
+  // Each task proves one group with its own invariants. The logic that a
+  // group does not read is cut in the script, which only adds behaviour.
+  wire [15:0] malim = lim_rec[MBT_REC_MALIM_LSB+:MBT_MA_W];
+  wire        cut = lim_rec[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT];
+
+  always @(*) begin
+    if (post && lim_valid) begin
+`ifdef CAPS_PROOF
+      assert (malim >= ma_min);
+      assert (malim <= ma_max);
+      assert (malim <= pcap_ma);
+      assert ({1'b0, malim} <= {1'b0, ref_d3} + {1'b0, slew_up});
+      if ({1'b0, malim} + {1'b0, slew_down} < {1'b0, ref_d3}) assert (cut);
+`endif
+`ifdef BUDGET_PROOF
+      assert ({17'd0, malim} + {1'b0, window_sum} <= {1'b0, budget});
+`endif
+`ifdef HEAT_PROOF
+      assert ({8'd0, decay(lim_heat)} + added(malim) <= {8'd0, heat_limit});
+`endif
+    end
+`ifdef HEAT_PROOF
+    if (post) assert (lim_heat <= heat_limit);
+`endif
+  end
+
+  // ==========================================================================
+  // Strengthening invariants
+  // ==========================================================================
+  // Records in flight against the harness counters, from the cycle after
+  // reset on
+  always @(*) begin
+    assert (!(first_cycle && second_cycle));
+    if (second_cycle) begin
+      assert (age == AGE_MAX && since_load == 4'd0 && since_fin == SINCE_MAX);
+      assert (!load_d1 && !load_d2);
+    end
+    if (!first_cycle) begin
+      assert (since_load <= 4'd8 && age != 5'd0);
+      assert (u_lim.mbt_lim_valid_s == ((age >= 5'd1 && age <= 5'd7) ? (7'd1 << (age - 5'd1)) : 7'd0));
+      assert (lim_valid == (age == MBT_LIM_LAT));
+      assert (u_lim.mbt_lim_outstanding == {1'b0, in_flight});
+      if (age >= 5'd1 && age <= FIN_AT + 5'd1) assert (since_load == 4'd8);
+      if (load_d2) assert (since_load <= 4'd1);
+      if (since_load == 4'd1) assert (load_d2 || second_cycle);
+    end
+    if (post) assert (load_d1 == (since_load == 4'd0));
+  end
+
+  // Active copies of the register set
+  always @(*) begin
+    if (post) begin
+      assert (u_lim.mbt_lim_act_up == slew_up);
+      assert (u_lim.mbt_lim_act_down == slew_down);
+      assert (u_lim.mbt_lim_act_limit == heat_limit);
+      assert (u_lim.mbt_lim_act_budget == budget);
+      assert (u_lim.mbt_lim_act_fallback == fallback);
+      assert (u_lim.mbt_lim_act_pcap == pcap_ma);
+      assert (u_lim.mbt_lim_act_recip == RECIP);
+    end
+  end
+
+  // The record in flight
+  reg [15:0] request_held;
+  reg        cut_held;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      request_held <= in_request;
+      cut_held     <= in_cut;
+    end
+  end
+
+  wire [15:0] static_cap = (ma_max < pcap_ma) ? ma_max : pcap_ma;
+  wire [15:0] state_cap = (u_lim.mbt_lim_heat_cap_s6 < u_lim.mbt_lim_budget_cap_s6) ?
+      u_lim.mbt_lim_heat_cap_s6 : u_lim.mbt_lim_budget_cap_s6;
+
+  always @(*) begin
+    if (post) begin
+      if (age >= 5'd1 && age <= MBT_LIM_LAT) begin
+        assert (u_lim.mbt_lim_rec_s1[MBT_REC_MAREQ_LSB+:MBT_MA_W] == request_held);
+        assert (u_lim.mbt_lim_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT] == cut_held);
+        assert (u_lim.mbt_lim_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_COMMIT] == 1'b0);
+      end
+      if (age >= 5'd7 && age <= MBT_LIM_LAT) begin
+        assert (u_lim.mbt_lim_upper_s7 == ((static_cap < state_cap) ? static_cap : state_cap));
+      end
+    end
+  end
+
+`ifdef CAPS_PROOF
+  // Slew window from the loop stage to the output
+  wire [15:0] ref_loop = (age == 5'd6) ? ref_d1 : (age == 5'd7) ? ref_d2 : ref_d3;
+  wire [16:0] slew_top = {1'b0, ref_loop} + {1'b0, slew_up};
+  wire [15:0] hi_model = slew_top[16] ? 16'hFFFF : slew_top[15:0];
+  wire [15:0] lo_model = (ref_loop > slew_down) ? ref_loop - slew_down : 16'd0;
+  wire [15:0] raised = (request_held < u_lim.mbt_lim_lo_s6) ? u_lim.mbt_lim_lo_s6 : request_held;
+  wire [15:0] slewed = (raised > u_lim.mbt_lim_hi_s6) ? u_lim.mbt_lim_hi_s6 : raised;
+
+  always @(*) begin
+    if (post) begin
+      assert (u_lim.u_hist.slew_ref == ref_model);
+      assert (ref_model >= ma_min);
+      if (since_load >= 4'd2) assert (ref_d1 >= ma_min);
+      if (since_load >= 4'd3) assert (ref_d2 >= ma_min);
+      if (since_load >= 4'd4) assert (ref_d3 >= ma_min);
+      if (age >= 5'd6 && age <= MBT_LIM_LAT) begin
+        assert (u_lim.mbt_lim_hi_s6 == hi_model);
+        assert (u_lim.mbt_lim_lo_s6 == lo_model);
+      end
+      if (age >= 5'd7 && age <= MBT_LIM_LAT) begin
+        assert (u_lim.mbt_lim_slewed_s7 == slewed);
+        assert (u_lim.mbt_lim_lo_s7 == u_lim.mbt_lim_lo_s6);
+      end
+    end
+  end
+`endif
+
+`ifdef BUDGET_PROOF
+  // Budget window: p, fill, the ring, S and the read of the leaving value
+  wire [31:0] budget_rest = (budget > window_sum) ? budget - window_sum : 32'd0;
+  wire [15:0] budget_cap = (|budget_rest[31:16]) ? 16'hFFFF : budget_rest[15:0];
+  reg  [ 4:0] slot_age;
+  integer     i;
+
+  always @(*) begin
+    if (!first_cycle) begin
+      assert (u_lim.u_hist.read_req == ((age == FIN_AT + 5'd1) || load_d1));
+      assert (u_lim.u_hist.read_data_valid == ((age == FIN_AT + 5'd2) || load_d2));
+    end
+    if (post) begin
+      if (age >= 5'd6 && age <= MBT_LIM_LAT) assert (u_lim.mbt_lim_budget_cap_s6 == budget_cap);
+      assert (u_lim.u_hist.slot < SLOTS);
+      assert (u_lim.u_hist.fill <= SLOTS);
+      if (u_lim.u_hist.fill < SLOTS) assert (u_lim.u_hist.slot == u_lim.u_hist.fill);
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        assert (recent[j*16+:16] >= ma_min);
+        if (j >= u_lim.u_hist.fill) assert (recent[j*16+:16] == ma_min);
+      end
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_age = u_lim.u_hist.slot[4:0] + SLOTS - 1 - i;
+        if (slot_age >= SLOTS) slot_age = slot_age - SLOTS;
+        if (slot_age < u_lim.u_hist.fill) begin
+          assert (u_lim.u_hist.u_ring.g_model.mem[i] == recent[slot_age*16+:16]);
+        end
+      end
+      assert (u_lim.u_hist.window_sum == window_sum);
+      assert ({1'b0, window_sum} + {17'd0, ma_min} <= {1'b0, budget});
+      for (n = 1; n <= SLOTS; n = n + 1) begin
+        assert (prefix[(n-1)*32+:32] <= 32'hFFFF * n);
+        if (n == 1) assert (prefix[31:0] == {16'd0, recent[15:0]});
+        else assert (prefix[(n-1)*32+:32] == prefix[(n-2)*32+:32] + {16'd0, recent[(n-1)*16+:16]});
+      end
+      if (!u_lim.u_hist.read_req && !u_lim.u_hist.read_data_valid) begin
+        assert (u_lim.u_hist.pre_sum == prefix[(SLOTS-2)*32+:32]);
+      end
+      if (u_lim.u_hist.read_data_valid && u_lim.u_hist.fill == SLOTS) begin
+        assert (u_lim.u_hist.u_ring.g_model.rdata_q ==
+                u_lim.u_hist.u_ring.g_model.mem[u_lim.u_hist.slot[RING_AW-1:0]]);
+      end
+    end
+  end
+`endif
+
+`ifdef HEAT_PROOF
+  // Heat state: H, Psnap and fsnap, and the lemma behind the heat bound
+  wire [31:0] headroom = (heat_limit > snap_model) ? heat_limit - snap_model : 32'd0;
+  wire [63:0] cap_heat = HEAT_K * ({48'd0, u_lim.mbt_lim_heat_cap_s6} + {48'd0, fsnap_model});
+
+  always @(*) begin
+    if (post) begin
+      if (since_fin >= 4'd1 && since_fin <= 4'd3) assert (lim_heat == heat_before);
+      else assert (lim_heat == heat_model);
+      assert (u_lim.u_hist.heat_snap == snap_model);
+      assert (u_lim.u_hist.fin_snap == fsnap_model);
+      assert (heat_model <= heat_limit);
+      assert (since_heat != 4'd0 && since_fin != 4'd0);
+      assert (u_lim.u_hist.add_s1 == (since_fin == 4'd1));
+      assert (u_lim.u_hist.add_s2 == (since_fin == 4'd2));
+      assert (u_lim.u_hist.add_s3 == (since_fin == 4'd3));
+      if (since_fin >= 4'd4 && since_fin < SINCE_MAX) assert (since_heat == since_fin - 4'd3);
+      if (since_fin <= 4'd3) assert (since_heat >= 4'd13);
+      if (age > FIN_AT) begin
+        assert ({1'b0, since_fin} == ((age - FIN_AT > SINCE_MAX) ? SINCE_MAX : age - FIN_AT));
+      end
+      if (since_init != SINCE_MAX) begin
+        assert (since_fin == SINCE_MAX && since_heat == since_init);
+        assert (since_load < since_init);
+      end
+      if (since_fin == SINCE_MAX && since_init == SINCE_MAX) assert (since_heat >= 4'd12);
+      if (age >= 5'd1 && age <= FIN_AT) begin
+        assert ({1'b0, since_init} >= ((age + 5'd8 > SINCE_MAX) ? SINCE_MAX : age + 5'd8));
+        assert ({1'b0, since_fin} >= ((age + 5'd2 > SINCE_MAX) ? SINCE_MAX : age + 5'd2));
+      end
+      assert (u_lim.mbt_lim_heat_k == HEAT_K[23:0]);
+      assert ({8'd0, decay(heat_model)} <= {8'd0, snap_model} + added(fsnap_model));
+      if (since_fin >= 4'd1 && since_fin <= 4'd3) begin
+        assert (heat_before <= heat_limit);
+        assert (snap_model == decay(decay(heat_before)));
+      end
+      if (since_heat >= 4'd4) assert (u_lim.u_hist.u_decay_1.heat_out == decay(lim_heat));
+      if (since_heat >= 4'd7) assert (u_lim.u_hist.heat_decayed2 == decay(decay(lim_heat)));
+      if (age >= 5'd1 && age <= MBT_LIM_LAT) assert (u_lim.mbt_lim_headroom_s1 == headroom);
+      if (age >= 5'd2 && age <= MBT_LIM_LAT) assert (u_lim.u_bound.headroom_d1 == headroom);
+      if (age >= 5'd3 && age <= MBT_LIM_LAT) assert (u_lim.u_bound.headroom_d2 == headroom);
+      if (age >= 5'd4 && age <= MBT_LIM_LAT) assert (u_lim.u_bound.headroom_d3 == headroom);
+      if (age >= 5'd5 && age <= MBT_LIM_LAT) assert (u_lim.u_bound.headroom_d4 == headroom);
+      if (age >= 5'd6 && age <= MBT_LIM_LAT) begin
+        assert (u_lim.mbt_lim_heat_cap_s6 == 16'd0 || cap_heat <= {32'd0, headroom} << SHIFT);
+      end
+    end
+  end
+`endif
 
 endmodule
