@@ -103,6 +103,32 @@ without the build suffix.
      - The sums are brought to one binary point, then scaled by one power of
        two chosen from the count, so 18-bit operands suffice.
      - ``top_axial``, ``top_prediction``, fit unit tests
+   * - DR-10
+     - Opposite view taken as the fan-beam conjugate of the target's peak
+       ray. Centred 300 × 120 mm ellipse, N = 1,200, d = 8. At view 95 the
+       target's peak is 3.892 at a fan angle of −1.28°, the conjugate view's
+       own maximum is 4.070 at −1.23°, and the ring holds only that maximum.
+       37 % of views fall within 0.05, against 100 % for the plain opposite
+       view, and at 40 mm off centre the held channel gives the correction
+       the wrong sign.
+     - Prediction target broken
+     - The plain opposite entry k + d − W is kept and corrected by the odd
+       part of the metric, measured on the newest entries and extrapolated
+       linearly over the lookahead (fit section 10.6.7). A weight of 0 gives
+       the plain opposite view.
+     - ``top_prediction`` (centred and off-centre ellipses)
+   * - DR-11
+     - An entry read for the opposite-view correction is CRC-bad, so its
+       metric was formed from corrupted samples, or was not written since
+       enable (first half rotation, an earlier scan, power-up contents).
+     - Prediction wrong by several line-integral units, current up to 18
+       times too high before the limiter
+     - The correction is applied only when the present record and every
+       entry it reads are valid and written since the load, otherwise the
+       plain opposite entry is used. The first W records after enable run
+       on the reference alone in any case.
+     - ``top_dr11_opposite`` (CRC-bad views at each entry read, one at the
+       ring wrap, the first records after the reference-only period)
    * - R-1
      - A history clear after a kV change reloaded the initial heat, so a hot
        anode was modelled as cold in both limiter and checker.
@@ -152,3 +178,53 @@ without the build suffix.
      - The couch step is updated only from two good views that are
        consecutive accepted views.
      - ``top_zref_bad_view``, ``zrf_unit``
+
+2 Per-rotation statistics
+=========================
+
+The per-rotation statistics were reviewed in the same way before their RTL
+was written. The following table keeps the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-12
+     - A scan disabled 700 views into a rotation of 1,200. The rotation
+       closed only at the next record with ROT_START, which never came, so
+       its views reached no snapshot and after the next enable were mixed
+       with the next scan under another register set.
+     - Statistics wrong in every scan that ends inside a rotation
+     - The open rotation is closed as a partial one (``STAT_INFO.TAIL``)
+       once the disable has drained and 16 cycles have passed since the
+       last record reached the link. Enable clears the live set, per-cycle
+       facts included, so two scans never share a snapshot.
+     - ``top_stats_dr12`` (N = 1,200, then enable with N = 800, every
+       snapshot compared), ``top_stats_axial``
+   * - DR-13
+     - Ack deadline of 1,000 cycles and the ack of the last frame of
+       rotation R lost. R closes when its last record enters the link
+       queue, and the resend starts about 1,000 cycles later.
+     - Counts attributed to the wrong rotation
+     - Link facts (new frames, resends, late and unknown acks, readback
+       mismatches, safe entries) and runts are counted in the rotation open
+       in the cycle they occur, and the specification gives that cycle for
+       each. The resend is counted in R + 1.
+     - ``top_stats_dr13`` (the resend found in R + 1 and not in R),
+       ``top_stats_acks``, ``top_stats_edges`` (facts in the cycle before
+       and the cycle of a close, a partial close and an enable)
+   * - DR-14
+     - A multiword APB read of the snapshot straddles the copy at a close
+       and returns fields of two rotations.
+     - Inconsistent statistics
+     - ``STAT_ROTATIONS`` is incremented at the edge that replaces the
+       snapshot, so a sequence that reads it before and after the snapshot
+       registers and finds it unchanged read one snapshot. A read decided
+       in the cycle of the close returns the old snapshot.
+     - ``top_stats_dr14`` (a sequence straddling a close and its repeat,
+       reads decided in the close cycle and the cycle after it)

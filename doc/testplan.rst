@@ -96,8 +96,9 @@ exp accuracy                             within 2^-11 relative                  
 budget ring                              8,192 entries                                 ``lim_history`` (N = 1,200),
                                                                                        ``top_random1`` to 3 (N drawn up
                                                                                        to 4,800)
-prediction                               within 0.05 for 95 % of views after the       ``top_prediction_default``
-                                         first half rotation, 1,200 views, d = 8
+prediction                               within 0.05 for 95 % of views after the       ``top_prediction_default`` (each of
+                                         first half rotation, 1,200 views, d = 8,      twelve ellipses)
+                                         axis ratio 1.0 to 2.5, anywhere in the field
 ingest ready                             never low at one sample per cycle             ``ing_full``, every top-level test
 =======================================  ============================================  ==========================================
 
@@ -276,8 +277,18 @@ Rule                                                  Tests
 10.6.6: CRC-bad view at the ring wrap later read as   ``fit_opposite``, ``top_ring_wrap``
 opposite view
 10.6.6: first W records on the reference alone        ``fit_refonly``, every top-level test
-10.6.7: p_ref and beta switch with the commit record  ``fit_sums``, ``top_commit``
-10.6.8: reset in mid-traffic, W = 0 until a load      ``fit_reset``
+10.6.7: corrected opposite value and its rounding     ``fit_correct``, ``top_prediction_default``,
+                                                      ``top_opposite_random1`` and 2,
+                                                      ``top_model_selftest``
+10.6.7: saturation of the odd part and clamp of the   ``fit_correct``, ``top_opposite_limits``
+corrected value, W = 2d
+10.6.7: correction only when the record and every     ``fit_correct``, ``top_dr11_opposite``,
+entry read are valid and written since the load,      ``top_opposite_random1`` and 2
+correction entries at the ring wrap, d + W = D
+10.6.8: weights above 1.0 act as 1.0, weights         ``fit_correct``, ``top_dr11_opposite``,
+changed by a commit                                   ``top_opposite_random1`` and 2
+10.6.8: p_ref and beta switch with the commit record  ``fit_sums``, ``top_commit``
+10.6.9: reset in mid-traffic, W = 0 until a load      ``fit_reset``
 ====================================================  ===========================================
 
 4.7 Modulation
@@ -310,10 +321,15 @@ Rule                                                  Tests
 10.8.4: heat carried over a clear, cooling while      ``lim_history``, ``top_heat_cooling``
 disabled
 10.8.5: priority of slew, caps and floor, cap cut     ``lim_caps``, ``lim_random``
+10.8.5: bound code of the deciding limit, ties        ``lim_caps``, ``lim_random``
 10.8.6: ``MBT_EVT_CAP_CUT``                           ``lim_caps``, ``top_dr1_budget``
 10.8.8: reset in mid-traffic                          ``lim_random``
 10.9.2: every check bit                               ``chk_safe``
 10.9.3: safe setpoint and ``SAFE_REDUCED``            ``chk_safe``
+10.9.3: heat bound of the safe setpoint, every shift  ``chk_bound``
+10.9.3: fault in the limiter's heat bound caught,     ``chk_bound_fault``
+safe setpoint still under the heat limit
+10.9.2: bound code passed through unchanged           ``chk_safe``
 10.9.4: causes and their bounds, clear against a      ``chk_safe``
 new cause
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
@@ -366,7 +382,175 @@ Rule                                                  Tests
 11.8: source queues, round robin, FIFO and drops      ``reg_events``
 11.9: interrupt causes                                ``reg_events``
 11.10: reset and the first access after it            ``reg_apb``
+11.13: rotation close, partial close, enable clear,   ``reg_stats``
+counted facts, saturation, read in the close cycle,
+close event and interrupt
 ====================================================  ===========================================
+
+4.11 Statistics
+---------------
+
+The statistics cases (``top_stats_*``) compare every field of every
+snapshot, HEAD and TAIL included, with the model in both builds. The model
+counts the record facts of section 11.13.2 exactly from its own flags,
+limiter bound code, final setpoint, metric and heat. The per-cycle facts
+depend on the cycle of a close, which the testbench cannot see, so the
+testbench writes a trace of the ports with cycle stamps and the check
+(``dv/model/stats.py``) places every fact and every boundary from it, as
+follows.
+
+=======================  ======================================================
+Item                     Cycle taken from the trace
+=======================  ======================================================
+close                    r + 1 of the closing record, with r = s − 1 for a
+                         frame that starts in cycle s (first byte offered in
+                         s + 1) on a link that was free in s − 1
+partial close            first cycle from the ``DISABLE`` decision + 1 and
+                         from r + 16 of the last record
+enable                   decision cycle of the ``CMD`` write + 151, facts of
+                         that cycle cleared
+new frame, resend        cycle of the first byte transferred
+safe entry               first cycle with ``mbt_safe_state`` high
+runt                     cycle after the TLAST of a packet under 21 beats
+late and unknown ack     word taken in t_A, fact in t_A + 2
+readback mismatch        word taken in t_A, fact in t_A + 4 to t_A + 6
+=======================  ======================================================
+
+Late, unknown and compared acks are found by replaying the ack table rules of
+section 10.10.5 on the traced frames and readback words, and mismatches by
+the rule of section 10.10.6 on the traced setpoints. A record that waits for
+the link behind another frame gives an interval for its close, from the start
+of that frame (or the arrival of its record) to s − 1, and a record dropped on
+a full queue gives the interval between its neighbours. A fact whose cycle
+lies on one side of every boundary is attributed exactly. Otherwise its field
+is checked only within bounds in the rotations concerned, and the sum of the
+field over all snapshots, read while one snapshot was certainly current,
+must equal the number of facts that fall in some snapshot. Facts after the
+last close stay in the live set, which cannot be read, and are checked by no
+test. Every case fails on an inexact attribution except for
+``RB_MISMATCH`` in ``top_stats_acks``, whose cycle depends on whether the
+history read waits for a frame's write, which the ports do not show, and the
+frame counts in ``top_stats_helical``, where the link is held at one
+rotation start so that the closing record waits behind the frame of the view
+before it. That frame's first byte falls inside the uncertain close, and
+``FRAMES_NEW`` of the two rotations is checked within bounds and by its sum.
+In ``top_stats_acks`` every mismatch has been attributed exactly so far.
+
+``top_stats_selftest`` runs these placement rules on short made-up traces
+(arrival behind a resend, the cuts of a close, a partial close and an enable,
+the ack table replay with unknown, late and compared acks, and reads in the
+cycle of a close and the next) and compares the outcome with values worked
+out by hand from the specification.
+
+Every read of the statistics range is compared with the snapshot current in
+its decision cycle, whether made by the case script, by the reader that polls
+``STAT_ROTATIONS`` every 64 cycles and reads every snapshot with the
+before and after rule of section 11.13.4, or by the probes of
+``top_stats_dr14``. The APB requester serializes the reader with the script.
+A case with the reader fails when some rotation was never read as a
+consistent set.
+
+The following table maps the rules of the statistics section to the tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+11.13.1: close at ROT_START with a non-empty live     every ``top_stats_*`` test
+set, snapshot, count, HEAD
+11.13.1: partial close at disable, TAIL               ``top_stats_axial``, ``top_stats_dr12``,
+                                                      ``top_stats_errors``, ``top_stats_acks``
+11.13.1: enable clears the live set, snapshot kept    ``top_stats_dr12``, ``top_stats_reset``
+11.13.1: a disable with an empty live set closes      ``top_stats_dr12``
+nothing
+11.13.2: record facts, flags and bound codes          ``top_stats_axial``, ``top_stats_errors``
+                                                      (CRC failures and framing errors, one at a
+                                                      rotation start), ``top_stats_caps`` (every
+                                                      bound code, cap cuts, two commits)
+11.13.2: counters stop at 0xFFFF                      ``top_stats_saturate``
+11.13.2: metric of good views only, heat maxima       every ``top_stats_*`` test,
+                                                      ``top_stats_caps`` (heat cap binding)
+11.13.2: runts, new frames, resends, late and         ``top_stats_errors`` (a runt between a
+unknown acks, mismatches, safe entries by cycle       rotation start and its close),
+                                                      ``top_stats_acks``, ``top_stats_dr13``
+11.13.2: a link fact counted in the rotation open     ``top_stats_dr13``, ``top_stats_acks``
+when it occurs
+11.13.1, 11.13.2: a fact in the cycle of a close,     ``top_stats_edges``
+partial close or enable, and in the cycle before
+11.13.3: map, field positions, reads past 0x0444      every ``top_stats_*`` test,
+                                                      ``top_stats_reset``
+11.13.4: read decided in the close cycle returns      ``top_stats_dr14``
+the old snapshot, in the next cycle the new one
+11.13.4: before and after rule, repeated sequence     ``top_stats_dr14``, the reader of every case
+11.13.4: first read after reset returns zero          ``top_stats_reset``
+11.13.5: ``ROT_CLOSE`` cause, interrupt, events       ``top_stats_axial``
+with HEAD and TAIL, commit done ahead of the close
+====================================================  ===========================================
+
+The following table lists the statistics cases. Each runs 16 channels (two
+row groups in ``top_stats_errors``, 64 by four in ``top_stats_helical``) in
+both builds.
+
+================  ==========================================================
+Case              Stimulus
+================  ==========================================================
+stats_axial       1,900 views of an off-centre ellipse with angle jitter and
+                  bubbles, N = 600, a commit, disable, interrupt and close
+                  events with the commit's event ahead of its close
+stats_errors      1,300 views of two row groups with CRC failures, framing
+                  errors short and long and runts every 23 views, a CRC
+                  failure at a rotation start, a runt right after it, a
+                  framing error before the next
+stats_acks        lost first acks, an ack after the resend deadline,
+                  unknown acks, readback mismatches under a count of 255,
+                  and a frame given up with its safe entry and late ack
+stats_helical     1,300 helical views of 64 channels by four row groups with
+                  z reference, organ window and beam-hardening correction, a
+                  CRC failure before a rotation start, command link ready
+                  70 % of the time and held for 300 cycles at a rotation
+                  start
+stats_caps        power cap and floor, then max and budget after a commit,
+                  then heat after a commit lowering the heat limit, with
+                  slew limits that make cap cuts
+stats_dr12        disable 700 views into a rotation of 1,200, a second
+                  disable, enable with N = 800
+stats_dr13        ack of the last frame of a rotation lost, deadline 1,000
+                  cycles, views 101 cycles apart, an ack of a first copy
+                  after its resend started and the resend's ack
+stats_dr14        reads decided in the cycle of a close and in the cycle
+                  after one, a read sequence straddling a close
+stats_reset       reads in the first cycle after two resets, a read at
+                  0x0448
+stats_saturate    66,000 runts of five beats in one rotation
+stats_edges       unknown acks placed so that their facts fall in the last
+                  cycle before and the first cycle after a close, a partial
+                  close after a late disable, an enable, and a partial close
+                  at r + 16 after an early disable, and runts whose facts
+                  fall in the cycle before one close and in the cycle of
+                  another
+================  ==========================================================
+
+The placement rules were checked for sharpness by moving each one in a copy
+of the check by one cycle and running it on the traces of these cases. A close,
+a partial close (both after a late disable and at r + 16), an enable, the
+cycle of late and unknown acks and the cycle of a runt each made
+``top_stats_edges`` or ``top_stats_dr14`` fail when moved, and counting the
+second ack of a resent frame as unknown made ``top_stats_dr13`` fail. The
+cycle of a new frame or resend, of a safe entry and of a readback mismatch
+made no case fail, because no such fact falls next to a boundary in these
+cases. These three are checked only by the counts of facts that lie well
+inside a rotation. The runts of ``top_stats_edges`` are placed with the
+record latency of the design (first frame byte 89 cycles after the trailer
+beat, 85 in the minimum build). The case expects one runt in the rotation
+before the first close and one in the rotation after the second, so a change
+of that latency in either direction fails it until the runts are moved.
+
+Three rules have no test. The 32-bit sums cannot reach their limit, because a
+rotation holds at most 4,800 records of at most 0xFFFF. A record with
+``ROT_START`` cannot reach an empty live set, because angle flags no rotation
+start on the first record after an enable and a partial close waits for the
+drain. A close event dropped on an occupied slot needs two closes within the
+few cycles that the slot waits, which rotations of 600 views or more never
+bring.
 
 5 Requirements without a test
 =============================
@@ -449,6 +633,15 @@ CP-FIT-4  ``mbt_fit_sva.c_blend``                      blend of fit and opposite
 CP-FIT-5  ``mbt_fit_sva.c_bad_view``                   bad view predicted from earlier views
 CP-FIT-6  ``mbt_fit_sums_cov.c_bad_opposite_at_wrap``  CRC-bad entry at the ring wrap read as opposite
                                                        view
+CP-OPP-1  ``mbt_fit_opp_cov.c_corr_applied``           opposite view corrected, every value valid
+CP-OPP-2  ``mbt_fit_opp_cov.c_corr_bad_present``       correction refused, present record CRC-bad
+CP-OPP-3  ``mbt_fit_opp_cov.c_corr_bad_leaving``       correction refused, entry k - W invalid
+CP-OPP-4  ``mbt_fit_opp_cov.c_corr_bad_recent``        correction refused, entry k - d invalid
+CP-OPP-5  ``mbt_fit_opp_cov.c_corr_bad_older``         correction refused, entry k - d - W invalid
+CP-OPP-6  ``mbt_fit_opp_cov.c_corr_bad_at_wrap``       invalid correction entry at ring address 0 or
+                                                       D - 1
+CP-OPP-7  ``mbt_fit_opp_cov.c_corr_unwritten``         correction refused, entry k - d - W not written
+                                                       since the load
 CP-MOD-1  ``mbt_mod_sva.c_saturated``                  setpoint request saturated at 0xFFFF
 CP-MOD-2  ``mbt_mod_sva.c_window_inside``              target angle inside the organ sector
 ========  ===========================================  ==================================================
@@ -542,6 +735,25 @@ CP-REG-21  ``mbt_reg_apb_cov.c_strobe``             APB refusal code 2, strobe
 CP-REG-22  ``mbt_reg_apb_cov.c_static_locked``      APB refusal code 3, static locked
 CP-REG-23  ``mbt_reg_apb_cov.c_shadow_locked``      APB refusal code 4, shadow locked
 CP-REG-24  ``mbt_reg_apb_cov.c_command``            APB refusal code 5, command
+CP-REG-25  ``mbt_reg_stats_sva.c_rot_close``        rotation closed by a ``ROT_START`` record
+CP-REG-26  ``mbt_reg_stats_sva.c_partial_close``    partial close after the disable drain
+CP-REG-27  ``mbt_reg_stats_sva.c_enable_clear``     enable clears a live set that holds records
+CP-REG-28  ``mbt_reg_stats_sva.c_count_saturated``  record counted on a ``VIEWS`` counter at 0xFFFF
+CP-REG-29  ``mbt_reg_stats_sva.c_read_at_close``    statistics read decided in the cycle of a close
 =========  =======================================  ==================================================
+
+Statistics, seen at the ports by the testbench:
+
+==========  ==============================================  ==================================================
+Point       Cover property                                  Event
+==========  ==============================================  ==================================================
+CP-STAT-1   ``tb_stats_monitor.c_stat_read_after_reset``    statistics read in the first cycle after reset
+CP-STAT-2   ``tb_stats_monitor.c_stat_read_at_close``       statistics read decided in the cycle of a close
+CP-STAT-3   ``tb_stats_monitor.c_stat_read_after_close``    statistics read decided in the cycle after a close
+CP-STAT-4   ``tb_stats_monitor.c_stat_straddle``            a close between the two ``STAT_ROTATIONS`` reads
+                                                            of a read sequence
+CP-STAT-5   ``tb_stats_monitor.c_stat_resend_after_close``  resend of the last frame of a closed rotation
+CP-STAT-6   ``tb_stats_monitor.c_stat_partial_read``        snapshot of a partial rotation read
+==========  ==============================================  ==================================================
 
 ``MBT_REF_HEAT_LOWERED`` is never set and has no cover point.

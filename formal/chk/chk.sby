@@ -18,10 +18,10 @@ safe: depth 40
 smtbmc bitwuzla
 
 [script]
-caps: read_slang --top chk_formal -D CAPS_PROOF -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-budget: read_slang --top chk_formal -D BUDGET_PROOF -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat: read_slang --top chk_formal -D HEAT_PROOF -D BOUND_K=300 -I . mbt_ram_sp.v lim_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-safe: read_slang --top chk_formal -D SAFE_PROOF -I . mbt_ram_sp.v mbt_lim_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+caps: read_slang --top chk_formal -D CAPS_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+budget: read_slang --top chk_formal -D BUDGET_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat: read_slang --top chk_formal -D HEAT_PROOF -D BOUND_K=300 -I . mbt_ram_sp.v chk_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+safe: read_slang --top chk_formal -D SAFE_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 hierarchy -top chk_formal
 proc
 flatten
@@ -43,10 +43,10 @@ opt_clean
 ../../rtl/include/mbt_lim_defs.vh
 ../../rtl/include/mbt_chk_defs.vh
 ../../rtl/common/mbt_ram_sp.v
-../../rtl/lim/mbt_lim_bound.v
+../../rtl/chk/mbt_chk_bound.v
 ../../rtl/chk/mbt_chk_decay.v
 ../../rtl/chk/mbt_chk_hist.v
 ../../rtl/chk/mbt_chk_safe.v
 ../../rtl/chk/mbt_chk.v
-../lim/lim_bound_free.sv
+chk_bound_free.sv
 chk_formal.sv

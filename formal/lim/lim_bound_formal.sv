@@ -13,6 +13,7 @@ module lim_bound_formal (
 
   `include "mbt_defs.vh"
   `include "mbt_lim_defs.vh"
+  `include "mbt_chk_defs.vh"
 
 `ifdef FIXED_COEFFICIENTS
   // the coefficients of the cap proofs
@@ -44,10 +45,14 @@ module lim_bound_formal (
     assume ({32'd0, recip} * {56'd0, heat_k} <= (80'd1 << 40));
   end
 
-  // the limiter pipeline, bound valid four cycles after the headroom
+  // the limiter or checker pipeline, bound valid four cycles after the headroom
   wire [MBT_LIM_BOUND_W-1:0] bound;
 
+`ifdef CHECKER_BOUND
+  mbt_chk_bound u_bound (
+`else
   mbt_lim_bound u_bound (
+`endif
       .clk     (clk),
       .rst_n   (1'b1),
       .headroom(headroom),

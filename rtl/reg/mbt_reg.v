@@ -54,6 +54,7 @@ module mbt_reg (
     mbt_reg_shd_fallback,
     mbt_reg_shd_rb_tol,
     mbt_reg_shd_rb_count,
+    mbt_reg_shd_opp_weight,
     mbt_reg_drv_pcap_ma,
     mbt_reg_drv_heat_recip,
     mbt_reg_drv_nom_incr,
@@ -83,6 +84,13 @@ module mbt_reg (
     mbt_chk_heat,
     mbt_chk_safe,
     mbt_chk_cause,
+    mbt_chk_rec_valid,
+    mbt_chk_rec,
+    mbt_glk_frame_new,
+    mbt_glk_frame_resend,
+    mbt_glk_ack_late,
+    mbt_glk_ack_unknown,
+    mbt_glk_rb_mismatch,
     mbt_ing_evt_valid,
     mbt_ing_evt_code,
     mbt_ing_evt_seq,
@@ -173,6 +181,7 @@ module mbt_reg (
   output wire [MBT_MA_W-1:0] mbt_reg_shd_fallback;
   output wire [MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   output wire [7:0] mbt_reg_shd_rb_count;
+  output wire [MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
 
   // derived constants
   output wire [MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
@@ -210,6 +219,15 @@ module mbt_reg (
   input wire [MBT_HEAT_W-1:0] mbt_chk_heat;
   input wire mbt_chk_safe;
   input wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
+
+  // statistics facts
+  input wire mbt_chk_rec_valid;
+  input wire [MBT_REC_W-1:0] mbt_chk_rec;
+  input wire mbt_glk_frame_new;
+  input wire mbt_glk_frame_resend;
+  input wire mbt_glk_ack_late;
+  input wire mbt_glk_ack_unknown;
+  input wire mbt_glk_rb_mismatch;
 
   // events
   input wire mbt_ing_evt_valid;
@@ -291,6 +309,12 @@ module mbt_reg (
   wire                          done_evt_push;
   wire [    MBT_EVT_DATA_W-1:0] done_evt_data;
 
+  wire                          enable_pass;
+  wire                          safe_rise;
+  wire                          stat_close;
+  wire [    MBT_EVT_DATA_W-1:0] stat_evt_data;
+  wire [                  31:0] stat_rdata;
+
   assign drained     = !mbt_ing_busy && (mbt_ing_seq_next == mbt_glk_seq_next);
   assign not_drained = !drained || attached;
 
@@ -337,6 +361,7 @@ module mbt_reg (
   reg     [       MBT_MA_W-1:0] fallback;
   reg     [       MBT_MA_W-1:0] rb_tol;
   reg     [                7:0] rb_count;
+  reg     [      MBT_Q15_W-1:0] opp_weight;
 
   integer                       e;
 
@@ -383,6 +408,7 @@ module mbt_reg (
       fallback      <= {MBT_MA_W{1'b0}};
       rb_tol        <= {MBT_MA_W{1'b0}};
       rb_count      <= 8'd0;
+      opp_weight    <= {MBT_Q15_W{1'b0}};
     end else if (reg_we) begin
       case (reg_waddr)
         MBT_RA_GEOMETRY: begin
@@ -445,6 +471,7 @@ module mbt_reg (
         MBT_RA_FALLBACK:      fallback <= reg_wdata[MBT_MA_W-1:0];
         MBT_RA_RB_TOL:        if (RB_EN) rb_tol <= reg_wdata[MBT_MA_W-1:0];
         MBT_RA_RB_COUNT:      if (RB_EN) rb_count <= reg_wdata[7:0];
+        MBT_RA_OPP_WEIGHT:    if (OPP_EN) opp_weight <= reg_wdata[MBT_Q15_W-1:0];
         default:              ;
       endcase
     end
@@ -492,6 +519,7 @@ module mbt_reg (
   assign mbt_reg_shd_fallback      = fallback;
   assign mbt_reg_shd_rb_tol        = RB_EN ? rb_tol : {MBT_MA_W{1'b0}};
   assign mbt_reg_shd_rb_count      = RB_EN ? rb_count : 8'd0;
+  assign mbt_reg_shd_opp_weight    = OPP_EN ? opp_weight : {MBT_Q15_W{1'b0}};
 
   assign mbt_reg_enable            = enabled;
   assign mbt_reg_commit_armed      = armed;
@@ -574,12 +602,13 @@ module mbt_reg (
       MBT_RA_FALLBACK: reg_rdata = {16'd0, fallback};
       MBT_RA_RB_TOL: reg_rdata = {16'd0, mbt_reg_shd_rb_tol};
       MBT_RA_RB_COUNT: reg_rdata = {24'd0, mbt_reg_shd_rb_count};
+      MBT_RA_OPP_WEIGHT: reg_rdata = {16'd0, mbt_reg_shd_opp_weight};
       MBT_RA_DRV_PCAP_MA: reg_rdata = {16'd0, mbt_reg_drv_pcap_ma};
       MBT_RA_DRV_HEAT_RECIP_LO: reg_rdata = mbt_reg_drv_heat_recip[31:0];
       MBT_RA_DRV_HEAT_RECIP_HI: reg_rdata = {16'd0, mbt_reg_drv_heat_recip[47:32]};
       MBT_RA_DRV_NOM_INCR: reg_rdata = mbt_reg_drv_nom_incr;
       MBT_RA_DRV_WINDOW: reg_rdata = {{(32 - MBT_WINDOW_W) {1'b0}}, mbt_reg_drv_window};
-      default: reg_rdata = 32'd0;
+      default: reg_rdata = stat_rdata;
     endcase
   end
 
@@ -652,6 +681,7 @@ module mbt_reg (
       .mbt_chk_safe           (mbt_chk_safe),
       .mbt_reg_evt_empty      (evt_empty),
       .mbt_reg_evt_dropped    (evt_dropped),
+      .mbt_reg_stat_close     (stat_close),
       .mbt_reg_int_clear      (int_clear),
       .mbt_reg_int_enable_we  (int_enable_we),
       .mbt_reg_wdata          (reg_wdata),
@@ -682,6 +712,8 @@ module mbt_reg (
       .mbt_reg_int_enable     (int_enable),
       .mbt_irq                (mbt_irq),
       .mbt_reg_commit_count   (commit_count),
+      .mbt_reg_enable_pass    (enable_pass),
+      .mbt_reg_safe_rise      (safe_rise),
       .mbt_reg_val_evt_push   (val_evt_push),
       .mbt_reg_val_evt_code   (val_evt_code),
       .mbt_reg_val_evt_data   (val_evt_data),
@@ -770,6 +802,8 @@ module mbt_reg (
       .mbt_reg_val_evt_free   (val_evt_free),
       .mbt_reg_done_evt_push  (done_evt_push),
       .mbt_reg_done_evt_data  (done_evt_data),
+      .mbt_reg_rot_evt_push   (stat_close),
+      .mbt_reg_rot_evt_data   (stat_evt_data),
       .mbt_reg_evt_pop        (evt_pop),
       .mbt_reg_evt_drops_clear(evt_drops_clear),
       .mbt_reg_evt_empty      (evt_empty),
@@ -779,6 +813,33 @@ module mbt_reg (
       .mbt_reg_evt_head_data  (evt_head_data),
       .mbt_reg_evt_drops      (evt_drops),
       .mbt_reg_evt_dropped    (evt_dropped)
+  );
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  mbt_reg_stats u_stats (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mbt_reg_enable       (enabled),
+      .mbt_reg_enable_pass  (enable_pass),
+      .mbt_reg_drained      (drained),
+      .mbt_reg_safe_rise    (safe_rise),
+      .mbt_chk_rec_valid    (mbt_chk_rec_valid),
+      .mbt_chk_rec          (mbt_chk_rec),
+      .mbt_lim_heat         (mbt_lim_heat),
+      .mbt_chk_heat         (mbt_chk_heat),
+      .mbt_ing_evt_valid    (mbt_ing_evt_valid),
+      .mbt_ing_evt_code     (mbt_ing_evt_code),
+      .mbt_glk_frame_new    (mbt_glk_frame_new),
+      .mbt_glk_frame_resend (mbt_glk_frame_resend),
+      .mbt_glk_ack_late     (mbt_glk_ack_late),
+      .mbt_glk_ack_unknown  (mbt_glk_ack_unknown),
+      .mbt_glk_rb_mismatch  (mbt_glk_rb_mismatch),
+      .mbt_reg_stat_word    (rd_word),
+      .mbt_reg_stat_rdata   (stat_rdata),
+      .mbt_reg_stat_close   (stat_close),
+      .mbt_reg_stat_evt_data(stat_evt_data)
   );
 
 endmodule

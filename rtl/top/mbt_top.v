@@ -107,6 +107,7 @@ module mbt_top #(
   wire [   MBT_MA_W-1:0] mbt_reg_shd_fallback;
   wire [   MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   wire [            7:0] mbt_reg_shd_rb_count;
+  wire [  MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
 
   // configuration, derived constants
   wire [   MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
@@ -177,6 +178,13 @@ module mbt_top #(
   wire [  MBT_SEQ_W-1:0] mbt_glk_seq_next;
   wire [ MBT_HEAT_W-1:0] mbt_lim_heat;
   wire [ MBT_HEAT_W-1:0] mbt_chk_heat;
+
+  // statistics facts
+  wire                   mbt_glk_frame_new;
+  wire                   mbt_glk_frame_resend;
+  wire                   mbt_glk_ack_late;
+  wire                   mbt_glk_ack_unknown;
+  wire                   mbt_glk_rb_mismatch;
 
   // limiter and checker loop
   wire                   mbt_chk_fin_valid;
@@ -267,6 +275,7 @@ module mbt_top #(
       .mbt_reg_shd_fallback    (mbt_reg_shd_fallback),
       .mbt_reg_shd_rb_tol      (mbt_reg_shd_rb_tol),
       .mbt_reg_shd_rb_count    (mbt_reg_shd_rb_count),
+      .mbt_reg_shd_opp_weight  (mbt_reg_shd_opp_weight),
       .mbt_reg_drv_pcap_ma     (mbt_reg_drv_pcap_ma),
       .mbt_reg_drv_heat_recip  (mbt_reg_drv_heat_recip),
       .mbt_reg_drv_nom_incr    (mbt_reg_drv_nom_incr),
@@ -296,6 +305,13 @@ module mbt_top #(
       .mbt_chk_heat            (mbt_chk_heat),
       .mbt_chk_safe            (mbt_chk_safe),
       .mbt_chk_cause           (mbt_chk_cause),
+      .mbt_chk_rec_valid       (mbt_chk_rec_valid),
+      .mbt_chk_rec             (mbt_chk_rec),
+      .mbt_glk_frame_new       (mbt_glk_frame_new),
+      .mbt_glk_frame_resend    (mbt_glk_frame_resend),
+      .mbt_glk_ack_late        (mbt_glk_ack_late),
+      .mbt_glk_ack_unknown     (mbt_glk_ack_unknown),
+      .mbt_glk_rb_mismatch     (mbt_glk_rb_mismatch),
       .mbt_ing_evt_valid       (mbt_ing_evt_valid),
       .mbt_ing_evt_code        (mbt_ing_evt_code),
       .mbt_ing_evt_seq         (mbt_ing_evt_seq),
@@ -445,6 +461,7 @@ module mbt_top #(
       .mbt_reg_drv_window       (mbt_reg_drv_window),
       .mbt_reg_shd_p_ref        (mbt_reg_shd_p_ref),
       .mbt_reg_shd_blend        (mbt_reg_shd_blend),
+      .mbt_reg_shd_opp_weight   (mbt_reg_shd_opp_weight),
       .mbt_join_rec_valid       (mbt_join_rec_valid),
       .mbt_join_rec             (mbt_join_rec),
       .mbt_fit_rec_valid        (mbt_fit_rec_valid),
@@ -576,6 +593,11 @@ module mbt_top #(
       .mbt_glk_cause           (mbt_glk_cause),
       .mbt_glk_commit_done     (mbt_glk_commit_done),
       .mbt_glk_seq_next        (mbt_glk_seq_next),
+      .mbt_glk_frame_new       (mbt_glk_frame_new),
+      .mbt_glk_frame_resend    (mbt_glk_frame_resend),
+      .mbt_glk_ack_late        (mbt_glk_ack_late),
+      .mbt_glk_ack_unknown     (mbt_glk_ack_unknown),
+      .mbt_glk_rb_mismatch     (mbt_glk_rb_mismatch),
       .mbt_glk_evt_valid       (mbt_glk_evt_valid),
       .mbt_glk_evt_code        (mbt_glk_evt_code),
       .mbt_glk_evt_seq         (mbt_glk_evt_seq),
