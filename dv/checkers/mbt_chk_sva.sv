@@ -6,6 +6,9 @@ module mbt_chk_sva (
     input wire         clk,
     input wire         rst_n,
     input wire         mbt_lim_rec_valid,
+    input wire [295:0] mbt_lim_rec,
+    input wire         mbt_reg_hist_clear,
+    input wire [ 12:0] mbt_reg_cfg_nviews,
     input wire         mbt_chk_rec_valid,
     input wire [295:0] mbt_chk_rec,
     input wire         mbt_chk_fin_valid,
@@ -35,6 +38,7 @@ module mbt_chk_sva (
     input wire         backward
 );
 
+  localparam MALIM_LSB = 248;
   localparam MAFIN_LSB = 264;
   localparam FLAGS_LSB = 280;
   localparam FLG_SAFE = 2;
@@ -94,6 +98,37 @@ module mbt_chk_sva (
   a_heat :
   assert property (@(posedge clk) disable iff (!rst_n)
       mbt_chk_fin_valid |-> heat_after <= 64'(mbt_chk_act_limit));
+
+  // Final setpoints of the last N - 1 views, kept apart from the unit's own
+  // window. A slot not written since the last clear counts as min.
+  int unsigned window_q[$];
+  longint unsigned window_total;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q.delete();
+      window_total <= 0;
+    end else if (mbt_reg_hist_clear) begin
+      window_q.delete();
+      for (int i = 1; i < int'(mbt_reg_cfg_nviews); i++) window_q.push_back(32'(mbt_reg_cfg_ma_min));
+      window_total <= longint'(mbt_reg_cfg_nviews - 1) * longint'(mbt_reg_cfg_ma_min);
+    end else if (mbt_chk_fin_valid && window_q.size() != 0) begin
+      window_total <= window_total + longint'(fin) - longint'(window_q[$]);
+      void'(window_q.pop_back());
+      window_q.push_front(32'(fin));
+    end
+  end
+
+  a_window_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid && window_q.size() != 0 |->
+      window_total + longint'(fin) <= longint'(mbt_chk_act_budget));
+
+  // A command leaves unchanged unless the safe state replaced it
+  a_command_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid && !mbt_chk_rec[FLAGS_LSB+FLG_SAFE] |->
+      fin == $past(mbt_lim_rec[MALIM_LSB+:16], LAT));
 
   // ==========================================================================
   // Safe state
@@ -177,6 +212,9 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .mbt_lim_rec_valid     (mbt_lim_rec_valid),
+    .mbt_lim_rec           (mbt_lim_rec),
+    .mbt_reg_hist_clear    (mbt_reg_hist_clear),
+    .mbt_reg_cfg_nviews    (mbt_reg_cfg_nviews),
     .mbt_chk_rec_valid     (mbt_chk_rec_valid),
     .mbt_chk_rec           (mbt_chk_rec),
     .mbt_chk_fin_valid     (mbt_chk_fin_valid),

@@ -10,6 +10,9 @@ module mbt_lim_sva (
     input wire [295:0] mbt_lim_rec,
     input wire         mbt_lim_evt_valid,
     input wire         mbt_chk_fin_valid,
+    input wire [ 15:0] mbt_chk_fin_ma,
+    input wire         mbt_reg_hist_clear,
+    input wire [ 12:0] mbt_reg_cfg_nviews,
     input wire [ 15:0] mbt_reg_cfg_ma_min,
     input wire [ 15:0] mbt_reg_cfg_ma_max,
     input wire [  7:0] mbt_reg_cfg_kv,
@@ -113,6 +116,31 @@ module mbt_lim_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       mbt_lim_rec_valid && !mbt_chk_fin_valid |-> floor || heat_after <= 64'(mbt_lim_act_limit));
 
+  // Final setpoints of the last N - 1 views, kept apart from the unit's own
+  // window. A slot not written since the last clear counts as min.
+  int unsigned window_q[$];
+  longint unsigned window_total;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q.delete();
+      window_total <= 0;
+    end else if (mbt_reg_hist_clear) begin
+      window_q.delete();
+      for (int i = 1; i < int'(mbt_reg_cfg_nviews); i++) window_q.push_back(32'(mbt_reg_cfg_ma_min));
+      window_total <= longint'(mbt_reg_cfg_nviews - 1) * longint'(mbt_reg_cfg_ma_min);
+    end else if (mbt_chk_fin_valid && window_q.size() != 0) begin
+      window_total <= window_total + longint'(mbt_chk_fin_ma) - longint'(window_q[$]);
+      void'(window_q.pop_back());
+      window_q.push_front(32'(mbt_chk_fin_ma));
+    end
+  end
+
+  a_window_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_lim_rec_valid && window_q.size() != 0 |->
+      floor || window_total + longint'(malim) <= longint'(mbt_lim_act_budget));
+
   a_cut_flag :
   assert property (@(posedge clk) disable iff (!rst_n) mbt_lim_rec_valid && !$past(
       slew_low[16], 3
@@ -163,6 +191,9 @@ bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
     .mbt_lim_rec           (mbt_lim_rec),
     .mbt_lim_evt_valid     (mbt_lim_evt_valid),
     .mbt_chk_fin_valid     (mbt_chk_fin_valid),
+    .mbt_chk_fin_ma        (mbt_chk_fin_ma),
+    .mbt_reg_hist_clear    (mbt_reg_hist_clear),
+    .mbt_reg_cfg_nviews    (mbt_reg_cfg_nviews),
     .mbt_reg_cfg_ma_min    (mbt_reg_cfg_ma_min),
     .mbt_reg_cfg_ma_max    (mbt_reg_cfg_ma_max),
     .mbt_reg_cfg_kv        (mbt_reg_cfg_kv),
