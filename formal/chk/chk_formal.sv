@@ -32,6 +32,23 @@ module chk_formal (
   `include "mbt_chk_defs.vh"
 
   // ==========================================================================
+  // Abstractions
+  // ==========================================================================
+  // Each task proves one group of properties by k-induction, the safe task
+  // by a bounded run. chk.sby cuts the logic that a group does not read into
+  // free values (the heat bound and H for caps and budget, S for caps, the
+  // slew reference for budget and heat). A cut value can take any value in
+  // any cycle, so it only adds behaviour. The heat task replaces
+  // mbt_chk_bound by chk_bound_free.sv, a free bound under the contract that
+  // lim_bound.sby proves for the same coefficients, because its wide product
+  // stalls the induction. The heat coefficients are fixed (K = 300, s = 4,
+  // k_cool = 2^-6), so the heat products are products with constants.
+  //
+  // The limited setpoint is free in every record, so every check is
+  // exercised. The register set is free and held, within what the register
+  // unit validates.
+
+  // ==========================================================================
   // Proof sizes and heat coefficients
   // ==========================================================================
   localparam NVIEWS = 16;

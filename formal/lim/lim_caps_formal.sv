@@ -27,6 +27,23 @@ module lim_caps_formal (
   `include "mbt_chk_defs.vh"
 
   // ==========================================================================
+  // Abstractions
+  // ==========================================================================
+  // Each task proves one group of properties by k-induction. lim_caps.sby
+  // cuts the logic that a group does not read into free values (the heat
+  // bound for caps and budget, S for caps, the slew reference for budget and
+  // heat). A cut value can take any value in any cycle, so it only adds
+  // behaviour. The heat task replaces mbt_lim_bound by lim_bound_free.sv,
+  // a free bound under the contract that lim_bound.sby proves for the same
+  // coefficients, because the 80-bit product stalls the induction. The heat
+  // coefficients are fixed (K = 300, s = 4, k_cool = 2^-6), so the heat
+  // products are products with constants.
+  //
+  // The final setpoint comes from a checker stand-in. Its value is free
+  // within the caps that chk.sby proves for every final setpoint: at least
+  // min, within the budget of its own window, within the heat limit.
+
+  // ==========================================================================
   // Proof sizes and heat coefficients
   // ==========================================================================
   localparam NVIEWS = 16;
