@@ -89,6 +89,8 @@ elab:
 # which is too long for every landing. They run before a release.
 FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
+               fit:fit_terms:c fit:fit_terms:s fit:fit_terms:cc fit:fit_terms:ss \
+               fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \
                chk:chk:safe chk:chk:caps chk:chk:budget \
                lim:lim_caps:caps lim:lim_caps:budget lim:lim_bound:fixed
 FORMAL_LONG_RUNS :=
