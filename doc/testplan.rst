@@ -61,15 +61,18 @@ command latency                          at most 192 cycles, every build        
                                                                                        top-level tests), every top-level test
 current limits                           min and max of the active kV                  ``lim_caps``, ``lim_random``,
                                                                                        ``chk_safe``, frame check of every
-                                                                                       top-level test
+                                                                                       top-level test, proofs of section
+                                                                                       4.12
 power cap                                kV times mA under the cap                     ``lim_caps``, ``chk_safe``,
-                                                                                       ``top_random1`` to 3
+                                                                                       ``top_random1`` to 3, proofs of
+                                                                                       section 4.12
 anode heat                               projected heat under the limit                ``lim_caps``, ``lim_history``,
                                                                                        ``top_dr7_heat``, ``top_heat_cooling``
 rotation budget                          sum over N consecutive views                  ``lim_history``, ``top_dr1_budget``,
-                                                                                       ``top_commit_budget``, frame check
+                                                                                       ``top_commit_budget``, frame check,
+                                                                                       proofs of section 4.12
 upward slew                              per view                                      ``lim_caps``, ``top_dr8_slew``, frame
-                                                                                       check
+                                                                                       check, proofs of section 4.12
 safe-state entry                         within 8 cycles of each cause                 ``chk_safe``, ``top_safe_backward``,
                                                                                        ``top_safe_watchdog``
 view watchdog                            1.5 view periods                              ``chk_watchdog``, ``top_safe_watchdog``,
@@ -271,7 +274,7 @@ The following table maps the rules of the fit section to its tests.
 Rule                                                  Tests
 ====================================================  ===========================================
 10.6.2: ring addresses and views counter              ``fit_sums``
-10.6.3: sums equal the window exactly                 ``fit_sums``, ``make formal`` (fit)
+10.6.3: sums equal the window exactly                 ``fit_sums``, proofs of section 4.12
 10.6.5: solve within 4 LSB of least squares           ``fit_lstsq``, ``fit_noopp``
 10.6.6: usability, blend and flags                    ``fit_opposite``, ``fit_refonly``
 10.6.6: CRC-bad view at the ring wrap later read as   ``fit_opposite``, ``top_ring_wrap``
@@ -551,6 +554,80 @@ start on the first record after an enable and a partial close waits for the
 drain. A close event dropped on an occupied slot needs two closes within the
 few cycles that the slot waits, which rotations of 600 views or more never
 bring.
+
+4.12 Cap, budget and window-sum proofs
+--------------------------------------
+
+The invariants of the limiter and the checker and the window sums of the
+fit are proved by k-induction with SymbiYosys and smtbmc (bitwuzla), at 16
+views per rotation (a 15-slot budget window in a 16-entry ring) and an
+8-view window in a 16-entry fit ring. Every harness keeps its own model of
+the specification's history and states the invariants that make the
+induction step hold as assertions (ring contents against the model, fill
+count and write slot, S, the slew reference, the pipeline registers of the
+record in flight against the harness counters). The register set is free
+and held within what the register unit validates. A run is named
+folder:file:task of ``formal/`` and runs in ``make formal``.
+
+The following table lists the runs, their abstractions and the assertions
+of the bound checkers that state the same properties in Verilator.
+
+===========================  ===========================================  =========================================  ==============================
+Run                          Property                                     Abstraction and environment                Checker assertions
+===========================  ===========================================  =========================================  ==============================
+``lim:lim_caps:caps``        every limited setpoint is at least min and   heat bound and S cut, final setpoints      ``mbt_lim_sva``: ``a_min``,
+                             at most max and the power cap, at most the   free at or above min                       ``a_max``, ``a_power``,
+                             loop-stage slew reference plus the upward                                               ``a_slew_up``, ``a_cut_flag``
+                             slew, and carries ``CAP_CUT`` when it lies
+                             below the downward slew window
+``lim:lim_caps:budget``      every limited setpoint plus the last N - 1   heat bound and slew reference cut, final   ``mbt_lim_sva``: ``a_budget``,
+                             final setpoints (slots not written since a   setpoints free at or above min and within  ``a_window_budget``
+                             clear counted as min) is at most B, through  the budget of their own window, clears
+                             ring wrap and clears                         between records
+``chk:chk:caps``             every final setpoint is at least min, at     heat bound, H and S cut, limited           ``mbt_chk_sva``: ``a_min``,
+                             most max, within the power cap and at most   setpoints free, link causes, taps and      ``a_max``, ``a_power``,
+                             r plus the upward slew; a command that       clears free                                ``a_slew_up``,
+                             fails a min, max, power or slew test leaves                                             ``a_command_passes``,
+                             only as the safe setpoint with ``SAFE`` set                                             ``a_failure_next``
+                             and safe state high, and a command without
+                             ``SAFE`` leaves unchanged
+``chk:chk:budget``           every final setpoint is at least min and     heat bound, H and slew reference cut,      ``mbt_chk_sva``: ``a_budget``,
+                             with the last N - 1 final setpoints at most  limited setpoints free                     ``a_window_budget``
+                             B; a command that fails the budget test is
+                             replaced by the safe setpoint
+``fit:fit_terms:<sum>``      after every record, and whenever none is in  term registers and ring read data cut,     ``mbt_fit_sva``:
+                             flight, the count and the sum (c, s, cc,     the leaving entry assumed to subtract      ``a_window_sums``
+                             ss, cs, p, pc or ps) equal the sums over     what it added (tasks ``count`` and
+                             the window, through ring wrap, invalid       ``leave``), records ``MBT_FIT_II``
+                             entries, loads and reset                     cycles apart
+===========================  ===========================================  =========================================  ==============================
+
+A cut value can take any value in any cycle and a free value any value, so
+each abstraction only adds behaviour. The limiter runs take the caps of the
+final setpoint from the checker runs, which prove them for any limited
+setpoint. The sums runs take from ``count`` and ``leave`` of
+``fit_sums.sby`` that a leaving entry enters the shared sine and cosine
+instance and the term stage with the angle, metric and valid bit it was
+stored with, so it forms the terms it added; they also take the ranges of
+the products of 16-bit operands, which the cut removed. That ``mbt_sincos``
+and the term stage are functions of their input is read from the RTL, not
+proved.
+
+These runs replace the bounded runs ``chk:chk:caps2_short`` (N = 2, depth
+24) and ``chk:chk:caps16_short`` (N = 16, depth 24, formal-long), which
+proved the same cap and budget properties for the first 24 cycles only, and
+the ``metric`` task of ``fit_sums.sby``, whose induction step did not finish.
+
+The heat invariants are not proved. ``lim:lim_caps:heat`` and
+``chk:chk:heat`` state the exact heat test on every limited and final
+setpoint and H at or below the limit, with the heat bound replaced by
+``lim_bound_free.sv`` and ``chk_bound_free.sv`` (a free bound under the
+contract K x C <= (L - P) x 2^s) and fixed coefficients (K = 300, s = 4,
+k_cool = 2^-6). Their base case passes to depth 4, but the induction step
+at depth 4 did not finish within 10 minutes (checker) and 20 minutes
+(limiter), so they are not in ``make formal``. The heat bound contract
+itself is a bounded run, ``lim:lim_bound:fixed``, for the limiter's
+pipeline at those coefficients.
 
 5 Requirements without a test
 =============================

@@ -514,9 +514,10 @@ of a record arrive, the opposite value ready with its side entry, the queues
 and the flags.
 
 The exact window sums are proved with SymbiYosys on ``mbt_fit_sums`` at an
-8-view window and a 16-entry ring, with records five cycles apart or more,
-loads between records and reset at any time. The harness keeps its own copy
-of every stored entry. The following table lists the tasks.
+8-view window and a 16-entry ring, with loads between records and reset at
+any time. ``fit_sums.sby`` keeps its own copy of every stored entry and
+takes records five cycles apart or more. The following table lists its
+tasks.
 
 ==========  =====================  ===========================================
 Task        Kind                   Property
@@ -530,22 +531,23 @@ Task        Kind                   Property
                                    a full window enter ``mbt_sincos`` and the
                                    term pipeline with exactly the angle,
                                    metric and valid bit they were stored with
-``metric``  k-induction, depth 12  Sp equals the sum of the metrics of the
-                                   valid entries of the stored window
 ``reach``   cover, 56 steps        a full window that has crossed the end of
                                    the ring, with one invalid entry inside
 ==========  =====================  ===========================================
 
-A k-induction that passes holds for every trace, not only to the depth.
-``count``, ``leave`` and ``reach`` pass. The base case of ``metric`` passes to
-depth 12, but its induction step did not finish within 45 minutes with either
-yices or bitwuzla, so Sp is proved only for the first 12 cycles after reset. The
-terms of an entry are a fixed function of its angle, metric and valid bit
-through one ``mbt_sincos`` instance and one term stage, so ``count`` and
-``leave`` together give exact sums for all nine, which simulation checks
-directly. Each task runs from ``formal/fit``::
+``fit_terms.sby`` proves the sums themselves, one task for each of Sc, Ss,
+Scc, Sss, Scs, Sp, Spc and Sps, each together with n, by k-induction at
+depth 3 with records ``MBT_FIT_II`` cycles apart. Its harness keeps the
+terms that each record added in a window of its own and proves that after
+every record, and whenever no record is in flight, each sum equals the sum
+of those terms over the window. The term registers and the ring read data
+are cut into free values, and the harness assumes that a leaving entry
+subtracts exactly the terms it added, which ``count`` and ``leave`` give
+because the terms of an entry are a fixed function of its angle, metric and
+valid bit through one ``mbt_sincos`` instance and one term stage. The test
+plan lists the runs (section 4.12). Each task runs from ``formal/fit``::
 
     sby -f -d ../../build/fit/formal/count fit_sums.sby count
-    sby -f -d ../../build/fit/formal/metric fit_sums.sby metric
     sby -f -d ../../build/fit/formal/leave fit_sums.sby leave
     sby -f -d ../../build/fit/formal/reach fit_sums.sby reach
+    sby -f -d ../../build/fit/formal/p fit_terms.sby p

@@ -4,7 +4,6 @@
 
 [tasks]
 count
-metric
 leave
 reach
 
@@ -20,7 +19,6 @@ smtbmc yices
 
 [script]
 count:  read_slang --top fit_sums_formal -G CHECK=0 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
-metric: read_slang --top fit_sums_formal -G CHECK=1 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
 leave:  read_slang --top fit_sums_formal -G CHECK=2 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
 reach:  read_slang --top fit_sums_formal -G CHECK=0 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
 prep -top fit_sums_formal
