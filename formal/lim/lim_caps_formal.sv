@@ -40,8 +40,9 @@ module lim_caps_formal (
   // products are products with constants.
   //
   // The final setpoint comes from a checker stand-in. Its value is free
-  // within the caps that chk.sby proves for every final setpoint: at least
-  // min, within the budget of its own window, within the heat limit.
+  // within the caps that chk.sby proves for every final setpoint (at least
+  // min, within the budget of its own window) and, in the heat task, within
+  // the heat limit, which chk.sby states but has not proved.
 
   // ==========================================================================
   // Proof sizes and heat coefficients
