@@ -463,8 +463,8 @@ module chk_formal (
         assert (u_chk.mbt_chk_rec_s1[MBT_REC_FLAGS_LSB+:MBT_FLAGS_W] ==
                 ({15'd0, cut_held} << MBT_FLG_CAP_CUT));
         assert (u_chk.mbt_chk_cmd_s1 == malim_held);
-        assert (u_chk.mbt_chk_power_s1 == KV * malim_held);
       end
+      if (age == 5'd1) assert (u_chk.mbt_chk_power_s1 == KV * malim_held);
       if (age >= 5'd2 && age <= MBT_CHK_LAT) begin
         assert ((u_chk.mbt_chk_fail_s2 & EARLY_TESTS) == (failing_held & EARLY_TESTS));
       end
