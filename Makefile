@@ -92,7 +92,7 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency \
                fit:fit_terms:c fit:fit_terms:s fit:fit_terms:cc fit:fit_terms:ss \
                fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \
                chk:chk:safe chk:chk:caps chk:chk:budget \
-               lim:lim_caps:caps lim:lim_caps:budget lim:lim_bound:fixed
+               lim:lim_caps:caps lim:lim_caps:budget lim:lim_bound:fixed lim:lim_bound:checker
 FORMAL_LONG_RUNS :=
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 

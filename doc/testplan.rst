@@ -626,8 +626,11 @@ contract K x C <= (L - P) x 2^s) and fixed coefficients (K = 300, s = 4,
 k_cool = 2^-6). Their base case passes to depth 4, but the induction step
 at depth 4 did not finish within 10 minutes (checker) and 20 minutes
 (limiter), so they are not in ``make formal``. The heat bound contract
-itself is a bounded run, ``lim:lim_bound:fixed``, for the limiter's
-pipeline at those coefficients.
+K x C(P) <= (L - P) x 2^s is proved at those coefficients for the
+limiter's pipeline (``lim:lim_bound:fixed``) and the checker's
+(``lim:lim_bound:checker``) by runs of depth 5 from a free state. The bound
+pipelines hold no state older than four cycles, so a run of that depth
+covers every headroom they can see.
 
 5 Requirements without a test
 =============================

@@ -9,7 +9,7 @@ free
 
 [options]
 mode bmc
-depth 6
+depth 5
 
 [engines]
 smtbmc bitwuzla
