@@ -624,8 +624,9 @@ setpoint and H at or below the limit, with the heat bound replaced by
 ``lim_bound_free.sv`` and ``chk_bound_free.sv`` (a free bound under the
 contract K x C <= (L - P) x 2^s) and fixed coefficients (K = 300, s = 4,
 k_cool = 2^-6). Their base case passes to depth 4, but the induction step
-at depth 4 did not finish within 12 minutes for either unit, so they are
-not in ``make formal``. The heat bound contract
+at depth 4 did not finish in two runs of each (12 and 23 minutes for the
+limiter, 12 and 20 minutes for the checker), so they are not in ``make
+formal``. The heat bound contract
 K x C(P) <= (L - P) x 2^s is proved at those coefficients for the
 limiter's pipeline (``lim:lim_bound:fixed``) and the checker's
 (``lim:lim_bound:checker``) by runs of depth 5 from a free state. The bound
