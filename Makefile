@@ -74,7 +74,7 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) -j $(JOBS) formal
-	$(MAKE) mutants
+	$(MAKE) mutants MUTANT_RESULTS=$(RESULTS)
 	$(MAKE) coverage
 
 # ----------------------------------------------------------------------------

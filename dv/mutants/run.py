@@ -165,9 +165,24 @@ def run_make(folder, test, timeout, build):
 # Jobs
 # ----------------------------------------------------------------------------
 def baseline(test, args):
+    if args.results:
+        verdict = reused_result(test, args.results)
+        if verdict:
+            return verdict
     folder = args.build / "base" / test
     make_copy(folder)
     return run_make(folder, test, args.timeout, args.build)
+
+
+def reused_result(test, results):
+    """The outcome of a test that make test ran on this same tree, if it passed."""
+    rc_file, test_log = results / f"{test}.rc", results / f"{test}.log"
+    if not rc_file.exists() or not test_log.exists() or rc_file.read_text().strip() != "0":
+        return None
+    lines = test_log.read_text(errors="replace").splitlines()
+    if any(BAD.match(l) for l in lines) or not any(l.startswith("PASS") for l in lines):
+        return None
+    return "survived", f"passed in make test ({results.name})"
 
 
 def mutant(row, bases, args):
@@ -282,10 +297,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--results", help="results folder of a make test run of this tree, "
+                        "whose passing tests stand for their baseline runs")
     parser.add_argument("--record", action="store_true",
                         help="write the record of every passing eqy proof to equivalence/")
     args = parser.parse_args()
     args.build = pathlib.Path(args.build).resolve()
+    args.results = pathlib.Path(args.results).resolve() if args.results else None
 
     waivers = read_waivers()
     rows, missing = select(draw.read_rows(), args)
