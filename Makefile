@@ -74,7 +74,7 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) -j $(JOBS) formal
-	$(MAKE) mutants
+	$(MAKE) mutants MUTANT_RESULTS=$(RESULTS)
 	$(MAKE) coverage
 
 # ----------------------------------------------------------------------------
@@ -116,7 +116,12 @@ elab:
 # the run limit are listed as known issues and are not run here.
 # formal-long holds the runs that take about half an hour of one core each,
 # which is too long for every landing. They run before a release.
-FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency \
+FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
+               safe:safe_entry:entry \
+               lat:unit_latency:log lat:unit_latency:red lat:unit_latency:ang \
+               lat:unit_latency:zrf lat:unit_latency:fit lat:unit_latency:mod \
+               lat:unit_latency:lim lat:unit_latency:chk lat:ing_latency:stream \
+               lat:join_latency:pair \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
                fit:fit_terms:c fit:fit_terms:s fit:fit_terms:cc fit:fit_terms:ss \
                fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \
