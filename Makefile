@@ -123,8 +123,11 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                lat:unit_latency:lim lat:unit_latency:chk lat:ing_latency:stream \
                lat:join_latency:pair \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
-               chk:chk:safe chk:chk:caps2_short lim:lim_bound:fixed
-FORMAL_LONG_RUNS := chk:chk:caps16_short
+               fit:fit_terms:c fit:fit_terms:s fit:fit_terms:cc fit:fit_terms:ss \
+               fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \
+               chk:chk:safe chk:chk:caps chk:chk:budget \
+               lim:lim_caps:caps lim:lim_caps:budget lim:lim_bound:fixed lim:lim_bound:checker
+FORMAL_LONG_RUNS :=
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
