@@ -114,8 +114,9 @@ elab:
 # Each entry is unit:file:task. sby resolves its [files] from the folder of
 # the .sby file, so every run starts there. Tasks that did not finish within
 # the run limit are listed as known issues and are not run here.
-# formal-long holds the runs that take about half an hour of one core each,
-# which is too long for every landing. They run before a release.
+# formal-long holds the heat invariant proofs of limiter and checker, whose
+# induction step has not finished within the 30-minute limit of a run. They
+# run before a release and fail until they are decided.
 FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                safe:safe_entry:entry \
                lat:unit_latency:log lat:unit_latency:red lat:unit_latency:ang \
@@ -127,7 +128,7 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \
                chk:chk:safe chk:chk:caps chk:chk:budget \
                lim:lim_caps:caps lim:lim_caps:budget lim:lim_bound:fixed lim:lim_bound:checker
-FORMAL_LONG_RUNS :=
+FORMAL_LONG_RUNS := lim:lim_caps:heat chk:chk:heat
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
