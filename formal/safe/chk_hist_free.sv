@@ -3,8 +3,11 @@
 // ============================================================================
 
 // The safe-state proofs read no value of the heat, budget or slew history,
-// so every output is free in every cycle. The abstraction can only add
-// behaviour.
+// so those outputs are free in every cycle. The abstraction can only add
+// behaviour. The command's power product is formed one cycle after the
+// command, as in the checker's own history, because the power verdict of
+// the cap cause is taken from it. It is formed in every cycle, which the
+// checker reads only after a command.
 // The value is left undriven, and the setundef pass of the .sby script makes
 // it a free value in every cycle, because read_slang drops the anyseq
 // attribute.
@@ -31,6 +34,10 @@ module mbt_chk_hist #(
     input  wire        rec_seen,
     input  wire        fin_valid,
     input  wire [15:0] fin_ma,
+    input  wire        cmd_valid,
+    input  wire [15:0] cmd_ma,
+    output wire [23:0] cmd_power,
+    output wire [39:0] cmd_heat,
     output wire [15:0] slew_ref,
     output wire [31:0] window_sum,
     output wire [31:0] heat,
@@ -45,6 +52,19 @@ module mbt_chk_hist #(
   (* anyseq *) reg [31:0] free_decayed;
   (* anyseq *) reg [31:0] free_snap;
   (* anyseq *) reg [15:0] free_fin;
+  (* anyseq *) reg [39:0] free_cmd_heat;
+  reg [23:0] kv_ma_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kv_ma_s1 <= 24'd0;
+    end else begin
+      kv_ma_s1 <= {8'd0, cfg_kv} * cmd_ma;
+    end
+  end
+
+  assign cmd_power    = kv_ma_s1;
+  assign cmd_heat     = free_cmd_heat;
 
   assign slew_ref     = free_ref;
   assign window_sum   = free_sum;

@@ -40,6 +40,13 @@ module mbt_chk_bound (
   wire [LIMB_W-1:0] recip_1 = recip[2*LIMB_W-1:LIMB_W];
   wire [MBT_HEAT_RECIP_W-2*LIMB_W-1:0] recip_2 = recip[MBT_HEAT_RECIP_W-1:2*LIMB_W];
 
+  wire [35:0] part_00 = recip_0 * room_0;
+  wire [35:0] part_01 = recip_1 * room_0;
+  wire [29:0] part_02 = recip_2 * room_0;
+  wire [31:0] part_10 = recip_0 * room_1;
+  wire [31:0] part_11 = recip_1 * room_1;
+  wire [25:0] part_12 = recip_2 * room_1;
+
   reg [35:0] part_00_s1;
   reg [35:0] part_01_s1;
   reg [29:0] part_02_s1;
@@ -56,12 +63,12 @@ module mbt_chk_bound (
       part_11_s1 <= 32'd0;
       part_12_s1 <= 26'd0;
     end else begin
-      part_00_s1 <= recip_0 * room_0;
-      part_01_s1 <= recip_1 * room_0;
-      part_02_s1 <= recip_2 * room_0;
-      part_10_s1 <= recip_0 * room_1;
-      part_11_s1 <= recip_1 * room_1;
-      part_12_s1 <= recip_2 * room_1;
+      part_00_s1 <= part_00;
+      part_01_s1 <= part_01;
+      part_02_s1 <= part_02;
+      part_10_s1 <= part_10;
+      part_11_s1 <= part_11;
+      part_12_s1 <= part_12;
     end
   end
 

@@ -17,7 +17,7 @@ clock) with a SystemVerilog testbench and a Python reference model.
                  │                              ▲                     ▲ │     ▲      ▲
                  └─ record ─► ang ─► zrf ───────┘                     └─┴─────┘      │
  readback / ack ─────────────────────────────────────────────────────────────────────┘
- APB4 ◄──► reg ─► configuration, gain and z tables, events, irq      safe_state ◄── chk
+ APB4 ◄──► reg ─► configuration, gain and z tables, events, statistics, irq      safe_state ◄── chk
 ```
 
 | Unit | Function |
@@ -27,12 +27,12 @@ clock) with a SystemVerilog testbench and a Python reference model.
 | red | per-row-group sums, largest 9-channel boxcar mean, axial or helical metric |
 | ang | angle unwrap, rotation boundary, mean increment, predicted angle, sin 2θ and cos 2θ |
 | zrf | couch prediction and interpolated scout z profile |
-| fit | sliding harmonic fit over half a rotation with exact running sums, opposite-view blend |
+| fit | sliding harmonic fit over half a rotation with exact running sums, solve on four shared multipliers, opposite view corrected by its odd part, blend |
 | mod | exponential modulation law, z factor, organ-dose window |
-| lim | slew, min, max, power, anode heat and one-rotation budget in a fixed priority |
-| chk | diverse recomputation of every cap, watchdogs, safe-state machine |
+| lim | slew, min, max, power, anode heat and one-rotation budget in a fixed priority, bound code of the deciding limit |
+| chk | diverse recomputation of every cap with its own heat arithmetic, watchdogs, safe-state machine |
 | glk | frame build with CRC-32, ack deadline with one resend, readback monitor |
-| reg | APB4 map, validation and commit at a rotation boundary, event FIFO, interrupt |
+| reg | APB4 map, validation and commit at a rotation boundary, event FIFO, per-rotation statistics, interrupt |
 
 ## Repository
 
@@ -63,17 +63,28 @@ clock) with a SystemVerilog testbench and a Python reference model.
   integrals in Q4.12 with cubic water beam-hardening correction.
 - Prediction d views ahead (1 to 256) from a sliding 2θ harmonic fit over half
   a rotation with exact running sums, blended with the opposite view, and a
-  scout z reference for helical scans.
+  scout z reference for helical scans. The opposite view is corrected by the
+  odd part of the metric, extrapolated from four ring entries, so that
+  off-centre patients are followed (weight `OPP_WEIGHT`, 0 gives the plain
+  opposite view).
 - Modulation by mA_ref · zref · exp(γ(p_pred − p_ref)) · w(θ) with an
   angular organ-dose window.
 - Slew, min, max, power, anode-heat and one-rotation budget limits in the
-  limiter, each recomputed by a diverse checker with its own history.
+  limiter, each recomputed by a diverse checker with its own history and its
+  own heat arithmetic.
 - Safe state within 8 cycles of any cause, with only the fallback current
   sent until software clears it.
 - 16-byte command frames with CRC-32, ack deadline with one resend, readback
   monitor with a loop latency of up to 511 frames.
 - APB4 registers with shadow sets committed at a rotation boundary, commit
   validation, a 32-entry event FIFO and an interrupt.
+- Per-rotation statistics: views, CRC and framing errors, runts, new frames,
+  resends, late and unknown acks, readback mismatches, safe entries,
+  prediction sources, cap cuts and the limit that bound each view, minimum,
+  maximum and sum of the final setpoints, peak heat of limiter and checker,
+  and the metric. A snapshot is copied in one cycle at each rotation close,
+  partial rotations at the end of a scan are closed too, and software reads
+  a consistent snapshot by the rotation count read before and after.
 - Five build parameters (organ window, z reference, opposite view, beam
   hardening, readback monitor). The minimum build has all five at 0.
 
@@ -92,75 +103,49 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and the minimum build |
-| `make test` | every unit and top-level test in both builds, closing with `N passed, N failed` |
+| `make test` | every unit and top-level test in both builds, closing with `N passed, N failed`; the simulators are built with coverage, and each test writes its coverage data |
 | `make elab` | Yosys reads the design, fails on a latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the link, fit, limiter and checker harnesses |
-| `make formal-long` | the proof that takes about half an hour, run before a release |
-| `make mutants` | the mutant rows of the units in `dv/mutants/ci_units.txt` |
-| `make coverage` | line, branch and cover-point coverage of the whole suite |
+| `make formal` | SymbiYosys proofs of the link, safe-state entry, unit latencies, fit window sums, limiter and checker caps and budget |
+| `make formal-long` | the heat invariant proofs of limiter and checker, run before a release (undecided, see known issues) |
+| `make mutants` | the mutant rows of the units in `dv/mutants/ci_units.txt`; an eqy proof is reused while the hashes of every file it reads are unchanged |
+| `make coverage` | line, branch and cover-point coverage of the `make test` run, with no second simulation |
 | `make model` | the Murphi model of the link (needs the `rumur` package), outside CI |
-| `make synth`, `make synth-unit UNIT=<u>` | ASAP7 synthesis and slow-corner timing, outside CI |
-| `make pnr` | layout unit by unit from `syn/config.mk` and `syn/constraints.sdc`, outside CI, see `doc/implementation.rst` |
+| `make synth`, `make synth-unit UNIT=<u>` | ASAP7 synthesis and slow-corner timing, with cells per submodule for a unit, outside CI |
+| `make pnr`, `make pnr-<u>` | layout unit by unit from `syn/config.mk` and `syn/constraints.sdc`, outside CI, see `doc/implementation.rst` |
+| `make gl-top` | one short top-level case on the synthesized netlist of `mbt_top`, outside CI |
 
 A test passes when it exits 0 and prints a line starting with PASS. Tests
 listed in `dv/known_issues.txt` are reported separately and do not fail the
-run; the list is empty at present.
+run. Setting `COVERAGE=0` builds the simulators without coverage.
+
+@CITIME@
 
 ## Measured results
 
 Each figure names the make target and test that measured it. Timing figures
-are cycle counts, taken from simulation.
+are cycle counts, taken from simulation or proved.
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 98 cycles, over 72,338 views of every top-level test | `make test`, `top_latency` |
+| Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 100 cycles, over 204,632 views of every top-level test | `make test`, `top_latency` |
+| Latency, sum of the proved unit latencies | at most 192 cycles | 89 cycles with the link idle, 104 with a frame already on the link | `make formal`, `lat:*` and `glk:glk_frames:latency` |
 | Preview TREADY outside reset | never low | never low at one beat per cycle, 1,024 × 8 and 16 × 1 | `make test`, `ing_full`, `ing_small`, every top-level test |
 | Log accuracy | within 2^-10 of float64 | worst 0.13 of 2^-10 on the table-segment grid | `make test`, `log_accuracy` |
 | exp accuracy | within 2^-11 relative | worst 2.4e-5 relative (2^-15.3) on the segment grid | `make test`, `mod_exp2` |
 | Fit against numpy.linalg.lstsq | within the specified bound | worst 0.15 of the bound, W from 8 to 2,400 | `make test`, `fit_lstsq` |
-| Prediction, centred ellipses 1.0 to 2.5, lookahead 8, default build | 95 % within 0.05 | 100 % (4,768 of 4,768 views) | `make test`, `top_prediction_default` |
-| Prediction, same phantoms, minimum build | reported | 68.7 % (3,277 of 4,768) | `make test`, `top_prediction_minimum` |
-| Prediction, off-centre ellipses (35, −20) mm, default build | reported | 10.7 % at ratio 1.5, 11.6 % at 2.5 | `make test`, `top_prediction_default` |
-| Line and branch coverage | 90 % | 99.7 % of lines, 98.9 % of branches, 94 of 94 cover points | `make coverage` |
-| Setup slack before placement, 333 MHz, slow corner | no negative slack | +318 ps for the full design (278,009 cells), every unit alone positive | `make synth`, `make synth-unit` |
+| Prediction, ellipses of ratio 1.0, 1.5, 2.0 and 2.5, each centred and at (34, −20) and (−28, 28) mm, 1,200 views, lookahead 8, 64 channels, default build | 95 % within 0.05 on each | 99.2 % to 100 % on each, 99.8 % in all (14,270 of 14,304 views) | `make test`, `top_prediction_default` |
+| Prediction, same phantoms at 16 channels, default build | 95 % within 0.05 on each | 99.3 % to 100 % centred and at ratio 1.0, 73.7 % to 89.7 % off centre at ratio 1.5 to 2.5 (known issue) | `make test`, `top_prediction16_default` |
+| Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
+| Line and branch coverage | 90 % | @COVERAGE@ | `make coverage` |
+| Fit area | fits a unit layout | 50,532 cells (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
+| Checker, limiter and modulation area | shared where the interval allows | 30,495, 29,298 and 19,275 cells (42,176, 34,871 and 24,206 before) | `make synth-unit` |
+@SYNTH@
 
-The full-design synthesis ran before the last changes to the link's ack
-table, which was timed again alone afterwards (+1,226 ps). The top-level
-tests compare every frame byte for byte with the reference model in both
-builds. The model also decides the off-centre prediction
-misses, which are listed by seq and error in the test log.
+The top-level tests compare every frame byte for byte with the reference
+model in both builds, and the statistics tests compare every field of every
+rotation snapshot with the model. The prediction tests list their misses by
+view and error in the test log.
 
 ## Known issues
 
-- Off-centre ellipses: in the fan-beam phantoms of the model an object off
-  the rotation axis adds a first harmonic to the metric, which neither the
-  2θ fit nor the opposite view can follow, so the prediction misses the
-  0.05 figure on most views (10.7 % and 11.6 % within). The figure is met on
-  centred ellipses. A predictor with a first-harmonic term is not built.
-- Proofs that did not finish and are not in `make formal`: the limiter and
-  checker cap proofs at depth 44 (`lim_caps.sby caps2`, `caps16`,
-  `chk.sby caps2`, `caps16`; the `*_short` tasks at depth 24 pass), the heat
-  invariant proofs of both units (`heat` tasks), the heat bound with free
-  coefficients (`lim_bound.sby free`), and the fit metric-sum induction
-  (`fit_sums.sby metric`). The cap proofs fix N and use power-of-two heat
-  coefficients. The link proofs are bounded (depth 40 and 45) with the
-  command link always ready.
-- Mutants: the rows of angle and limiter are not in `make mutants` yet.
-  M09 (angle) and M19 (limiter) survive their tests; both are reset values
-  of pipeline registers that are reloaded before use, but their eqy proofs
-  did not finish.
-- The checker's safe setpoint uses the limiter's heat-bound module, so a
-  fault in that module is not caught by diversity. The checker's heat test
-  itself is separate and exact.
-- The command-above-cap cause cannot be reached at the top level with legal
-  stimulus. It is tested in the checker's unit tests by injected commands and
-  in the checker proofs.
-- Layout: only `mbt_red` and `mbt_log` are routed, and both pass at both
-  corners. `mbt_ing` fails hold on its input ports and RAM data pins, because
-  the unit's port delays are given against the ideal clock while its clock
-  tree is 194 to 354 ps deep. The other eight units and a gate-level
-  top-level test are not run. See `doc/implementation.rst`.
-- Per-rotation statistics are not built. Reduce keeps the row-group sums
-  internally but has no port for them.
-- Several unit reference models were written by the designer of the same
-  unit. The top-level model was written from the specification alone.
+@KNOWN@
