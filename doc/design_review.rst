@@ -228,3 +228,27 @@ was written. The following table keeps the findings.
        in the cycle of the close returns the old snapshot.
      - ``top_stats_dr14`` (a sequence straddling a close and its repeat,
        reads decided in the close cycle and the cycle after it)
+   * - DR-15
+     - A rotation start is the last record of a scan, so a close is followed
+       by a partial close 15 cycles later, while the four unit sources raise
+       one event each cycle (four per source in 21 cycles). The unit queues
+       win every move into the event FIFO, and the one-entry slot of the
+       close event was still full at the partial close.
+     - One close event lost with the FIFO far from full
+     - Close events wait in a two-entry queue. Two closes come within one
+       rotation only at the end of a scan, and the next close needs an
+       enable, which takes the 151 cycles of validation.
+     - ``reg_stats_slot``, ``reg_stats_pair``
+   * - DR-16
+     - The ack of the last frame of a scan is lost with an ack deadline of
+       1,000 cycles. The partial close comes about 16 cycles after that
+       frame's record, the resend about 1,000 cycles later and the safe
+       entry after a second deadline.
+     - Link facts of the last frames of a scan appear in no snapshot
+     - None. Facts after the partial close are counted into the live set
+       and cleared by the next enable, so that two scans never share a
+       snapshot. They remain in the event FIFO (``MBT_EVT_RESEND``,
+       ``MBT_EVT_SAFE_ENTRY``). The specification states this in section
+       11.13.2.
+     - ``top_stats_edges`` (facts between a partial close and the next
+       enable)
