@@ -62,6 +62,21 @@ module tb_chk_bound;
     end
   end
 
+  // Reset clears the pipeline and the inputs are zero until the first
+  // vector, so the bound reads zero in the cycles before that vector's
+  // result, whatever the pipeline held before reset.
+  int unsigned after_reset = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && after_reset < LAT) begin
+      after_reset++;
+      if (bound !== 17'd0) begin
+        errors++;
+        $display("FAIL bound %0d in cycle %0d after reset, expected 0", bound, after_reset);
+      end
+    end
+  end
+
   task automatic apply(longint unsigned h, longint unsigned r, int unsigned s);
     @(posedge clk);
     #1;

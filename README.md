@@ -148,4 +148,47 @@ view and error in the test log.
 
 ## Known issues
 
-@KNOWN@
+- Prediction on a 16-channel detector (`top_prediction16_default`, listed in
+  `dv/known_issues.txt`): off-centre ellipses of ratio 1.5 to 2.5 reach
+  73.7 % to 89.7 % within 0.05. The 9-channel boxcar spans more than half
+  the field at 16 channels and its maximum jumps as the ellipse edges cross
+  channels. Two forms of the odd-part correction were measured in the
+  model (first order reached 88.3 % to 93.6 % at ratio 2.0 and 2.5 on 64
+  channels), and the second-order form was built, which meets the figure on
+  every phantom at 64 channels.
+- The correction assumes a short lookahead. In the model it is worse than
+  the plain opposite view from a lookahead of about 64 views at 1,200 views
+  per rotation, and the specification tells software to set `OPP_WEIGHT` to
+  0 for long lookaheads. This was not measured at the top level.
+- Proofs not decided: the heat invariants of limiter and checker (every
+  setpoint passes the exact heat test, H stays at or below its limit). The
+  base case passes to depth 4, and the induction step at depth 4 did not
+  finish in two runs of 12 to 23 minutes each. They are in
+  `make formal-long`, which fails until they are decided. The heat bound with
+  free heat coefficients (`lim_bound.sby free`) is not proved either.
+- The cap and budget proofs are assume-guarantee between limiter and checker
+  and run with one reset, enable held high, no commit, fixed heat
+  coefficients and records at least 16 cycles apart. The link proof runs
+  with the readback monitor left out, which is proved on its own. No proof
+  shows that a frame is eventually sent while the command link holds ready
+  low. The readback cause reaches the safe output in exactly 8 cycles.
+- Statistics: link facts that occur after the partial close of a scan's
+  last rotation (a resend or a safe entry of its last frames) are cleared by
+  the next enable and appear in no snapshot, only in the event FIFO. The
+  statistics tests place per-cycle facts from a trace of the ports. The
+  cycle of a readback mismatch is checked within its specified window of
+  three cycles, and `top_stats_edges` places its runts with the design's
+  record latency, so it must follow any change of a unit latency.
+- Mutants: M01 and M09 are waived survivors, both equivalent by reasoning.
+  M09 (reset value of the angle's lookahead step) could not be proved by
+  eqy, whose partitions holding the record registers contain both copies of
+  the sine tables.
+@LAYOUTKNOWN@
+- The command-above-cap cause cannot be reached at the top level with legal
+  stimulus. It is tested in the checker's unit tests by injected commands and
+  in the checker proofs.
+- The fit's solve uses four shared multipliers, not three, because three
+  would need 17 steps against the initiation interval of 16.
+- The unit reference models of the fit and of the statistics unit test were
+  written by the designer of the same unit. The top-level model and the
+  top-level statistics model were written from the specification alone.
