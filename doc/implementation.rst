@@ -183,7 +183,7 @@ The following table lists the results.
 =======  ===================  =======  ======  ========  ======
 Top      Target               Cells    Macros  WNS (ps)  Levels
 =======  ===================  =======  ======  ========  ======
-mbt_top  ``make synth``       236,059  17      117.7     40
+mbt_top  ``make synth``       219,140  17      208.8     38
 mbt_ing  ``make synth-unit``  6,049    4       1,123.2   17
 mbt_log  ``make synth-unit``  11,768   0       832.9     27
 mbt_red  ``make synth-unit``  4,651    0       1,722.0   8
@@ -197,12 +197,9 @@ mbt_glk  ``make synth-unit``  17,411   1       1,011.1   3
 mbt_reg  ``make synth-unit``  37,058   0       562.4     29
 =======  ===================  =======  ======  ========  ======
 
-The ``mbt_top`` row was measured on the design before the area sharing of
-section 8 and before the rotation-close queue of ``mbt_reg``, because
-``make synth`` on the final RTL did not complete (section 7). Its worst
-path runs from the APB address through the register decode to the event
-drop counter in ``mbt_reg_evt``, over 40 cells, with 117.7 ps to spare
-before placement and without wire load.
+The worst path of ``mbt_top`` runs from the APB address through the
+register decode to the event drop counter in ``mbt_reg_evt``, over 38
+cells, with 208.8 ps to spare before placement and without wire load.
 
 Levels counts the cells on the worst path. In a unit run the inputs
 arrive 900 ps into the cycle, so paths from configuration inputs, which
@@ -212,7 +209,7 @@ are flops in ``mbt_reg`` at the top, are timed with more pessimism than in
 =======  =======================================  ===================================================
 Top      Start                                    End
 =======  =======================================  ===================================================
-mbt_top  ``mbt_paddr[10]``                        ``u_reg.u_evt.mbt_reg_evt_drops[0]$_DFFE_PN0P_``
+mbt_top  ``mbt_paddr[2]``                         ``u_reg.u_evt.mbt_reg_evt_drops[1]$_DFFE_PN0P_``
 mbt_ing  ``mbt_das_tdata[1]``                     ``u_frame.mbt_ing_crc_q[19]$_DFFE_PN1P_``
 mbt_log  ``mbt_reg_cfg_bhc_c3[9]``                ``u_bhc.g_horner.mbt_log_a_s7[29]$_DFF_P_``
 mbt_red  ``mbt_reg_cfg_lead_last``                ``mbt_red_lead_s3[10]$_DFF_P_``
@@ -312,7 +309,7 @@ mbt_reg                                mbt_reg            40,083  5,014
 5 Layout
 ========
 
-The full design has 236,059 cells at synthesis (section 4), so it is laid out unit
+The full design has 219,140 cells at synthesis (section 4), so it is laid out unit
 by unit with ``syn/config.mk`` and ``syn/constraints.sdc``, the same files
 as synthesis. The floorplan is sized from a core utilization of 40 % with an
 aspect ratio of 1, and the macros keep a halo of 2 µm. Hold is repaired
@@ -328,7 +325,7 @@ A layout run on ASAP7 needs about 0.3 GB per 1,000 cells (60,000 cells
 take about 18 GB), and RAM macros add to that through the larger floorplan.
 The machine that measured the figures below has 24 GB, shared with other
 jobs, and a layout run there is held under about 13 GB. The full design
-(236,059 cells) would need about 71 GB and cannot be laid out
+(219,140 cells) would need about 66 GB and cannot be laid out
 in one piece on it. ``mbt_fit`` (50,627 cells, about 15 GB) is
 also past that limit and is laid out in its parts ``mbt_fit_sums``,
 ``mbt_fit_solve`` and ``mbt_fit_opp`` (``PNR_UNITS`` lists the parts in
@@ -429,7 +426,7 @@ The following table lists the results.
 ===============  ==========================================================
 Target           Result
 ===============  ==========================================================
-make gl-reset    PASS on the netlist of section 4 (236,059 cells), after
+make gl-reset    PASS on the netlist of section 4 (219,140 cells), after
                  reset the outputs read ready on both stream inputs, no
                  frame, no interrupt and safe state held
 make gl-red      PASS on the first ``mbt_red`` layout (section 5.2), one
@@ -452,10 +449,6 @@ claimed for them.
   run either. The glue logic of ``mbt_fit`` and its record FIFOs
   (``u_queue``, ``u_side``) have no layout target.
 * ``mbt_fit`` in one piece. It would need about 15 GB.
-* ``make synth`` on the final RTL, with the area sharing of section 8 and
-  the rotation-close queue of ``mbt_reg``, was started but did not complete.
-  The ``mbt_top`` figures of section 4 and the netlist of ``make gl-reset``
-  come from the design before those changes.
 * ``make gl-top``. Verilator had not finished elaborating the netlist of
   ``mbt_top`` (an earlier state of the design, 277,918 cells, with the
   PDK's cell models) after 57 minutes on the shared machine, having used
