@@ -82,7 +82,8 @@ hierarchy left to count. The hierarchical total is a few percent higher
 than the flat one, because no logic is optimized across module boundaries.
 
 ``make pnr`` runs outside CI. It first runs ``make gl-reset`` and then, for
-each unit in ``PNR_UNITS`` (all eleven by default), the stock flow from
+each unit in ``PNR_UNITS`` (by default every unit, with ``mbt_fit``
+replaced by its three parts of section 5.1), the stock flow from
 synthesis to the final report, followed by ``signoff.tcl`` on the final
 database with the extracted parasitics. It ends with ``make gl-red`` when
 ``mbt_red`` is among the units. A unit passes when every net is
@@ -429,8 +430,7 @@ Target           Result
 make gl-reset    PASS on the netlist of section 4 (219,140 cells), after
                  reset the outputs read ready on both stream inputs, no
                  frame, no interrupt and safe state held
-make gl-red      PASS on the first ``mbt_red`` layout (section 5.2), one
-                 metric out, valid known in every cycle, not run again
+make gl-red      not run (section 7)
 make gl-top      no result, the Verilator build did not complete
                  (section 7)
 ===============  ==========================================================
@@ -444,9 +444,8 @@ claimed for them.
 * Layouts of ``mbt_ang``, ``mbt_zrf``, ``mbt_fit`` (as ``mbt_fit_sums``,
   ``mbt_fit_solve`` and ``mbt_fit_opp``), ``mbt_mod``, ``mbt_lim``,
   ``mbt_chk``, ``mbt_glk`` and ``mbt_reg``, and a layout of ``mbt_red``
-  under the constraints of section 3. ``make pnr`` as a whole, and
-  ``make gl-red`` on a layout under these constraints, were therefore not
-  run either. The glue logic of ``mbt_fit`` and its record FIFOs
+  under the constraints of section 3. ``make pnr`` as a whole and
+  ``make gl-red`` were therefore not run either. The glue logic of ``mbt_fit`` and its record FIFOs
   (``u_queue``, ``u_side``) have no layout target.
 * ``mbt_fit`` in one piece. It would need about 15 GB.
 * ``make gl-top``. Verilator had not finished elaborating the netlist of
