@@ -193,13 +193,15 @@ mbt_zrf  ``make synth-unit``  19,688   2       773.1     31
 mbt_fit  ``make synth-unit``  50,627   2       982.5     43
 mbt_mod  ``make synth-unit``  19,275   0       1,231.6   38
 mbt_lim  ``make synth-unit``  29,298   4       547.7     32
-mbt_chk  ``make synth-unit``  30,495   4       575.2     31
+mbt_chk  ``make synth-unit``  30,287   4       519.8     35
 mbt_glk  ``make synth-unit``  17,411   1       1,011.1   3
 mbt_reg  ``make synth-unit``  37,058   0       562.4     29
 =======  ===================  =======  ======  ========  ======
 
-The worst path of ``mbt_top`` runs from the APB address through the
-register decode to the event drop counter in ``mbt_reg_evt``, over 38
+The ``mbt_top`` row was measured before the last change to the checker's
+heat bound, which forms its partial products as named wires. The
+``mbt_chk`` row includes that change. The worst path of ``mbt_top`` runs
+from the APB address through the register decode to the event drop counter in ``mbt_reg_evt``, over 38
 cells, with 208.8 ps to spare before placement and without wire load.
 
 Levels counts the cells on the worst path. In a unit run the inputs
@@ -219,7 +221,7 @@ mbt_zrf  ``mbt_reg_cfg_lookahead[1]``             ``g_zref.u_core.u_step_mul.pp_
 mbt_fit  ``u_solve.mbt_fit_step[3]$_DFFE_PN0P_``  ``u_solve.mbt_fit_prod0[34]$_DFFE_PP_``
 mbt_mod  ``mbt_mod_valid_pipe[4]$_DFF_PN0_``      ``mbt_mod_pp_low_s15[32]$_DFFE_PN0P_``
 mbt_lim  ``mbt_reg_cfg_nviews[1]``                ``u_hist.pre_sum[28]$_DFFE_PN0P_``
-mbt_chk  ``mbt_reg_cfg_heat_kcool[17]``           ``u_hist.u_decay.part_cross_b_s1[29]$_DFF_PN0_``
+mbt_chk  ``mbt_reg_cfg_heat_kcool[19]``           ``u_hist.u_decay.part_top_s1[31]$_DFF_PN0_``
 mbt_glk  ``mbt_cmd_tready``                       ``mbt_glk_frame_new``
 mbt_reg  ``mbt_paddr[10]``                        ``u_evt.mbt_reg_evt_drops[31]$_DFFE_PN0P_``
 =======  =======================================  ===================================================
@@ -278,11 +280,11 @@ mbt_lim                                mbt_lim            30,336  5,724
          u_hist.u_decay                mbt_lim_decay      6,771   6,771
          u_hist.u_ring                 mbt_ram_sp         140     140
          u_bound                       mbt_lim_bound      10,750  10,750
-mbt_chk                                mbt_chk            32,602  6,711
+mbt_chk                                mbt_chk            32,616  6,711
          u_hist                        mbt_chk_hist       14,729  7,666
          u_hist.u_decay                mbt_chk_decay      6,923   6,923
          u_hist.u_ring                 mbt_ram_sp         140     140
-         u_bound                       mbt_chk_bound      10,499  10,499
+         u_bound                       mbt_chk_bound      10,513  10,513
          u_safe                        mbt_chk_safe       663     663
 mbt_glk                                mbt_glk            17,381  3,170
          u_acktab                      mbt_glk_acktab     11,702  11,702
