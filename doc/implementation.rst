@@ -343,7 +343,7 @@ The following table lists the layouts that were run, each with
 (``mbt_red`` excepted, see below).
 Slack is in picoseconds. Cells include the buffers inserted by the flow
 and exclude filler and tap cells. Peak is the largest resident memory of
-one process of the run, measured with ``/usr/bin/time -v`` around the make
+one process of the run, measured with GNU ``time -v`` around the make
 call.
 
 =============  ======  ======  ===  ========  ========  =======  =======  =======  =======
@@ -385,7 +385,7 @@ and ended at -6.0 ps of hold slack at BC on the output ``mbt_red_metric[6]``
 constraints and not from the RTL, and the table shows it as the unit's
 last result.
 
-The layouts took 1 to 2.2 hours each on a machine shared with other jobs
+The layouts took 1 to 2.3 hours each on a machine shared with other jobs
 (load average 16 to 24 on 8 cores), so the units after ``mbt_log`` and
 ``mbt_ing`` could not be run in the time available (section 7).
 
