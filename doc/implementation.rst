@@ -140,12 +140,16 @@ ideal and the reference pin adds no delay.
 A virtual clock with a fixed source latency was tried first and dropped,
 because one latency cannot follow the corner. With a source latency of
 190 ps to 350 ps, ``mbt_red`` (whose tree is 70 ps deep at BC) received
-11 hold buffers on each output bit and still ended at -6.0 ps of hold slack
-at BC (``make pnr-mbt_red`` with that constraint file). The same routed
-layout, timed again by hand in OpenSTA with the reference pin, met hold at
-BC with 4.2 ps. A virtual clock's network
-latency would not do either, because it is dropped once the flow
+up to 11 hold buffers on an output bit (``mbt_red_metric[6]``) and still
+ended at -6.0 ps of hold slack at BC (``make pnr-mbt_red`` with that
+constraint file). The same routed layout, timed again by hand in OpenSTA
+with the reference pin, met hold at BC with 4.2 ps. A virtual clock's
+network latency would not do either, because it is dropped once the flow
 propagates the clocks.
+
+Note that every port path moves with the reference register. If clock tree
+synthesis leaves that register early or late against the others, the port
+paths are shifted by the same skew.
 
 The same constraints serve ``mbt_top``, whose ports face the logic around
 the block on the same chip-level tree.
