@@ -136,10 +136,11 @@ are cycle counts, taken from simulation or proved.
 | Prediction, ellipses of ratio 1.0, 1.5, 2.0 and 2.5, each centred and at (34, −20) and (−28, 28) mm, 1,200 views, lookahead 8, 64 channels, default build | 95 % within 0.05 on each | 99.2 % to 100 % on each, 99.8 % in all (14,270 of 14,304 views) | `make test`, `top_prediction_default` |
 | Prediction, same phantoms at 16 channels, default build | 95 % within 0.05 on each | 99.3 % to 100 % centred and at ratio 1.0, 73.7 % to 89.7 % off centre at ratio 1.5 to 2.5 (known issue) | `make test`, `top_prediction16_default` |
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
-| Line and branch coverage | 90 % | @COVERAGE@ | `make coverage` |
+| Line and branch coverage | 90 % | 99.7 % of lines, 99.0 % of branches, 108 of 108 cover points | `make coverage` |
 | Fit area | fits a unit layout | 50,532 cells (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter and modulation area | shared where the interval allows | 30,495, 29,298 and 19,275 cells (42,176, 34,871 and 24,206 before) | `make synth-unit` |
-@SYNTH@
+| Setup slack before placement, 333 MHz, slow corner | no negative slack | +208.8 ps for the full design (219,140 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | @LAYOUTROW@ | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -183,7 +184,14 @@ view and error in the test log.
   M09 (reset value of the angle's lookahead step) could not be proved by
   eqy, whose partitions holding the record registers contain both copies of
   the sine tables.
-@LAYOUTKNOWN@
+- Layout is incomplete. @LAYOUTKNOWN2@ The full design (219,140 cells)
+  needs about 66 GB for one layout and the machine has 24 GB, so it is laid
+  out unit by unit, and `mbt_fit` (50,627 cells) in its three parts, whose
+  glue and record FIFOs then have no layout. The full-design synthesis ran
+  before the limb products of the checker's heat bound became named wires,
+  which changes no logic. `make gl-top` builds but has not been run to its
+  end (Verilator was still elaborating the netlist after 57 minutes). See
+  `doc/implementation.rst`.
 - The command-above-cap cause cannot be reached at the top level with legal
   stimulus. It is tested in the checker's unit tests by injected commands and
   in the checker proofs.
