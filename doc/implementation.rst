@@ -343,8 +343,8 @@ then not laid out. The largest measured peak is given in section 5.2.
 -----------
 
 The following table lists the layouts that were run, each with
-``make pnr-<u>`` and ``SYN_CORES=3``, on the constraints of section 3
-(``mbt_red`` excepted, see below).
+``make pnr-<u>`` and ``SYN_CORES=3`` or ``SYN_CORES=2``, on the constraints
+of section 3.
 Slack is in picoseconds. Cells include the buffers inserted by the flow
 and exclude filler and tap cells. Peak is the largest resident memory of
 one process of the run, measured with GNU ``time -v`` around the make
@@ -355,7 +355,7 @@ Unit           Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak G
 =============  ======  ======  ===  ========  ========  =======  =======  =======  =======
 mbt_ing        8,402   yes     0    1,001.3   1,092.8   83.2     3.7      9.5      PASS
 mbt_log        12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4      PASS
-mbt_red        5,629   yes     0    1,341.8   1,543.8   80.6     -6.0     2.6      FAIL
+mbt_red        5,435   yes     0    1,528.5   1,812.9   72.9     5.7      2.3      PASS
 mbt_ang                                                                            not run
 mbt_zrf                                                                            not run
 mbt_fit_sums                                                                       not run
@@ -381,13 +381,11 @@ after global routing, most on paths between its own registers, and it
 took the largest memory of the runs, 9.5 GB for 8,402 cells, because its
 four RAM macros set the size of the floorplan.
 
-``mbt_red`` was not laid out again under the constraints of section 3. Its
-only layout ran with the earlier virtual-clock constraints (section 3.1)
-and ended at -6.0 ps of hold slack at BC on the output ``mbt_red_metric[6]``
-(5,629 cells, routed, no router violation, setup 1,341.8 ps at WC and
-1,543.8 ps at BC, hold 80.6 ps at WC, 2.6 GB peak). That miss came from the
-constraints and not from the RTL, and the table shows it as the unit's
-last result.
+``mbt_red`` was laid out twice. The first layout ran with the earlier
+virtual-clock constraints (section 3.1) and ended at -6.0 ps of hold slack
+at BC on the output ``mbt_red_metric[6]`` (5,629 cells). The second, under
+the constraints of section 3 with ``SYN_CORES=2``, passes, and its figures
+are in the table.
 
 The layouts took 1 to 2.3 hours each on a machine shared with other jobs
 (load average 16 to 24 on 8 cores), so the units after ``mbt_log`` and
