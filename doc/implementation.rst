@@ -356,7 +356,7 @@ Unit           Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak G
 mbt_ing        8,402   yes     0    1,001.3   1,092.8   83.2     3.7      9.5      PASS
 mbt_log        12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4      PASS
 mbt_red        5,435   yes     0    1,528.5   1,812.9   72.9     5.7      2.3      PASS
-mbt_ang                                                                            not run
+mbt_ang        16,424  yes     0    594.3     1,096.1   58.3     -7.4     4.9      FAIL
 mbt_zrf                                                                            not run
 mbt_fit_sums                                                                       not run
 mbt_fit_solve                                                                      not run
@@ -364,7 +364,7 @@ mbt_fit_opp                                                                     
 mbt_mod                                                                            not run
 mbt_lim                                                                            not run
 mbt_chk                                                                            not run
-mbt_glk                                                                            not run
+mbt_glk                                                                            no result
 mbt_reg                                                                            not run
 =============  ======  ======  ===  ========  ========  =======  =======  =======  =======
 
@@ -386,6 +386,22 @@ virtual-clock constraints (section 3.1) and ended at -6.0 ps of hold slack
 at BC on the output ``mbt_red_metric[6]`` (5,629 cells). The second, under
 the constraints of section 3 with ``SYN_CORES=2``, passes, and its figures
 are in the table.
+
+``mbt_ang`` was laid out twice. The first run stopped in clock tree
+synthesis (RSZ-0060, maximum buffer count) after 3,027 hold buffers, with
+hold slack at +1.7 ps and the 10 ps margin not reached. The second run, with
+``HOLD_SLACK_MARGIN=0`` given to ``make pnr-mbt_ang``, routed without a
+router violation and met setup at both corners and hold at WC, but ended at
+-7.4 ps of hold slack at BC after extraction. The table gives the second
+run. Most of the hold buffers sit between registers of the unit's long
+pass-through pipelines (the view number and step stages), where the 60 ps
+uncertainty is applied to hold as well.
+
+``mbt_glk`` stopped in floorplanning on its first run (IFP-0002), because a
+core sized from 40 % utilization is 120 µm square and its readback-history
+RAM macro is 166 µm tall. A second run with ``CORE_UTILIZATION=15`` was
+still in detailed routing when these figures were taken, so it has no
+result. ``config.mk`` has no per-unit utilization yet.
 
 The layouts took 1 to 2.3 hours each on a machine shared with other jobs
 (load average 16 to 24 on 8 cores), so the units after ``mbt_log`` and

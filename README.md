@@ -118,7 +118,11 @@ A test passes when it exits 0 and prints a line starting with PASS. Tests
 listed in `dv/known_issues.txt` are reported separately and do not fail the
 run. Setting `COVERAGE=0` builds the simulators without coverage.
 
-@CITIME@
+`.ci/run` took 27 minutes 23 seconds from a clean clone with an empty HOME
+on two cores (`taskset -c 0,1`, the other jobs of the machine kept off
+those cores), 53 CPU-minutes in all: about 15 minutes of `make test`, 7 of
+`make formal`, 5 of `make mutants` (eqy results reused) and 1 of
+`make coverage`. The limit is 60 minutes on two cores.
 
 ## Measured results
 
@@ -137,10 +141,10 @@ are cycle counts, taken from simulation or proved.
 | Prediction, same phantoms at 16 channels, default build | 95 % within 0.05 on each | 99.3 % to 100 % centred and at ratio 1.0, 73.7 % to 89.7 % off centre at ratio 1.5 to 2.5 (known issue) | `make test`, `top_prediction16_default` |
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Line and branch coverage | 90 % | 99.7 % of lines, 99.0 % of branches, 108 of 108 cover points | `make coverage` |
-| Fit area | fits a unit layout | 50,532 cells (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
-| Checker, limiter and modulation area | shared where the interval allows | 30,495, 29,298 and 19,275 cells (42,176, 34,871 and 24,206 before) | `make synth-unit` |
+| Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
+| Checker, limiter and modulation area | arithmetic shared where the record interval allows | 30,287, 29,298 and 19,275 cells (42,176, 34,871 and 24,206 before) | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner | no negative slack | +208.8 ps for the full design (219,140 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | @LAYOUTROW@ | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 3 of 11 units pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`); `mbt_ang` misses hold at BC by 7.4 ps after two attempts; `mbt_glk` has no result; the others were not run (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -172,7 +176,7 @@ view and error in the test log.
   coefficients and records at least 16 cycles apart. The link proof runs
   with the readback monitor left out, which is proved on its own. No proof
   shows that a frame is eventually sent while the command link holds ready
-  low. The readback cause reaches the safe output in exactly 8 cycles.
+  low. The readback cause meets the 8-cycle bound exactly, with no margin.
 - Statistics: link facts that occur after the partial close of a scan's
   last rotation (a resend or a safe entry of its last frames) are cleared by
   the next enable and appear in no snapshot, only in the event FIFO. The
@@ -184,7 +188,13 @@ view and error in the test log.
   M09 (reset value of the angle's lookahead step) could not be proved by
   eqy, whose partitions holding the record registers contain both copies of
   the sine tables.
-- Layout is incomplete. @LAYOUTKNOWN2@ The full design (219,140 cells)
+- Layout is incomplete. `mbt_ing`, `mbt_log` and `mbt_red` are routed and pass at WC and
+  BC. `mbt_ang` was laid out twice and misses hold at BC by 7.4 ps (best
+  run, with the hold margin at 0). `mbt_glk` did not fit its RAM macro in
+  the first floorplan and its second run had not finished. `mbt_zrf`,
+  `mbt_mod`, `mbt_lim`, `mbt_chk`, `mbt_reg` and the three parts of
+  `mbt_fit` were not laid out, because each layout took 1 to 2.3 hours on
+  the shared machine. The full design (219,140 cells)
   needs about 66 GB for one layout and the machine has 24 GB, so it is laid
   out unit by unit, and `mbt_fit` (50,627 cells) in its three parts, whose
   glue and record FIFOs then have no layout. The full-design synthesis ran
