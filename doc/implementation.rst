@@ -461,11 +461,11 @@ make gl-top      no result, the Verilator build did not complete
 The following checks were not run or did not complete, and no result is
 claimed for them.
 
-* Layouts of ``mbt_ang``, ``mbt_zrf``, ``mbt_fit`` (as ``mbt_fit_sums``,
+* Layouts of ``mbt_zrf``, ``mbt_fit`` (as ``mbt_fit_sums``,
   ``mbt_fit_solve`` and ``mbt_fit_opp``), ``mbt_mod``, ``mbt_lim``,
-  ``mbt_chk``, ``mbt_glk`` and ``mbt_reg``, and a layout of ``mbt_red``
-  under the constraints of section 3. ``make pnr`` as a whole and
-  ``make gl-red`` were therefore not run either. The glue logic of ``mbt_fit`` and its record FIFOs
+  ``mbt_chk`` and ``mbt_reg``, and the second layout of ``mbt_glk``, which
+  did not finish. ``make pnr`` as a whole and ``make gl-red`` were
+  therefore not run either. The glue logic of ``mbt_fit`` and its record FIFOs
   (``u_queue``, ``u_side``) have no layout target.
 * ``mbt_fit`` in one piece. It would need about 15 GB.
 * ``make gl-top``. Verilator had not finished elaborating the netlist of
