@@ -3354,10 +3354,30 @@ module tb_reg;
     m.heat_limit = 32'hFFFF_FFFF;
   endfunction
 
+  // An enable at the heat limit given, after the whole set or only the
+  // shadow set is written. The model must give the reasons first, so a case
+  // that misses them fails even when the design agrees with the model.
+  task automatic cool_case(input string what, input logic [31:0] limit, input bit whole_set,
+                           input logic [15:0] reasons);
+    logic [15:0] exp;
+    bit passed;
+
+    // stimulus
+    m.heat_limit = limit;
+    if (whole_set) load_set();
+    else load_shadow();
+
+    // expectation of the model, then the validation against it
+    exp = model_reasons(1'b0, 1'b0, heat_now());
+    check(exp == reasons, $sformatf("%s: case gives reasons %04h, expected %04h", what, exp,
+                                    reasons));
+    do_enable({"enable, ", what}, passed);
+    if (passed) disable_block();
+  endtask
+
   task automatic test_commit_margin();
     bit passed, err;
     logic [31:0] r, vr_before;
-    logic [15:0] exp;
     int ws;
     int unsigned t_dec;
     longint unsigned heat_top;
@@ -3426,30 +3446,10 @@ module tb_reg;
     heat_low = (64'd255 * 64'hFFF0 * 64'hFFFF) >> 9;
 
     // k_cool of 2^32 - 1 makes cool one below the limit
-    m.heat_limit = 32'(heat_top + 1);
-    load_set();
-    exp = model_reasons(1'b0, 1'b0, heat_now());
-    check(exp == 16'h0, "heat(fb) at cool: case refuses");
-    do_enable("enable, heat(fb) at cool", passed);
-    disable_block();
-
-    m.heat_limit = 32'(heat_top);
-    load_shadow();
-    exp = model_reasons(1'b0, 1'b0, heat_now());
-    check(exp == 16'h0040, "heat(fb) one above cool: case misses its reason");
-    do_enable("enable, heat(fb) one above cool", passed);
-
-    m.heat_limit = 32'(heat_low + 1);
-    load_shadow();
-    exp = model_reasons(1'b0, 1'b0, heat_now());
-    check(exp == 16'h0040, "heat(min) at cool: case misses its reason");
-    do_enable("enable, heat(min) at cool", passed);
-
-    m.heat_limit = 32'(heat_low);
-    load_shadow();
-    exp = model_reasons(1'b0, 1'b0, heat_now());
-    check(exp == 16'h0044, "heat(min) one above cool: case misses its reasons");
-    do_enable("enable, heat(min) one above cool", passed);
+    cool_case("heat(fb) at cool", 32'(heat_top + 1), 1'b1, 16'h0000);
+    cool_case("heat(fb) one above cool", 32'(heat_top), 1'b0, 16'h0040);
+    cool_case("heat(min) at cool", 32'(heat_low + 1), 1'b0, 16'h0040);
+    cool_case("heat(min) one above cool", 32'(heat_low), 1'b0, 16'h0044);
 
     // the same products in commit validations
     m.heat_limit = 32'(heat_top + 1);
