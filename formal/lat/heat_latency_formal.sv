@@ -265,28 +265,20 @@ module heat_latency_formal #(
   // ==========================================================================
   // A record raises both heat ports PATH_LAT + 1 cycles after it entered
   // the limiter, and a second record at the closest spacing does the same.
-  reg       add_seen;
-  reg [6:0] since_add;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      add_seen  <= 1'b0;
-      since_add <= 7'd0;
-    end else if (lim_add) begin
-      add_seen  <= 1'b1;
-      since_add <= 7'd1;
-    end else if (since_add != 7'd127) begin
-      since_add <= since_add + 1'b1;
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n) begin
       cover (lim_add_seen && chk_add_seen && (lim_heat > lim_heat_before) &&
              (chk_heat > chk_heat_before));
-      cover (lim_add && add_seen && since_add == GAP);
     end
   end
+
+  spacing_cover #(
+      .GAP(GAP)
+  ) u_add_spacing (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .pulse(lim_add)
+  );
 
   // ==========================================================================
   // Induction invariants, record spacing

@@ -379,21 +379,6 @@ module unit_latency_formal #(
   // ==========================================================================
   // A record leaves exactly LAT cycles after it arrived, and a second one
   // follows it at the closest spacing the environment allows.
-  reg       out_seen;
-  reg [6:0] since_out;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_seen  <= 1'b0;
-      since_out <= 7'd0;
-    end else if (out_valid) begin
-      out_seen  <= 1'b1;
-      since_out <= 7'd1;
-    end else if (since_out != 7'd127) begin
-      since_out <= since_out + 1'b1;
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n) begin
 `ifdef RECORD_SEQ
@@ -402,9 +387,16 @@ module unit_latency_formal #(
 `else
       cover (out_valid && delay_valid[LAT]);
 `endif
-      cover (out_valid && out_seen && since_out == GAP);
     end
   end
+
+  spacing_cover #(
+      .GAP(GAP)
+  ) u_out_spacing (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .pulse(out_valid)
+  );
 
 `ifdef UNIT_ANG
   // ==========================================================================
