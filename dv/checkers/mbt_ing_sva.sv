@@ -248,7 +248,8 @@ module mbt_ing_sva (
 
   a_close_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    close_token && mbt_reg_cfg_nch >= 11'd16 |-> since_close >= 6'd20 && since_record >= 6'd20);
+    close_token && mbt_reg_cfg_nch >= MBT_NCH_W'(MBT_NCH_MIN) |->
+      since_close >= 6'd20 && since_record >= 6'd20);
 
   // --------------------------------------------------------------------------
   // Coverage
