@@ -62,4 +62,5 @@ opt_clean
 ../../rtl/chk/mbt_chk.v
 ../common/heat_bound_free.sv
 ../common/heat_proof.svh
+../common/spec_history.svh
 chk_formal.sv

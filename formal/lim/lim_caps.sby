@@ -55,4 +55,5 @@ opt_clean
 ../../rtl/lim/mbt_lim.v
 ../common/heat_bound_free.sv
 ../common/heat_proof.svh
+../common/spec_history.svh
 lim_caps_formal.sv

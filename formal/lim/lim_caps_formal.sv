@@ -8,7 +8,7 @@ module lim_caps_formal (
     input wire        in_valid,
     input wire [15:0] in_request,
     input wire        in_cut,
-    input wire [15:0] fin_value,
+    input wire [15:0] fin_ma,
     input wire        safe,
     input wire        hist_clear,
     input wire [15:0] ma_min,
@@ -184,7 +184,7 @@ module lim_caps_formal (
       .mbt_reg_drv_heat_recip (RECIP),
       .mbt_chk_safe           (safe),
       .mbt_chk_fin_valid      (fin_valid),
-      .mbt_chk_fin_ma         (fin_value),
+      .mbt_chk_fin_ma         (fin_ma),
       .mbt_mod_rec_valid      (in_valid),
       .mbt_mod_rec            (in_rec),
       .mbt_lim_rec_valid      (lim_valid),
@@ -199,76 +199,15 @@ module lim_caps_formal (
   // ==========================================================================
   // History of the specification
   // ==========================================================================
-  // recent[0] is the newest final setpoint. A clear fills the window with
-  // min, which counts every slot not written since as min. prefix holds the
-  // sums of the newest k entries for k = 1 to N - 1, so that each step of
-  // the induction is one addition. The solver cannot reassociate a sum of
-  // N - 1 shifted terms.
-  reg  [SLOTS*16-1:0] recent;
-  reg  [15:0] ref_model;
-  reg  [31:0] heat_model;
-  reg  [31:0] heat_before;
-  reg  [31:0] snap_model;
-  reg  [15:0] fsnap_model;
-  wire [31:0] window_sum;
-  integer     j;
-
-  wire [15:0] fin_low = (fin_value < fallback) ? fin_value : fallback;
-  wire [15:0] ref_low = (ref_model < fallback) ? ref_model : fallback;
-  wire [40:0] heat_next = {9'd0, decay(heat_model)} + {1'b0, added(fin_value)};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_model   <= 16'd0;
-      heat_model  <= 32'd0;
-      heat_before <= 32'd0;
-      snap_model  <= 32'd0;
-      fsnap_model <= 16'd0;
-    end else begin
-      if (load) ref_model <= ma_min;
-      else if (fin_valid) ref_model <= safe ? fin_low : fin_value;
-      else if (safe) ref_model <= ref_low;
-
-      if (second_cycle) begin
-        heat_model  <= heat_init;
-        heat_before <= heat_init;
-        snap_model  <= heat_init;
-        fsnap_model <= 16'd0;
-      end else if (fin_valid) begin
-        heat_model  <= (|heat_next[40:32]) ? 32'hFFFF_FFFF : heat_next[31:0];
-        heat_before <= heat_model;
-        snap_model  <= decay(decay(heat_model));
-        fsnap_model <= fin_value;
-      end
-    end
-  end
-
-  reg [SLOTS*32-1:0] prefix;
-  integer            k;
-  integer            n;
-
-  assign window_sum = prefix[(SLOTS-1)*32+:32];
-
-  always @(posedge clk) begin
-    if (load) begin
-      recent <= {SLOTS{ma_min}};
-      for (k = 1; k <= SLOTS; k = k + 1) prefix[(k-1)*32+:32] <= {16'd0, ma_min} * k;
-    end else if (fin_valid) begin
-      recent <= {recent[(SLOTS-1)*16-1:0], fin_value};
-      prefix[31:0] <= {16'd0, fin_value};
-      for (k = 2; k <= SLOTS; k = k + 1) begin
-        prefix[(k-1)*32+:32] <= prefix[(k-2)*32+:32] + {16'd0, fin_value};
-      end
-    end
-  end
+  `include "spec_history.svh"
 
   // The checker proof establishes these for every final setpoint
   always @(*) begin
     if (fin_valid) begin
-      assume (fin_value >= ma_min);
-      assume ({17'd0, fin_value} + {1'b0, window_sum} <= {1'b0, budget});
+      assume (fin_ma >= ma_min);
+      assume ({17'd0, fin_ma} + {1'b0, window_sum} <= {1'b0, budget});
 `ifdef HEAT_PROOF
-      assume ({8'd0, decay(heat_model)} + added(fin_value) <= {8'd0, heat_limit});
+      assume ({8'd0, decay(heat_model)} + added(fin_ma) <= {8'd0, heat_limit});
 `endif
     end
   end
