@@ -16,7 +16,7 @@ cover: depth 38
 smtbmc yices
 
 [script]
-read_slang --top heat_latency_formal -G GAP=16 -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v spacing_cover.sv heat_latency_formal.sv
+read_slang --top heat_latency_formal -G GAP=16 -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v spacing_cover.sv record_spacing.sv heat_latency_formal.sv
 hierarchy -top heat_latency_formal
 setundef -undriven -anyseq
 prep -top heat_latency_formal
@@ -40,4 +40,5 @@ opt -full
 ../../rtl/chk/mbt_chk.v
 ram_sp_free.sv
 ../common/spacing_cover.sv
+../common/record_spacing.sv
 heat_latency_formal.sv

@@ -38,7 +38,6 @@ module heat_latency_formal #(
 
   reg                first_cycle = 1'b1;
   wire               rst_n = !first_cycle;
-  reg  [        5:0] since_in;
   reg  [ PATH_LAT:1] delay_valid;
   reg  [       31:0] kcool_seen;
   wire               in_flight = in_valid || (|delay_valid);
@@ -49,22 +48,29 @@ module heat_latency_formal #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_in    <= GAP[5:0];
       delay_valid <= {PATH_LAT{1'b0}};
       kcool_seen  <= 32'd0;
     end else begin
-      kcool_seen <= kcool;
-      if (in_valid) since_in <= 6'd1;
-      else if (since_in < GAP) since_in <= since_in + 1'b1;
+      kcool_seen  <= kcool;
       delay_valid <= {delay_valid[PATH_LAT-1:1], in_valid};
     end
   end
 
   always @(*) begin
-    if (in_valid) assume (since_in >= GAP);
     if (in_flight) assume (!heat_init);
     if (rst_n && in_flight) assume (kcool == kcool_seen);
   end
+
+  record_spacing #(
+      .GAP       (GAP),
+      .DEPTH     (PATH_LAT),
+      .INVARIANTS(1)
+  ) u_spacing (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .delay_valid(delay_valid)
+  );
 
   // ==========================================================================
   // Limiter and checker
@@ -279,31 +285,5 @@ module heat_latency_formal #(
       .rst_n(rst_n),
       .pulse(lim_add)
   );
-
-  // ==========================================================================
-  // Induction invariants, record spacing
-  // ==========================================================================
-  integer k;
-  integer m;
-  integer newest;
-
-  always @(*) begin
-    newest = 0;
-    for (k = PATH_LAT; k >= 1; k = k - 1) begin
-      if (delay_valid[k]) newest = k;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      assert (since_in <= GAP);
-      if (newest != 0) assert (since_in == ((newest < GAP) ? newest : GAP));
-      for (k = 1; k <= PATH_LAT; k = k + 1) begin
-        for (m = k + 1; m <= PATH_LAT; m = m + 1) begin
-          if (delay_valid[k] && delay_valid[m]) assert (m - k >= GAP);
-        end
-      end
-    end
-  end
 
 endmodule

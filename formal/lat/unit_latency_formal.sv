@@ -29,27 +29,29 @@ module unit_latency_formal #(
   input wire [MBT_REC_W-1:0] in_rec;
   input wire [FREE_W-1:0] free;
 
-  reg       first_cycle = 1'b1;
-  wire      rst_n = !first_cycle;
-  reg [5:0] since_in;
+  reg         first_cycle = 1'b1;
+  wire        rst_n = !first_cycle;
+  reg [LAT:1] delay_valid;
 
   always @(posedge clk) begin
     first_cycle <= 1'b0;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_in <= GAP[5:0];
-    end else if (in_valid) begin
-      since_in <= 6'd1;
-    end else if (since_in < GAP) begin
-      since_in <= since_in + 1'b1;
-    end
-  end
-
-  always @(*) begin
-    if (in_valid) assume (since_in >= GAP);
-  end
+  // The spacing invariants are needed only where records wait in a queue
+  record_spacing #(
+      .GAP       (GAP),
+      .DEPTH     (LAT),
+`ifdef REC_FIFO
+      .INVARIANTS(1)
+`else
+      .INVARIANTS(0)
+`endif
+  ) u_spacing (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .delay_valid(delay_valid)
+  );
 
   // ==========================================================================
   // Unit
@@ -59,7 +61,6 @@ module unit_latency_formal #(
   // outside the cone of the output valid survives optimization, and a free
   // value can only add behaviour, so a latency proved here holds for every
   // stored value and every operand.
-  reg  [         LAT:1] delay_valid;
   reg  [MBT_KIND_W-1:0] delay_kind  [1:LAT];
   reg  [ MBT_SEQ_W-1:0] delay_seq   [1:LAT];
   wire                  out_valid;
@@ -442,7 +443,6 @@ module unit_latency_formal #(
   reg [MBT_SEQ_W-1:0] first_seq;
   reg [MBT_SEQ_W-1:0] second_seq;
   reg [3:0] found;
-  integer newest;
 
   always @(*) begin
     in_queue   = 4'd0;
@@ -457,23 +457,10 @@ module unit_latency_formal #(
       end
     end
     in_queue = found;
-    newest   = 0;
-    for (k = LAT; k >= 1; k = k - 1) begin
-      if (delay_valid[k]) newest = k;
-    end
   end
-
-  integer m;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (newest != 0) assert (since_in == ((newest < GAP) ? newest : GAP));
-      for (k = 1; k <= LAT; k = k + 1) begin
-        for (m = k + 1; m <= LAT; m = m + 1) begin
-          if (delay_valid[k] && delay_valid[m]) assert (m - k >= GAP);
-        end
-      end
-      assert (since_in <= GAP);
       assert (`REC_FIFO.fill == in_queue);
       assert (`REC_FIFO.wr_ptr == ((`REC_FIFO.rd_ptr + in_queue >= QUEUE_DEPTH) ?
                                    `REC_FIFO.rd_ptr + in_queue - QUEUE_DEPTH :
