@@ -404,6 +404,22 @@ provides it as follows.
 * One reset at the start. ``mbt_top`` releases every unit from the one
   synchronized reset.
 
+The spacing of 20 cycles from a record to the next CLOSE token is reached
+in simulation by ``ing_small`` and ``ing_spacing`` (CP-ING-5). The spacing
+of 20 cycles between two CLOSE tokens is not reached, and cannot be while
+NCH and NRG are held. A CLOSE token comes at the trailer beat, in the cycle
+of a timeout after at least 21 beats, or in the cycle after a TLAST that
+cuts an accepted view short. Two CLOSE tokens are therefore 20 cycles apart
+only when a view cut short by TLAST is followed at once by a view of 16
+samples, and a view of at least 21 beats can be cut short only when
+NCH x NRG exceeds 16. The ingest proof holds NCH and NRG only while a
+packet is in progress, so it admits that case. The register unit changes
+them only when the block has drained, and a change in the cycle after the
+cut view also moves its last sample, still in flight, outside the geometry
+(``a_smp_position``). In ``mbt_top`` two CLOSE tokens are at least 21
+cycles apart, which ``ing_small`` and ``ing_spacing`` reach (CP-ING-6), and
+the bound of 20 used above holds with one cycle to spare.
+
 The nets between the units in ``mbt_top`` were read and carry no register
 stage, and the sum above was composed by hand. Neither is checked by a
 proof of ``mbt_top``, which would be too large. A register stage added
@@ -1143,20 +1159,23 @@ is counted by the cover property named in the second column, as
 
 Ingest, log and reduce:
 
-========  ================================  ==================================================
-Point     Cover property                    Event
-========  ================================  ==================================================
-CP-ING-1  ``mbt_ing_sva.c_crc_fail``        CRC failure event
-CP-ING-2  ``mbt_ing_sva.c_frame_err``       framing error event
-CP-ING-3  ``mbt_ing_sva.c_runt``            runt event
-CP-ING-4  ``mbt_ing_sva.c_disabled_view``   candidate still in progress after a disable
-CP-LOG-1  ``mbt_log_sva.c_i0_then_sample``  SAMPLE right after its I0 uses the new L0
-CP-LOG-2  ``mbt_log_sva.c_saturated``       line integral saturated at 65,535
-CP-LOG-3  ``mbt_log_sva.c_clamped``         sample brighter than I0 clamped to 0
-CP-RED-1  ``mbt_red_sva.c_window_full``     full 9-channel window
-CP-RED-2  ``mbt_red_sva.c_close_then_i0``   I0 in the cycle after a CLOSE
-CP-RED-3  ``mbt_red_sva.c_metric_max``      largest metric
-========  ================================  ==================================================
+========  ======================================  ==================================================
+Point     Cover property                          Event
+========  ======================================  ==================================================
+CP-ING-1  ``mbt_ing_sva.c_crc_fail``              CRC failure event
+CP-ING-2  ``mbt_ing_sva.c_frame_err``             framing error event
+CP-ING-3  ``mbt_ing_sva.c_runt``                  runt event
+CP-ING-4  ``mbt_ing_sva.c_disabled_view``         candidate still in progress after a disable
+CP-ING-5  ``mbt_ing_sva.c_close_after_record``    CLOSE token 20 cycles after the previous record
+CP-ING-6  ``mbt_ing_sva.c_close_after_close``     CLOSE token 21 cycles after the previous CLOSE
+                                                  token
+CP-LOG-1  ``mbt_log_sva.c_i0_then_sample``        SAMPLE right after its I0 uses the new L0
+CP-LOG-2  ``mbt_log_sva.c_saturated``             line integral saturated at 65,535
+CP-LOG-3  ``mbt_log_sva.c_clamped``               sample brighter than I0 clamped to 0
+CP-RED-1  ``mbt_red_sva.c_window_full``           full 9-channel window
+CP-RED-2  ``mbt_red_sva.c_close_then_i0``         I0 in the cycle after a CLOSE
+CP-RED-3  ``mbt_red_sva.c_metric_max``            largest metric
+========  ======================================  ==================================================
 
 Angle, fit and modulation:
 

@@ -221,6 +221,12 @@ module mbt_ing_sva (
   bit [5:0] since_record;
   bit [5:0] since_close;
 
+  // A record comes in the cycle after the last beat, so the next CLOSE can
+  // follow it by one cycle less than a shortest packet. So can a CLOSE cut
+  // short by TLAST, which takes the slot after its beat, but only when
+  // NCH x NRG changes between the two packets.
+  localparam [5:0] CLOSE_GAP = 6'(MBT_MIN_BEATS - 1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_ahead  <= 1'b0;
@@ -249,7 +255,7 @@ module mbt_ing_sva (
   a_close_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     close_token && mbt_reg_cfg_nch >= MBT_NCH_W'(MBT_NCH_MIN) |->
-      since_close >= 6'd20 && since_record >= 6'd20);
+      since_close >= CLOSE_GAP && since_record >= CLOSE_GAP);
 
   // --------------------------------------------------------------------------
   // Coverage
@@ -262,6 +268,13 @@ module mbt_ing_sva (
   cover property (@(posedge clk) mbt_ing_evt_valid && mbt_ing_evt_code == MBT_EVT_RUNT);
   c_disabled_view :
   cover property (@(posedge clk) mbt_ing_busy && !mbt_reg_enable);
+  c_close_after_record :
+  cover property (@(posedge clk) close_token && since_record == CLOSE_GAP);
+
+  // The register unit changes NCH and NRG only when the block has drained,
+  // so two CLOSE tokens are then at least one shortest packet apart
+  c_close_after_close :
+  cover property (@(posedge clk) close_token && since_close == 6'(MBT_MIN_BEATS));
 
 endmodule
 

@@ -6,6 +6,7 @@
 and compares its log with the reference model line by line."""
 
 import argparse
+import bisect
 import pathlib
 import random
 import subprocess
@@ -17,6 +18,7 @@ import ing_model  # noqa: E402
 from ing_model import Inputs  # noqa: E402
 
 TAIL = 40
+MIN_BEATS = ing_model.MIN_BEATS
 
 
 # ----------------------------------------------------------------------------
@@ -336,6 +338,28 @@ def case_wrap(s):
     s.idle(TAIL)
 
 
+def case_spacing(s):
+    """Closes at their tightest spacing with the geometry held. Back-to-back
+    21-beat views at 16 x 1 close 20 cycles after the previous record and 21
+    after the previous CLOSE. After the stream has drained, back-to-back
+    views at 16 x 2 cut by TLAST on their 21st beat close in the cycle after
+    it, again 21 cycles apart."""
+    rng = s.rng
+    s.reset()
+    s.nrg = 2
+    s.write_table(random_table(rng, s.nch, s.nrg, 0.1))
+    s.en = 1
+    s.nrg = 1
+    for v in range(16):
+        s.send(view_words(rng, s.nch, s.nrg, v))
+    s.idle(TAIL)
+    s.nrg = 2
+    for v in range(16):
+        s.send(view_words(rng, s.nch, s.nrg, 100 + v), tlast_at=MIN_BEATS - 1)
+    s.send(view_words(rng, s.nch, s.nrg, 200))
+    s.idle(TAIL)
+
+
 CASES = {
     "crc": (16, 2, case_crc),
     "full": (1024, 8, case_full),
@@ -346,12 +370,30 @@ CASES = {
     "reset": (16, 2, case_reset),
     "table": (64, 8, case_table),
     "wrap": (16, 1, case_wrap),
+    "spacing": (16, 1, case_spacing),
 }
+
+# Cases that must reach the tightest close spacings with NCH and NRG held, in
+# cycles: CLOSE after CLOSE, and CLOSE after the previous record
+TIGHT_CLOSE = {"small": (21, 20), "spacing": (21, 20)}
 
 
 # ----------------------------------------------------------------------------
 # Run and compare
 # ----------------------------------------------------------------------------
+def close_spacing(lines):
+    """Smallest distance of a CLOSE token to the CLOSE token and to the record
+    before it, in cycles. CLOSE is on the stream TOK_LAT cycles after its
+    token."""
+    closes = sorted(int(l.split()[1]) - ing_model.TOK_LAT for l in lines
+                    if l.startswith("S ") and int(l.split()[2]) == ing_model.KIND_CLOSE)
+    records = sorted(int(l.split()[1]) for l in lines if l.startswith("R "))
+    after_close = min((b - a for a, b in zip(closes, closes[1:])), default=None)
+    after_record = min((c - records[bisect.bisect_left(records, c) - 1] for c in closes
+                        if bisect.bisect_left(records, c) > 0), default=None)
+    return after_close, after_record
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--case", required=True, choices=sorted(CASES))
@@ -384,6 +426,13 @@ def main():
 
     actual = out_path.read_text().splitlines()
     errors = ing_model.compare(expected, actual)
+    if args.case in TIGHT_CLOSE:
+        wanted = TIGHT_CLOSE[args.case]
+        reached = close_spacing(expected)
+        if reached != wanted:
+            errors.append("stimulus reaches close spacings %s, not %s" % (reached, wanted))
+        print("close spacing in the log: %s cycles after a CLOSE, %s after a record" %
+              close_spacing(actual))
     for e in errors:
         print("FAIL %s: %s" % (args.case, e))
     if errors:

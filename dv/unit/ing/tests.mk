@@ -8,7 +8,7 @@ ING_RTL   := rtl/common/mbt_ram_sp.v rtl/common/mbt_crc32_step.v $(shell cat rtl
 ING_SVA   := dv/checkers/mbt_ing_sva.sv
 ING_TB    := $(ING_BUILD)/obj_ing/Vtb_ing
 ING_CRCTB := $(ING_BUILD)/obj_crc/Vtb_crc
-ING_CASES := crc full small bubbles framing badch reset table wrap
+ING_CASES := crc full small bubbles framing badch reset table wrap spacing
 
 TESTS += ing_crc_step $(addprefix ing_,$(ING_CASES))
 
