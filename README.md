@@ -213,9 +213,13 @@ view and error in the test log.
   part of the check is covered by simulation (`reg_commit_heat`,
   `reg_commit_margin`, `top_commit_heat*`) and the bound assertion
   `a_heat_records`. Cooling is left out of the margin, so a commit that
-  lowers the limit needs 3 · heat(max) of headroom below it. The tightest
-  spacing of ingest's view closes that the composition uses (20 cycles) is
-  proved but not reached by the ingest tests.
+  lowers the limit needs 3 · heat(max) of headroom below it. The
+  composition uses a spacing of 20 cycles between ingest's view closes.
+  From a record to the next close it is reached in simulation (`ing_small`,
+  `ing_spacing`, cover point CP-ING-5). Between two closes it is not
+  reached, because it needs NCH × NRG to change between two packets, which
+  the register unit allows only after a drain; 21 cycles are reached
+  (CP-ING-6, `doc/testplan.rst` 3.2).
 - Cooling while disabled is conservative in two cases: a smaller
   `VIEW_PERIOD` written while disabled below the running count delays the
   next step by up to 2^24 cycles, and `HEAT_KCOOL` written more often than
