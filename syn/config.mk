@@ -3,10 +3,12 @@
 # ============================================================================
 # One configuration serves the full design and every unit. MBT_TOP selects
 # the top module and defaults to mbt_top. MBT_PARTIAL lets a unit build
-# while the file lists of other units are still missing.
+# while the file lists of other units are still missing. MBT_PARAMS sets
+# parameters of the top module as NAME=VALUE pairs.
 
 MBT_TOP     ?= mbt_top
 MBT_PARTIAL ?=
+MBT_PARAMS  ?=
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(MBT_TOP)
@@ -24,6 +26,10 @@ export VERILOG_FILES := $(shell $(MBT_SYN_DIR)/filelist.py \
 export VERILOG_INCLUDE_DIRS = $(MBT_ROOT)/rtl/include
 export VERILOG_DEFINES      = -DMBT_ASAP7_MACROS
 export SDC_FILE             = $(MBT_SYN_DIR)/constraints.sdc
+
+ifneq ($(MBT_PARAMS),)
+export VERILOG_TOP_PARAMS = $(subst =, ,$(MBT_PARAMS))
+endif
 
 # ----------------------------------------------------------------------------
 # Synthesis

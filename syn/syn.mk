@@ -16,41 +16,90 @@ PNR_UNITS   ?= $(filter-out mbt_fit,$(SYN_UNITS)) $(SYN_PARTS)
 
 export TMPDIR := /tmp
 
-# Flow call for one top: $(1) top module, then extra make arguments
+# ----------------------------------------------------------------------------
+# Build variant
+# ----------------------------------------------------------------------------
+# make synth, gl-reset and gl-top take the default build, or with
+# BUILD_VARIANT=minimum the minimum build of make lint and make test, whose
+# results go to folders ending in _minimum. Units and layouts are of the
+# default build only.
+BUILD_VARIANT ?= default
+
+ifeq ($(filter default minimum,$(BUILD_VARIANT)),)
+$(error BUILD_VARIANT must be default or minimum)
+endif
+
+ifeq ($(BUILD_VARIANT),minimum)
+SYN_VARIANT := _minimum
+SYN_PARAMS  := $(MIN_PARAMS)
+endif
+
+SYN_TOP_RUN := mbt_top$(SYN_VARIANT)
+SYN_SYNTH   := make synth$(if $(SYN_VARIANT), BUILD_VARIANT=$(BUILD_VARIANT))
+
+default_only = @test "$(BUILD_VARIANT)" = default \
+                 || { echo "FAIL $(1): BUILD_VARIANT=$(BUILD_VARIANT) is for mbt_top only"; exit 1; }
+
+# Flow call for one top: $(1) top module, $(2) run folder, then extra make
+# arguments
 syn_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
              DESIGN_CONFIG=$(SYN_CONFIG) \
-             WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) \
+             WORK_HOME=$(abspath $(SYN_BUILD)/$(2)) \
              MBT_TOP=$(1) NUM_CORES=$(SYN_CORES)
 
 # ----------------------------------------------------------------------------
 # Synthesis and slow-corner timing before placement
 # ----------------------------------------------------------------------------
-# $(1) top module, $(2) set to allow units that have not landed yet
+# $(1) top module, $(2) set to allow units that have not landed yet, $(3)
+# run folder, $(4) parameters of the top module
 define syn_run
-	@test -n "$(FLOW_HOME)" || { echo "FAIL synth $(1): FLOW_HOME is not set"; exit 1; }
-	rm -rf $(SYN_BUILD)/$(1)
-	mkdir -p $(SYN_BUILD)/$(1)
-	$(call syn_flow,$(1)) MBT_PARTIAL=$(2) synth \
-	  > $(SYN_BUILD)/$(1)/synth.log 2>&1 \
-	  || { tail -30 $(SYN_BUILD)/$(1)/synth.log; echo "FAIL synth $(1): synthesis failed"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "FAIL synth $(3): FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SYN_BUILD)/$(3)
+	mkdir -p $(SYN_BUILD)/$(3)
+	$(call syn_flow,$(1),$(3)) MBT_PARTIAL=$(2)$(if $(4), MBT_PARAMS="$(4)") synth \
+	  > $(SYN_BUILD)/$(3)/synth.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/$(3)/synth.log; echo "FAIL synth $(3): synthesis failed"; exit 1; }
 	$(PYTHON) syn/check_memories.py \
-	  $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/mem.json
-	$(call syn_flow,$(1)) MBT_PARTIAL=$(2) run \
+	  $(SYN_BUILD)/$(3)/results/asap7/$(1)/base/mem.json
+	$(call syn_flow,$(1),$(3)) MBT_PARTIAL=$(2) run \
 	  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta \
-	  MBT_STA_DIR=$(abspath $(SYN_BUILD)/$(1)/sta) CORNERS= \
-	  > $(SYN_BUILD)/$(1)/sta.log 2>&1 \
-	  || { tail -30 $(SYN_BUILD)/$(1)/sta.log; echo "FAIL synth $(1): timing run failed"; exit 1; }
-	@bash syn/check_timing.sh $(1) $(SYN_BUILD)/$(1)/sta
+	  MBT_STA_DIR=$(abspath $(SYN_BUILD)/$(3)/sta) CORNERS= \
+	  > $(SYN_BUILD)/$(3)/sta.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/$(3)/sta.log; echo "FAIL synth $(3): timing run failed"; exit 1; }
+	@bash syn/check_timing.sh $(3) $(SYN_BUILD)/$(3)/sta
+endef
+
+# ----------------------------------------------------------------------------
+# Build parameters in the netlist
+# ----------------------------------------------------------------------------
+# Each build parameter leaves out one generate block, and the flops of a
+# block keep its name in the flat netlist. The default build must contain
+# every block and the minimum build none. $(1) run folder
+SYN_FEATURE_BLOCKS := g_window g_zref g_opposite g_horner g_rbmon
+
+define syn_features
+	@for block in $(SYN_FEATURE_BLOCKS); do \
+	  printf '%-11s %s\n' $$block \
+	    "$$(grep -c -F ".$$block." $(SYN_BUILD)/$(1)/results/asap7/mbt_top/base/1_2_yosys.v)"; \
+	done > $(SYN_BUILD)/$(1)/features.txt
+	@cat $(SYN_BUILD)/$(1)/features.txt
+	@while read block cells; do \
+	  if [ "$(BUILD_VARIANT)" = minimum ]; then test "$$cells" = 0; else test "$$cells" -gt 0; fi \
+	    || { echo "FAIL synth $(1): $$block has '$$cells' named cells in the $(BUILD_VARIANT) build"; exit 1; }; \
+	done < $(SYN_BUILD)/$(1)/features.txt
+	@echo "PASS synth $(1): generate blocks of the build parameters as in the $(BUILD_VARIANT) build"
 endef
 
 .PHONY: synth synth-unit pnr gl-reset gl-red gl-top
 
 synth:
-	$(call syn_run,mbt_top,)
+	$(call syn_run,mbt_top,,$(SYN_TOP_RUN),$(SYN_PARAMS))
+	$(call syn_features,$(SYN_TOP_RUN))
 
 synth-unit:
+	$(call default_only,synth-unit)
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL synth-unit: UNIT must be one of $(SYN_UNITS)"; exit 1; }
-	$(call syn_run,$(UNIT),1)
+	$(call syn_run,$(UNIT),1,$(UNIT),)
 	$(call syn_hier,$(UNIT),1)
 
 # ----------------------------------------------------------------------------
@@ -83,6 +132,7 @@ endef
 pnr: gl-reset $(addprefix pnr-,$(PNR_UNITS)) $(if $(filter mbt_red,$(PNR_UNITS)),gl-red)
 
 pnr-%:
+	$(call default_only,pnr $*)
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr $*: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(filter $*,$(SYN_UNITS) $(SYN_PARTS))" || { echo "FAIL pnr $*: not one of $(SYN_UNITS) $(SYN_PARTS)"; exit 1; }
 	rm -rf $(SYN_BUILD)/pnr_$*
@@ -105,27 +155,30 @@ pnr-%:
 # ----------------------------------------------------------------------------
 # The netlist of make synth, and the routed netlist of mbt_red, are
 # simulated from X in Icarus with the PDK's cell models and the project's
-# own model of the RAM macro.
+# own model of the RAM macro. The netlist of the minimum build is checked in
+# its own folder.
 IVERILOG    ?= iverilog
 VVP         ?= vvp
-GL_NETLIST  ?= $(SYN_BUILD)/mbt_top/results/asap7/mbt_top/base/1_2_yosys.v
+GL_NETLIST  ?= $(SYN_BUILD)/$(SYN_TOP_RUN)/results/asap7/mbt_top/base/1_2_yosys.v
 GL_RED      ?= $(SYN_BUILD)/pnr_mbt_red/results/asap7/mbt_red/base/6_final.v
 GL_MODELS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v) \
                syn/gl/fakeram7_2048x39.v
+GL_DIR       = $(SYN_BUILD)/gl$(SYN_VARIANT)
 
 gl-reset:
-	@test -s $(GL_NETLIST) || { echo "FAIL gl reset: $(GL_NETLIST) missing, run make synth first"; exit 1; }
-	mkdir -p $(SYN_BUILD)/gl
-	$(IVERILOG) -g2005 -o $(SYN_BUILD)/gl/mbt_top_gl.vvp -s mbt_top_gl_tb \
+	@test -s $(GL_NETLIST) || { echo "FAIL gl reset: $(GL_NETLIST) missing, run $(SYN_SYNTH) first"; exit 1; }
+	mkdir -p $(GL_DIR)
+	$(IVERILOG) -g2005 -o $(GL_DIR)/mbt_top_gl.vvp -s mbt_top_gl_tb \
 	  syn/gl/mbt_top_gl_tb.v $(GL_NETLIST) $(GL_MODELS) \
-	  > $(SYN_BUILD)/gl/compile.log 2>&1 \
-	  || { tail -20 $(SYN_BUILD)/gl/compile.log; echo "FAIL gl reset: compile failed"; exit 1; }
-	$(VVP) -n $(SYN_BUILD)/gl/mbt_top_gl.vvp > $(SYN_BUILD)/gl/sim.log 2>&1 \
-	  || { tail -20 $(SYN_BUILD)/gl/sim.log; echo "FAIL gl reset: simulation failed"; exit 1; }
-	@grep '^ERROR\|^PASS\|^FAIL' $(SYN_BUILD)/gl/sim.log
-	@grep -q '^PASS gl reset' $(SYN_BUILD)/gl/sim.log
+	  > $(GL_DIR)/compile.log 2>&1 \
+	  || { tail -20 $(GL_DIR)/compile.log; echo "FAIL gl reset: compile failed"; exit 1; }
+	$(VVP) -n $(GL_DIR)/mbt_top_gl.vvp > $(GL_DIR)/sim.log 2>&1 \
+	  || { tail -20 $(GL_DIR)/sim.log; echo "FAIL gl reset: simulation failed"; exit 1; }
+	@grep '^ERROR\|^PASS\|^FAIL' $(GL_DIR)/sim.log
+	@grep -q '^PASS gl reset' $(GL_DIR)/sim.log
 
 gl-red:
+	$(call default_only,gl-red)
 	@test -s $(GL_RED) || { echo "FAIL gl reset mbt_red: $(GL_RED) missing, run make pnr-mbt_red first"; exit 1; }
 	mkdir -p $(SYN_BUILD)/gl
 	$(IVERILOG) -g2005 -o $(SYN_BUILD)/gl/mbt_red_gl.vvp -s mbt_red_gl_tb \
@@ -147,13 +200,16 @@ gl-red:
 # each cell by its function from the PDK's Liberty files and flattens the
 # result before Verilator reads it. The RAM macros stay instances of the
 # project's model. Liberty functions carry no delays, so the test checks
-# function and reset, not timing. The netlist is the default build and has
-# no parameters, so the testbench's parameter overrides, all at their
-# defaults, are dropped (PINNOTFOUND). The bound checkers are left out
+# function and reset, not timing. The netlist has no parameters. The
+# testbench takes those of the build under test, and its overrides on
+# mbt_top are dropped (PINNOTFOUND). The bound checkers are left out
 # because the netlist has no module to bind them to. Outside CI only.
 GL_TOP_CASE    ?= short
 GL_TOP_TIMEOUT ?= 14400
-GL_TOP_DIR      = $(SYN_BUILD)/gl_top
+GL_TOP_NAME     = gl_top$(SYN_VARIANT)
+GL_TOP_LABEL    = gl top$(if $(SYN_VARIANT), $(BUILD_VARIANT))
+GL_TOP_DIR      = $(SYN_BUILD)/$(GL_TOP_NAME)
+GL_TOP_PARAMS   = $(if $(SYN_VARIANT),$(VL_MIN))
 GL_TOP_FLAT     = $(GL_TOP_DIR)/mbt_top_flat.v
 GL_LIB_DIR      = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GL_LIBERTY      = $(addprefix $(GL_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -183,7 +239,8 @@ GL_TOP_OPT      = OPT_FAST=-O0
 GL_TOP_SIM      = $(GL_TOP_DIR)/obj/Vtb_top
 
 # Every failure leaves a result too, $(1) being the reason
-gl_top_fail = { echo "FAIL gl top: $(1)" | tee $(RESULTS)/gl_top.log; echo 1 > $(RESULTS)/gl_top.rc; exit 1; }
+gl_top_fail = { echo "FAIL $(GL_TOP_LABEL): $(1)" | tee $(RESULTS)/$(GL_TOP_NAME).log; \
+                echo 1 > $(RESULTS)/$(GL_TOP_NAME).rc; exit 1; }
 
 # The simulator is kept while the netlist is unchanged, so another case
 # (GL_TOP_CASE) runs without a new build.
@@ -195,7 +252,7 @@ $(GL_TOP_SIM): $(GL_NETLIST) $(TOP_TB) syn/gl/fakeram7_2048x39.v
 	$(YOSYS) -q -l $(GL_TOP_DIR)/flatten.log -p '$(GL_FLATTEN)' > /dev/null 2>&1 \
 	  || { tail -20 $(GL_TOP_DIR)/flatten.log; $(call gl_top_fail,flattening the netlist failed); }
 	$(VERILATOR) --cc --exe --main --timing --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Irtl/include --output-groups 2 \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Irtl/include --output-groups 2 $(GL_TOP_PARAMS) \
 	  $(GL_TOP_FLAT) syn/gl/fakeram7_2048x39.v $(TOP_TB) --top-module tb_top \
 	  -Mdir $(GL_TOP_DIR)/obj > $(GL_TOP_DIR)/build.log 2>&1 \
 	  || { tail -30 $(GL_TOP_DIR)/build.log; $(call gl_top_fail,Verilator failed); }
@@ -204,16 +261,16 @@ $(GL_TOP_SIM): $(GL_NETLIST) $(TOP_TB) syn/gl/fakeram7_2048x39.v
 	  || { tail -30 $(GL_TOP_DIR)/build.log; $(call gl_top_fail,C++ build failed); }
 
 gl-top:
-	rm -rf $(GL_TOP_DIR)/run $(RESULTS)/gl_top.log $(RESULTS)/gl_top.rc
+	rm -rf $(GL_TOP_DIR)/run $(RESULTS)/$(GL_TOP_NAME).log $(RESULTS)/$(GL_TOP_NAME).rc
 	mkdir -p $(GL_TOP_DIR)/run $(RESULTS)
-	@test -s $(GL_NETLIST) || $(call gl_top_fail,$(GL_NETLIST) missing (run make synth first))
+	@test -s $(GL_NETLIST) || $(call gl_top_fail,$(GL_NETLIST) missing (run $(SYN_SYNTH) first))
 	@$(MAKE) --no-print-directory $(GL_TOP_SIM)
-	@$(RUN_TEST) gl_top $(RESULTS) $(GL_TOP_TIMEOUT) /bin/sh -c \
-	    '$(PYTHON) dv/model/cases.py $(GL_TOP_CASE) default $(GL_TOP_DIR)/run && { \
+	@$(RUN_TEST) $(GL_TOP_NAME) $(RESULTS) $(GL_TOP_TIMEOUT) /bin/sh -c \
+	    '$(PYTHON) dv/model/cases.py $(GL_TOP_CASE) $(BUILD_VARIANT) $(GL_TOP_DIR)/run && { \
 	     $(GL_TOP_SIM) +case=$(GL_TOP_DIR)/run +verilator+rand+reset+2; sim=$$?; \
 	     $(PYTHON) dv/model/check.py $(GL_TOP_DIR)/run; frames=$$?; \
 	     test $$sim -eq 0 -a $$frames -eq 0; }'
-	@tail -5 $(RESULTS)/gl_top.log
-	@test "$$(cat $(RESULTS)/gl_top.rc)" = 0 \
-	  || { echo "FAIL gl top: case $(GL_TOP_CASE), see $(RESULTS)/gl_top.log"; exit 1; }
-	@echo "PASS gl top: case $(GL_TOP_CASE) on the synthesized netlist"
+	@tail -5 $(RESULTS)/$(GL_TOP_NAME).log
+	@test "$$(cat $(RESULTS)/$(GL_TOP_NAME).rc)" = 0 \
+	  || { echo "FAIL $(GL_TOP_LABEL): case $(GL_TOP_CASE), see $(RESULTS)/$(GL_TOP_NAME).log"; exit 1; }
+	@echo "PASS $(GL_TOP_LABEL): case $(GL_TOP_CASE) on the synthesized netlist"
