@@ -15,7 +15,8 @@ corners. Synthesis reads the default build (``rtl/mbt_default.f``) through
 the slang front end with ``MBT_ASAP7_MACROS`` defined, so that the RAM
 wrapper ``mbt_ram_sp`` places every array over 4,096 bits in
 ``fakeram7_2048x39`` macros. Smaller RAMs and every constant ROM are mapped to
-cells.
+cells. The minimum build is synthesized as well, for the gate-level
+checks (section 2.1).
 
 One configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``) serve the full design and every unit. The make
@@ -95,6 +96,46 @@ slack are not negative at WC or at BC. The flow uses ``SYN_CORES`` threads
 
 ``make gl-top`` runs one case of the top-level testbench (``GL_TOP_CASE``,
 by default ``short``) on the netlist of ``make synth``. It runs outside CI.
+
+2.1 Minimum build
+-----------------
+
+``make synth``, ``make gl-reset`` and ``make gl-top`` take the make variable
+``BUILD_VARIANT``. It is ``default`` unless set, and ``minimum`` selects the
+minimum build, with all five build parameters at 0 as ``MIN_PARAMS`` in the
+root Makefile sets them for ``make lint`` and ``make test``. The parameters
+reach the slang front end of synthesis as ``VERILOG_TOP_PARAMS``, which
+``config.mk`` forms from ``MBT_PARAMS``, and the testbench of ``make gl-top``
+is built with them too. ``make synth-unit``, ``make pnr``, ``make pnr-<u>``
+and ``make gl-red`` fail with any value other than ``default``.
+
+The two builds keep their results in separate folders, as listed below.
+
+=================  ==============================  ======================================
+Target             Default build                   Minimum build
+=================  ==============================  ======================================
+``make synth``     ``build/syn/mbt_top``           ``build/syn/mbt_top_minimum``
+``make gl-reset``  ``build/syn/gl``                ``build/syn/gl_minimum``
+``make gl-top``    ``build/syn/gl_top``            ``build/syn/gl_top_minimum``
+result file        ``build/results/gl_top.log``    ``build/results/gl_top_minimum.log``
+=================  ==============================  ======================================
+
+Each build parameter leaves out one generate block, and the flops of the
+block keep its name in the flat netlist. After the timing run, ``make
+synth`` counts the netlist lines that name each block, writes the counts to
+``features.txt`` in the run folder, and fails unless every block is present
+in the default build and none in the minimum build. The blocks are listed
+below.
+
+=====================  ==============  ===========  ====================================
+Parameter              Block           Unit         Left out with the block
+=====================  ==============  ===========  ====================================
+``ORGAN_WINDOW_ON``    ``g_window``    ``mbt_mod``  ``mbt_mod_window``
+``ZREF_ON``            ``g_zref``      ``mbt_zrf``  ``mbt_zrf_core`` and two RAM macros
+``OPPOSITE_ON``        ``g_opposite``  ``mbt_fit``  ``mbt_fit_opp``
+``BEAM_HARDENING_ON``  ``g_horner``    ``mbt_log``  the Horner stages of ``mbt_log_bhc``
+``READBACK_ON``        ``g_rbmon``     ``mbt_glk``  ``mbt_glk_rbmon`` and one RAM macro
+=====================  ==============  ===========  ====================================
 
 3 Constraints
 =============
@@ -316,6 +357,39 @@ mbt_reg                                mbt_reg            40,558  5,012
          u_ctl                         mbt_reg_ctl        958     958
          u_apb                         mbt_reg_apb        850     850
 =======  ============================  =================  ======  ======
+
+4.2 Minimum build
+-----------------
+
+``make synth BUILD_VARIANT=minimum`` synthesizes ``mbt_top`` with all five
+build parameters at 0 (section 2.1). The following table compares it with
+the default build. Both were measured by ``make synth`` on the present
+design, and the default row repeats section 4. Flops counts the flip-flop
+cells of each netlist.
+
+=======  ======================================  =======  ======  ======  ========  ======
+Build    Target                                  Cells    Macros  Flops   WNS (ps)  Levels
+=======  ======================================  =======  ======  ======  ========  ======
+default  ``make synth``                          217,264  17      21,722  314.6     34
+minimum  ``make synth BUILD_VARIANT=minimum``    181,726  14      18,227  214.6     39
+=======  ======================================  =======  ======  ======  ========  ======
+
+The minimum netlist has 35,538 cells, 3,495 flops and three macros fewer.
+The macros left out are the two of the z reference table and the one of
+the readback history. ``features.txt`` names no generate block of section
+2.1 in the minimum netlist, while the default netlist names them on 302
+(``g_opposite``) to 4,475 (``g_zref``) lines.
+
+The worst path of the minimum build runs from ``mbt_paddr[11]`` to
+``u_reg.u_evt.mbt_reg_evt_drops[17]``, the same register decode and event
+drop counter as in the default build, over 39 cells. Its slack is 100 ps
+lower although the netlist is smaller. The APB decode depends on the
+build parameters (the z reference window and the registers of a feature
+left out are decoded differently), so the two paths are not the same
+logic. The mapping of this path was not analysed further.
+
+Synthesis took 21.3 min and 0.9 GB for the minimum build and 17.5 min and
+1.1 GB for the default build, on the shared machine.
 
 5 Layout
 ========
@@ -575,8 +649,9 @@ reads it.
    that uses one fails at ``hierarchy -check``.
 2. The netlist of ``make synth`` is read as written and flattened, which
    puts the gates of each cell in place of its instance. The check fails if
-   any cell other than a gate, a flop or a RAM macro is left. The 17 macros
-   stay instances and are simulated with ``syn/gl/fakeram7_2048x39.v``.
+   any cell other than a gate, a flop or a RAM macro is left. The macros
+   (17 in the default build) stay instances and are simulated with
+   ``syn/gl/fakeram7_2048x39.v``.
 3. Wires that only alias another wire, and gates that drive nothing, are
    removed (``opt_clean -purge``). No other optimization runs.
 
@@ -586,11 +661,12 @@ bit that the ``ff`` group of every flop defines for its unused complement
 output, with the gates around it. Liberty functions carry no delays, so
 the test checks function and reset, not timing. Every flop and every word of
 the macro model starts from a random value (``+verilator+rand+reset+2``),
-and X is two-state. The netlist has no parameters and is the default build.
-The bound checkers are not compiled, because the netlist has no module to
-bind them to. The result is written to ``build/results/gl_top.log`` and
-``gl_top.rc``, and a missing netlist or a failed build step also leaves a
-FAIL there. With one XNOR2 cell of the link's frame CRC (``u_glk.u_tx``)
+and X is two-state. The netlist has no parameters, and the testbench is
+built with those of the build under test. The bound checkers are not
+compiled, because the netlist has no module to bind them to. The result is
+written to ``build/results/gl_top.log`` and ``gl_top.rc`` (``gl_top_minimum``
+in the minimum build), and a missing netlist or a failed build step also
+leaves a FAIL there. With one XNOR2 cell of the link's frame CRC (``u_glk.u_tx``)
 changed to an XOR2 in a copy of the netlist, given as ``GL_NETLIST``, all
 48 frames fail their CRC check and the target fails.
 
@@ -654,6 +730,66 @@ Case                Frames  Exact  By rule  Latency  End cycle  Result
 
 The longest of these, ``dr11_opposite``, took 73 s to simulate.
 
+6.1 Minimum build
+-----------------
+
+With ``BUILD_VARIANT=minimum``, ``make gl-reset`` and ``make gl-top`` run the
+same checks on the netlist of ``make synth BUILD_VARIANT=minimum`` (section
+4.2), and ``dv/model/cases.py`` writes the case files and expected frames of
+the minimum build, as ``make test`` does for its minimum-build tests. The
+default case is again ``short``, which ``make test`` does not run. Its 48
+views do not fill the fit window of 300 views (N = 600), so every frame is
+reference-only and carries the same setpoint in both builds. The builds
+differ in the case ``axial`` (16 channels, one row group, 1,800 views),
+where 1,500 of the 1,800 expected frames differ between the builds, and in
+``errors``, where 384 of 694 do. Both were therefore run as well.
+
+The following table lists the results on the minimum netlist (181,726
+cells, 14 macros), each case run with ``make gl-top BUILD_VARIANT=minimum
+GL_TOP_CASE=<case>``. The columns are those of the table above.
+
+==========  ======  =====  =======  =======  =========  ======
+Case        Frames  Exact  By rule  Latency  End cycle  Result
+==========  ======  =====  =======  =======  =========  ======
+``short``   48      48     0        86       1,816      PASS
+``axial``   1,800   1,800  0        86       40,382     PASS
+``errors``  694     694    0        86       26,813     PASS
+==========  ======  =====  =======  =======  =========  ======
+
+``make gl-reset BUILD_VARIANT=minimum`` passes. Every control output is
+known in every cycle, and after reset the outputs read ready on both stream
+inputs, no frame, no interrupt and safe state held, as in the default
+build.
+
+The simulator of the minimum netlist was also run by hand on the case files
+of ``axial`` for the default build. The testbench reported 1,502 errors and
+failed. They are the 1,500 frames whose setpoints differ between the two
+builds and two writes to the z reference table, which the minimum build
+refuses with ``mbt_pslverr``. The frame check of ``check.py``, which tests
+CRC, sequence and limits only, passed on the same frames.
+
+The following table gives the cost of each step in the run of
+``make gl-top BUILD_VARIANT=minimum`` with a new build, and of the other
+two targets. Peak memory is that of the largest process, except for the
+whole target, where the resident memory of all its processes was summed
+every 2 s. The load average was about 12 to 17 on 6 cores.
+
+=======================================  ============  ==============
+Step                                     Wall time     Peak memory
+=======================================  ============  ==============
+``make synth BUILD_VARIANT=minimum``     21.3 min      0.9 GB
+``make gl-reset BUILD_VARIANT=minimum``  1.7 min       2.2 GB
+Flattening in Yosys                      1.5 min       2.1 GB
+Verilation                               5.1 min       3.0 GB
+C++ build, 2 jobs at -O0                 2.8 min       not measured
+Simulation of ``short``                  1.3 s         20 MB
+Simulation of ``axial``                  31 s          21 MB
+Whole ``make gl-top``                    9.3 min       3.1 GB
+=======================================  ============  ==============
+
+The flattened minimum netlist has 571,066 gates, flops and macros, against
+691,714 in the default build.
+
 7 Not run
 =========
 
@@ -672,6 +808,8 @@ claimed for them.
   pre-placement figures only, without wire load.
 * ``make gl-top GL_TOP_CASE=axial`` and the further cases of section 6 on
   the netlist of the present design.
+* On the minimum netlist, every case of ``dv/model/cases.py`` other than
+  ``short``, ``axial`` and ``errors``.
 
 8 Area
 ======

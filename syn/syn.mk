@@ -73,7 +73,7 @@ endef
 # Build parameters in the netlist
 # ----------------------------------------------------------------------------
 # Each build parameter leaves out one generate block, and the flops of a
-# block keep its name in the flat netlist. The default build must contain
+# block keep its name in the flat netlist. The default build must name
 # every block and the minimum build none. $(1) run folder
 SYN_FEATURE_BLOCKS := g_window g_zref g_opposite g_horner g_rbmon
 
@@ -83,9 +83,9 @@ define syn_features
 	    "$$(grep -c -F ".$$block." $(SYN_BUILD)/$(1)/results/asap7/mbt_top/base/1_2_yosys.v)"; \
 	done > $(SYN_BUILD)/$(1)/features.txt
 	@cat $(SYN_BUILD)/$(1)/features.txt
-	@while read block cells; do \
-	  if [ "$(BUILD_VARIANT)" = minimum ]; then test "$$cells" = 0; else test "$$cells" -gt 0; fi \
-	    || { echo "FAIL synth $(1): $$block has '$$cells' named cells in the $(BUILD_VARIANT) build"; exit 1; }; \
+	@while read block lines; do \
+	  if [ "$(BUILD_VARIANT)" = minimum ]; then test "$$lines" = 0; else test "$$lines" -gt 0; fi \
+	    || { echo "FAIL synth $(1): $$block on '$$lines' netlist lines in the $(BUILD_VARIANT) build"; exit 1; }; \
 	done < $(SYN_BUILD)/$(1)/features.txt
 	@echo "PASS synth $(1): generate blocks of the build parameters as in the $(BUILD_VARIANT) build"
 endef
