@@ -768,6 +768,11 @@ builds and two writes to the z reference table, which the minimum build
 refuses with ``mbt_pslverr``. The frame check of ``check.py``, which tests
 CRC, sequence and limits only, passed on the same frames.
 
+In a copy of the minimum netlist, given as ``GL_NETLIST`` with a separate
+``BUILD`` folder, one XNOR2 cell that reads ``u_glk.u_tx.frame[108]`` was
+changed to an XOR2. All 48 frames of ``short`` then failed their CRC check,
+in the testbench and in ``check.py``, and the target failed.
+
 The following table gives the cost of each step in the run of
 ``make gl-top BUILD_VARIANT=minimum`` with a new build, and of the other
 two targets. Peak memory is that of the largest process, except for the
