@@ -792,8 +792,9 @@ Simulation of ``axial``                  31 s          21 MB
 Whole ``make gl-top``                    9.3 min       3.1 GB
 =======================================  ============  ==============
 
-The flattened minimum netlist has 571,066 gates, flops and macros, against
-691,714 in the default build.
+The flattened minimum netlist has 571,066 gates, flops and macros. The
+default netlist of section 4 has 692,598 when flattened by the same
+target, which passes on it with 48 frames equal to the model's.
 
 7 Not run
 =========
