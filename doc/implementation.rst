@@ -763,8 +763,8 @@ build.
 
 The simulator of the minimum netlist was also run by hand on the case files
 of ``axial`` for the default build. The testbench reported 1,502 errors and
-failed. They are the 1,500 frames whose setpoints differ between the two
-builds and two writes to the z reference table, which the minimum build
+failed. They are the 1,500 frames that differ between the two builds and
+two writes to the z reference table, which the minimum build
 refuses with ``mbt_pslverr``. The frame check of ``check.py``, which tests
 CRC, sequence and limits only, passed on the same frames.
 
