@@ -116,7 +116,7 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 | `make model` | the Murphi model of the link (needs the `rumur` package), outside CI |
 | `make synth`, `make synth-unit UNIT=<u>` | ASAP7 synthesis and slow-corner timing, with cells per submodule for a unit, outside CI |
 | `make pnr`, `make pnr-<u>` | layout unit by unit from `syn/config.mk` and `syn/constraints.sdc`, outside CI, see `doc/implementation.rst` |
-| `make gl-reset`, `make gl-top` | the synthesized netlist of `mbt_top` from X through reset (Icarus), and one short top-level case on it (Verilator), outside CI |
+| `make gl-reset`, `make gl-top` | the synthesized netlist of `mbt_top` from X through reset (Icarus), and one short top-level case on it (Verilator), outside CI; `BUILD_VARIANT=minimum` runs `make synth` and both checks on the minimum build |
 
 A test passes when it exits 0 and prints a line starting with PASS. Tests
 listed in `dv/known_issues.txt` are reported separately and do not fail the
@@ -154,8 +154,9 @@ are cycle counts, taken from simulation or proved.
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 30,039, 28,797, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing) | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner | no negative slack | +314.6 ps for the full design (217,264 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
-| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset | `make gl-reset` |
-| Synthesized netlist, one top-level test | passes | case `short` (48 frames) equal to the model's on the present netlist | `make gl-top` |
+| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
+| Synthesized netlist, one top-level test | passes | case `short` (48 frames) equal to the model's in both builds; in the minimum build also `axial` (1,800 frames) and `errors` (694) | `make gl-top`, with and without `BUILD_VARIANT=minimum` |
+| Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
 | Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 8 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_opp`, `mbt_fit_solve`, `mbt_chk`); `mbt_glk`, `mbt_zrf`, `mbt_fit_sums` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 12.3, 13.4, 19.6 and 16.5 ps; `mbt_reg` was not run (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
@@ -255,8 +256,13 @@ view and error in the test log.
   (50,627 cells) in its three parts, whose glue and record FIFOs then have
   no layout. See `doc/implementation.rst` 5.
 - Gate level: `make gl-top` simulates two-state functions without delays,
-  on the default build only, and the bound checkers are not compiled for
-  the netlist. Only `make gl-reset` looks for unknown values.
+  and the bound checkers are not compiled for the netlist. Only `make
+  gl-reset` looks for unknown values. The case `short` ends before the fit
+  window fills, so its frames are the same in both builds; in the minimum
+  build `axial` and `errors` were run on the netlist too, and no other case
+  was. `make synth` checks that the five optional blocks are present in the
+  default netlist and absent from the minimum one by their instance names
+  only.
 - A unit reference model written by the designer of the same change: the
   limiter and checker unit model (`limchk_model_pkg`) for the watchdog and
   cooling-hold rules. The top-level reference model, which the top-level
