@@ -424,7 +424,7 @@ check that the units with macros miss, except ``mbt_ing``. The macros need
 By default, clock tree synthesis gives the macros a tree of their own and
 balances it against the register tree (``clk_regs``) with a chain of six to
 eight ``BUFx24`` delay buffers (``delaybuf_<n>_core_clock``) ahead of its
-root. ``mbt_glk``, ``mbt_zrf`` and ``mbt_fit_sums`` were laid out this way,
+root. ``mbt_glk``, ``mbt_zrf`` and ``mbt_fit_sums`` (first run) were laid out this way,
 and their routed macro clock pins are reached up to 39 ps away from the
 registers that feed them at BC, in either direction.
 
@@ -439,7 +439,8 @@ above. It is the estimate of the macro clock routes, not the tree, that the
 repair cannot see.
 
 ``mbt_chk`` therefore adds ``syn/macro_hold.tcl`` ahead of global routing,
-and passes with it (section 5.3).
+and passes with it (section 5.3), as does the second run of
+``mbt_fit_sums`` with one tree and the same file.
 It gives the macro clock pins a hold uncertainty of 110 ps in place of
 60 ps, so that the repair after global routing aims about 70 ps past zero
 at the macro inputs and 20 ps elsewhere. ``syn/signoff.tcl`` removes the
@@ -451,7 +452,7 @@ constraints of section 3.
 
 Detailed routing sets the peak memory of a layout run, and every run
 below routed with two threads, except the last of ``mbt_fit_solve`` with
-five. A unit without macros
+five and the second of ``mbt_fit_sums`` with three. A unit without macros
 needs about 0.27 GB per 1,000 cells (``mbt_mod``, 6.6 GB for 25,589
 cells), and every RAM macro adds 2 to 3.5 GB. The largest peak measured is
 19.5 GB, for ``mbt_chk`` (37,841 cells with its four macros), and
@@ -486,7 +487,7 @@ mbt_log        12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4   
 mbt_red        5,435   yes     0    1,528.5   1,812.9   72.9     5.7      2.3      PASS
 mbt_ang        19,140  yes     0    598.1     1,096.2   80.0     12.8     4.9      PASS
 mbt_zrf        26,624  yes     0    530.1     1,351.5   62.2     -13.4    13.7     FAIL
-mbt_fit_sums   21,711  yes     0    792.8     1,450.8   63.7     -19.6    11.4     FAIL
+mbt_fit_sums   22,070  yes     0    812.9     1,461.8   90.6     17.8     12.0     PASS
 mbt_fit_solve  25,009  yes     0    497.5     1,349.3   87.6     17.1     8.4      PASS
 mbt_fit_opp    3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7      PASS
 mbt_mod        25,589  yes     0    847.9     1,676.1   80.3     10.0     6.6      PASS
@@ -553,15 +554,24 @@ is reached 8.6 ps before the launching register. The repair had inserted
 with the 10 ps margin. The run took 13.7 GB, all of it in detailed
 routing.
 
-``mbt_fit_sums`` was laid out once, on a core of 192 µm square (25 %), with
-the hold repair aimed 25 ps past zero. It routed without a router violation
-and met setup at both corners and hold at WC, but ended at -19.6 ps of hold
-slack at BC on 81 endpoints. The five worst paths run from
+``mbt_fit_sums`` was laid out twice, on a core of 192 µm square (25 %),
+with the hold repair aimed 25 ps past zero. The first run, with a separate
+macro clock tree, routed without a router violation and met setup at both
+corners and hold at WC, but ended at -19.6 ps of hold slack at BC on 81
+endpoints (21,711 cells). The five worst paths ran from
 ``mbt_fit_addr_leave_s1`` to address inputs of both fit ring macros. On the
-worst of them the macro clock pin is reached 39.4 ps after the launching
+worst of them the macro clock pin was reached 39.4 ps after the launching
 register, against 60 ps of uncertainty and a macro hold time of 50 ps. The
 repair had inserted 2,621 hold buffers after clock tree synthesis and 286
-after global routing. A second run did not fit in the time available.
+after global routing. The second run built one clock tree and gave the
+repair after global routing the hold uncertainty of ``macro_hold.tcl``
+(section 5.1). It inserted 2,959 hold buffers after clock tree synthesis
+and 321 after global routing, where 145 endpoints fell short of the larger
+margin, routed without a router violation in 59 min of detailed routing
+with three threads (``SYN_CORES=3``), and passes at both corners. Its worst hold paths at BC
+(17.8 ps) are the removal checks of the asynchronous reset, and no macro
+input is among the five worst. The table gives the second run. Its peak,
+12.0 GB, is that of three routing threads.
 
 ``mbt_lim`` stopped in detailed placement on its first run (DPL-0036),
 because at 40 % utilization its four macros fill 166.6 µm of a 208 µm core
