@@ -5,6 +5,12 @@
 // Included in the module body of lim_caps_formal.sv and chk_formal.sv,
 // after the localparam include files. heat_limit is a port of both.
 
+`ifdef HEAT_PROOF
+`ifndef FIXED_COEFFICIENTS
+`define HEAT_COEFFICIENTS
+`endif
+`endif
+
 // The heat task is split by group of invariants, in the order below. Each
 // run proves its own group and assumes the groups before it, which the
 // earlier runs prove, so the runs together prove every group. No group
@@ -15,7 +21,17 @@ localparam HEAT_PIPE = 1;  // product and decay pipelines
 localparam HEAT_STATE = 2;  // H, Psnap and fsnap against the model
 localparam HEAT_LEMMA = 3;  // decay(H) against Psnap and fsnap
 localparam HEAT_BOUND = 4;  // heat cap from the bound
-localparam HEAT_TEST = 5;  // exact heat test, its verdict and H within the limit
+localparam HEAT_TEST = 7;  // exact heat test, its verdict and H within the limit
+
+// At K = 300 the heat cap takes two more groups after HEAT_BOUND, its
+// rounded heat and its heat test. At K = 320 both belong to HEAT_BOUND.
+`ifdef HEAT_COEFFICIENTS
+localparam HEAT_ROUND = HEAT_BOUND;
+localparam HEAT_CAP = HEAT_BOUND;
+`else
+localparam HEAT_ROUND = 5;
+localparam HEAT_CAP = 6;
+`endif
 
 `ifdef HEAT_PROOF
 `define HEAT_CHECK(group, expr) \
@@ -34,8 +50,11 @@ localparam RING_AW = 4;
 localparam AGE_MAX = 31;
 localparam SINCE_MAX = 15;
 
-// The bound contract of heat_bound_free.sv is proved for these values
-`ifdef HEAT_PROOF
+// The bound contract of heat_bound_free.sv is proved for these values.
+// The heat tasks run at K = 320 unless FIXED_COEFFICIENTS selects the
+// coefficients of the cap proofs.
+
+`ifdef HEAT_COEFFICIENTS
 localparam [7:0] KV = 8'd80;
 localparam [15:0] KHEAT = 16'd4;
 localparam [5:0] SHIFT = 6'd8;
@@ -69,6 +88,21 @@ function automatic [39:0] added(input [15:0] setpoint);
     product = (HEAT_K * {48'd0, setpoint}) >> SHIFT;
     added   = product[39:0];
   end
+endfunction
+
+// rounding of the heat bound, proved for these coefficients by heat_round.sby
+function automatic rounds(input [15:0] cap, input [15:0] fin, input [31:0] room);
+  reg [63:0] room_scaled;
+  begin
+    room_scaled = {32'd0, room} << SHIFT;
+    rounds = HEAT_K * ({48'd0, cap} + {48'd0, fin}) > room_scaled ||
+        added(cap) + added(fin) <= {8'd0, room};
+  end
+endfunction
+
+// heat of a setpoint rises with the setpoint, proved as rounds is
+function automatic monotone(input [15:0] low, input [15:0] high);
+  monotone = low > high || added(low) <= added(high);
 endfunction
 
 // heat cap that a bound leaves after the previous final setpoint
