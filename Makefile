@@ -144,7 +144,10 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                lim:heat_round:mul lim:heat_round:dist1 lim:heat_round:dist2 lim:heat_round:dist3 \
                lim:heat_round:dist4 lim:heat_round:order1 lim:heat_round:order2 \
                lim:heat_round:order3 lim:heat_round:order4 lim:heat_round:split \
-               lim:heat_round:floor lim:heat_round:scale lim:heat_round:round lim:heat_round:mono
+               lim:heat_round:floor lim:heat_round:scale lim:heat_round:round lim:heat_round:mono \
+               lim:lim_caps:heat300_count lim:lim_caps:heat300_pipe lim:lim_caps:heat300_state \
+               lim:lim_caps:heat300_lemma lim:lim_caps:heat300_bound lim:lim_caps:heat300_round \
+               lim:lim_caps:heat300_cap lim:lim_caps:heat300_test
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))

@@ -11,6 +11,14 @@ heat_state heat
 heat_lemma heat
 heat_bound heat
 heat_test heat
+heat300_count heat heat300
+heat300_pipe heat heat300
+heat300_state heat heat300
+heat300_lemma heat heat300
+heat300_bound heat heat300
+heat300_round heat heat300
+heat300_cap heat heat300
+heat300_test heat heat300
 
 [options]
 mode prove
@@ -19,7 +27,8 @@ budget: depth 4
 heat: depth 1
 
 [engines]
-smtbmc bitwuzla
+~heat300: smtbmc bitwuzla
+heat300: smtbmc bitwuzla -- --noincr
 
 [script]
 caps: read_slang --top lim_caps_formal -D CAPS_PROOF -I . mbt_ram_sp.v mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
@@ -30,6 +39,14 @@ heat_state: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PR
 heat_lemma: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
 heat_bound: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
 heat_test: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat300_count: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_COUNT -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat300_pipe: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_PIPE -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat300_state: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat300_lemma: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat300_bound: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat300_round: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_ROUND -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat300_cap: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_CAP -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
+heat300_test: read_slang --top lim_caps_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_lim_bound -I . mbt_ram_sp.v mbt_lim_decay.v heat_bound_free.sv mbt_lim_hist.v mbt_lim.v lim_caps_formal.sv
 hierarchy -top lim_caps_formal
 proc
 flatten
