@@ -147,7 +147,10 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                lim:heat_round:floor lim:heat_round:scale lim:heat_round:round lim:heat_round:mono \
                lim:lim_caps:heat300_count lim:lim_caps:heat300_pipe lim:lim_caps:heat300_state \
                lim:lim_caps:heat300_lemma lim:lim_caps:heat300_bound lim:lim_caps:heat300_round \
-               lim:lim_caps:heat300_cap lim:lim_caps:heat300_test
+               lim:lim_caps:heat300_cap lim:lim_caps:heat300_test \
+               chk:chk:heat300_count chk:chk:heat300_pipe chk:chk:heat300_state \
+               chk:chk:heat300_lemma chk:chk:heat300_bound chk:chk:heat300_round \
+               chk:chk:heat300_cap chk:chk:heat300_test
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))

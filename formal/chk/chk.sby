@@ -11,6 +11,14 @@ heat_state heat
 heat_lemma heat
 heat_bound heat
 heat_test heat
+heat300_count heat heat300
+heat300_pipe heat heat300
+heat300_state heat heat300
+heat300_lemma heat heat300
+heat300_bound heat heat300
+heat300_round heat heat300
+heat300_cap heat heat300
+heat300_test heat heat300
 safe
 
 [options]
@@ -22,7 +30,8 @@ safe: mode bmc
 safe: depth 40
 
 [engines]
-smtbmc bitwuzla
+~heat300: smtbmc bitwuzla
+heat300: smtbmc bitwuzla -- --noincr
 
 [script]
 caps: read_slang --top chk_formal -D CAPS_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
@@ -33,6 +42,14 @@ heat_state: read_slang --top chk_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -
 heat_lemma: read_slang --top chk_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 heat_bound: read_slang --top chk_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 heat_test: read_slang --top chk_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_count: read_slang --top chk_formal -D HEAT_GROUP=HEAT_COUNT -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_pipe: read_slang --top chk_formal -D HEAT_GROUP=HEAT_PIPE -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_state: read_slang --top chk_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_lemma: read_slang --top chk_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_bound: read_slang --top chk_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_round: read_slang --top chk_formal -D HEAT_GROUP=HEAT_ROUND -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_cap: read_slang --top chk_formal -D HEAT_GROUP=HEAT_CAP -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_test: read_slang --top chk_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 safe: read_slang --top chk_formal -D SAFE_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 hierarchy -top chk_formal
 proc

@@ -42,13 +42,13 @@ module chk_formal (
   // mbt_chk_bound by heat_bound_free.sv, a free bound under the contract
   // that lim_bound.sby proves for the same coefficients, because its wide
   // product stalls the induction. The heat coefficients are fixed, so the
-  // heat products are products with constants. The heat tasks run at
-  // K = 320 (kV 80, k_heat 4, s = 8) and k_cool = 2^-6, by induction of
-  // depth 1. K = 320 has two set bits. At K = 300 = 75 x 2^2 Yosys turns
-  // each heat product into a narrower product and a shift, and bitwuzla did
-  // not decide the distributive step K (a + b) = K a + K b that the rounding
-  // of the heat bound rests on, also with K taken from a free input held at
-  // 300 and the solver run without incremental mode.
+  // heat products are products with constants. The heat tasks run by
+  // induction of depth 1 with k_cool = 2^-6, at K = 320 (kV 80, k_heat 4,
+  // s = 8) and, in the heat300 tasks, at K = 300 (kV 100, k_heat 3, s = 4).
+  // At K = 300 the solver decides no step that carries a heat product
+  // across a register of the unit, so those tasks take the rounding and the
+  // order of the heat products from heat_round.sby and carry the heat test
+  // of the cap on delay lines.
   //
   // The limited setpoint is free in every record, so every check is
   // exercised. The register set is free and held, within what the register
@@ -667,6 +667,7 @@ module chk_formal (
       if (age == 5'd2) begin
         `HEAT_CHECK(HEAT_BOUND, cap_d1 == 16'd0 || HEAT_K * ({48'd0, cap_d1} + {48'd0, fsnap_model}) <= headroom_scaled)
       end
+`ifdef HEAT_COEFFICIENTS
       if (age == 5'd3) begin
         `HEAT_CHECK(HEAT_BOUND, cap_d2 == 16'd0 || added(cap_d2) + added(fsnap_model) <= {8'd0, headroom})
       end
@@ -675,10 +676,58 @@ module chk_formal (
       end
       if (age == 5'd5) begin
         `HEAT_CHECK(HEAT_BOUND, cap_d4 == 16'd0 || {8'd0, heat_decayed} + added(cap_d4) <= {8'd0, heat_limit})
-        `HEAT_CHECK(HEAT_BOUND, u_chk.mbt_chk_heat_cap == cap_d4)
+      end
+`endif
+      if (age == 5'd5) `HEAT_CHECK(HEAT_BOUND, u_chk.mbt_chk_heat_cap == cap_d4)
+    end
+  end
+
+`ifndef HEAT_COEFFICIENTS
+  // ==========================================================================
+  // Heat cap at K = 300
+  // ==========================================================================
+  // As in lim_caps_formal.sv, the heat test of the cap is formed at the
+  // first register and travels down plain delay lines, and the rounding and
+  // the order of the heat products are assumed on the values of one cycle.
+  localparam LINE_SLOTS = MBT_CHK_LAT - 2;
+
+  reg  [LINE_SLOTS*16-1:0] cap_line;
+  reg  [LINE_SLOTS*32-1:0] decayed_line;
+  reg  [LINE_SLOTS*32-1:0] limit_line;
+
+  always @(posedge clk) begin
+    cap_line     <= {cap_line[(LINE_SLOTS-1)*16-1:0], cap_d1};
+    decayed_line <= {decayed_line[(LINE_SLOTS-1)*32-1:0], heat_decayed};
+    limit_line   <= {limit_line[(LINE_SLOTS-1)*32-1:0], heat_limit};
+  end
+
+  wire [ 4:0] slot = age - 5'd3;
+  wire [15:0] cap_slot = cap_line[slot*16+:16];
+  wire [31:0] decayed_slot = decayed_line[slot*32+:32];
+  wire [31:0] limit_slot = limit_line[slot*32+:32];
+  wire [15:0] cap_unit = (age == 5'd3) ? cap_d2 : (age == 5'd4) ? cap_d3 : cap_d4;
+
+  always @(*) begin
+    if (!first_cycle) begin
+      if (age == 5'd2) begin
+        assume (rounds(cap_d1, fsnap_model, headroom));
+        `HEAT_CHECK(HEAT_ROUND, cap_d1 == 16'd0 || added(cap_d1) + added(fsnap_model) <= {8'd0, headroom})
+        `HEAT_CHECK(HEAT_ROUND, cap_d1 == 16'd0 || {8'd0, heat_decayed} + added(cap_d1) <= {8'd0, heat_limit})
+      end
+      if (age >= 5'd3 && age <= MBT_CHK_LAT) begin
+        if (age <= 5'd5) `HEAT_CHECK(HEAT_ROUND, cap_slot == cap_unit)
+        `HEAT_CHECK(HEAT_ROUND, decayed_slot == heat_decayed)
+        `HEAT_CHECK(HEAT_ROUND, limit_slot == heat_limit)
+        `HEAT_CHECK(HEAT_CAP, cap_slot == 16'd0 || {8'd0, decayed_slot} + added(cap_slot) <= {8'd0, limit_slot})
+      end
+      if (post && fin_valid) begin
+        assume (monotone(fin_ma, cap_slot));
+        assume (monotone(fin_ma, ma_min));
+        assume (monotone(fin_ma, malim_held));
       end
     end
   end
+`endif
 `endif
 `endif
 

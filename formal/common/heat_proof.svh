@@ -2,8 +2,9 @@
 // heat_proof.svh : proof sizes, coefficients and heat arithmetic
 // ============================================================================
 
-// Included in the module body of lim_caps_formal.sv and chk_formal.sv,
-// after the localparam include files. heat_limit is a port of both.
+// Included in the module body of lim_caps_formal.sv, chk_formal.sv and
+// heat_round_formal.sv, after the localparam include files. heat_limit is a
+// port of all three.
 
 `ifdef HEAT_PROOF
 `ifndef FIXED_COEFFICIENTS
@@ -90,7 +91,7 @@ function automatic [39:0] added(input [15:0] setpoint);
   end
 endfunction
 
-// rounding of the heat bound, proved for these coefficients by heat_round.sby
+// rounding of the heat bound, proved at K = 300 by heat_round.sby
 function automatic rounds(input [15:0] cap, input [15:0] fin, input [31:0] room);
   reg [63:0] room_scaled;
   begin
