@@ -923,45 +923,49 @@ folder:file:task of ``formal/`` and runs in ``make formal``.
 The following table lists the runs, their abstractions and the assertions
 of the bound checkers that state the same properties in Verilator.
 
-===============================  ===========================================  =========================================  ==================================
-Run                              Property                                     Abstraction and environment                Checker assertions
-===============================  ===========================================  =========================================  ==================================
-``lim:lim_caps:caps``            every limited setpoint is at least min and   heat bound and S cut, final setpoints      ``mbt_lim_sva``: ``a_min``,
-                                 at most max and the power cap, at most the   free at or above min                       ``a_max``, ``a_power``,
-                                 loop-stage slew reference plus the upward                                               ``a_slew_up``, ``a_cut_flag``
-                                 slew, and carries ``CAP_CUT`` when it lies
-                                 below the downward slew window
-``lim:lim_caps:budget``          every limited setpoint plus the last N - 1   heat bound and slew reference cut, final   ``mbt_lim_sva``: ``a_budget``,
-                                 final setpoints (slots not written since a   setpoints free at or above min and within  ``a_window_budget``
-                                 clear counted as min) is at most B, through  the budget of their own window, clears
-                                 ring wrap and clears                         between records
-``chk:chk:caps``                 every final setpoint is at least min, at     heat bound, H and S cut, limited           ``mbt_chk_sva``: ``a_min``,
-                                 most max, within the power cap and at most   setpoints free, link causes, taps and      ``a_max``, ``a_power``,
-                                 r plus the upward slew; a command that       clears free                                ``a_slew_up``,
-                                 fails a min, max, power or slew test leaves                                             ``a_command_passes``,
-                                 only as the safe setpoint with ``SAFE`` set                                             ``a_failure_next``
-                                 and safe state high, and a command without
-                                 ``SAFE`` leaves unchanged
-``chk:chk:budget``               every final setpoint is at least min and     heat bound, H and slew reference cut,      ``mbt_chk_sva``: ``a_budget``,
-                                 with the last N - 1 final setpoints at most  limited setpoints free                     ``a_window_budget``
-                                 B; a command that fails the budget test is
-                                 replaced by the safe setpoint
-``chk:chk:heat_<group>``         every final setpoint passes the exact heat   heat bound replaced by                     ``mbt_chk_sva``: ``a_heat``,
-                                 test decay(H) + ((K x f) >> s) <= L, H       ``heat_bound_free.sv``, S and slew         ``mbt_heat_sva`` bound in
-                                 stays at or below L, and a command that      reference cut, limited setpoints free,     ``mbt_chk``: ``a_heat_update``,
-                                 fails the heat test leaves only as the       K = 320                                    ``a_heat_snapshot``,
-                                 safe setpoint                                                                           ``a_heat_cap``, ``a_decay_stage``
-``lim:lim_caps:heat_<group>``    every limited setpoint passes the exact      heat bound replaced by                     ``mbt_lim_sva``: ``a_heat``,
-                                 heat test and H stays at or below L          ``heat_bound_free.sv``, S and slew         ``mbt_heat_sva`` bound in
-                                                                              reference cut, final setpoints free        ``mbt_lim``: ``a_heat_update``,
-                                                                              within the heat test that the checker      ``a_heat_snapshot``,
-                                                                              runs prove, K = 320                        ``a_heat_cap``, ``a_decay_stage``
-``fit:fit_terms:<sum>``          after every record, and whenever none is in  term registers and ring read data cut,     ``mbt_fit_sva``:
-                                 flight, the count and the sum (c, s, cc,     the leaving entry assumed to subtract      ``a_window_sums``
-                                 ss, cs, p, pc or ps) equal the sums over     what it added (tasks ``count`` and
-                                 the window, through ring wrap, invalid       ``leave``), records ``MBT_FIT_II``
-                                 entries, loads and reset                     cycles apart
-===============================  ===========================================  =========================================  ==================================
+=================================  ===========================================  =========================================  ==================================
+Run                                Property                                     Abstraction and environment                Checker assertions
+=================================  ===========================================  =========================================  ==================================
+``lim:lim_caps:caps``              every limited setpoint is at least min and   heat bound and S cut, final setpoints      ``mbt_lim_sva``: ``a_min``,
+                                   at most max and the power cap, at most the   free at or above min                       ``a_max``, ``a_power``,
+                                   loop-stage slew reference plus the upward                                               ``a_slew_up``, ``a_cut_flag``
+                                   slew, and carries ``CAP_CUT`` when it lies
+                                   below the downward slew window
+``lim:lim_caps:budget``            every limited setpoint plus the last N - 1   heat bound and slew reference cut, final   ``mbt_lim_sva``: ``a_budget``,
+                                   final setpoints (slots not written since a   setpoints free at or above min and within  ``a_window_budget``
+                                   clear counted as min) is at most B, through  the budget of their own window, clears
+                                   ring wrap and clears                         between records
+``chk:chk:caps``                   every final setpoint is at least min, at     heat bound, H and S cut, limited           ``mbt_chk_sva``: ``a_min``,
+                                   most max, within the power cap and at most   setpoints free, link causes, taps and      ``a_max``, ``a_power``,
+                                   r plus the upward slew; a command that       clears free                                ``a_slew_up``,
+                                   fails a min, max, power or slew test leaves                                             ``a_command_passes``,
+                                   only as the safe setpoint with ``SAFE`` set                                             ``a_failure_next``
+                                   and safe state high, and a command without
+                                   ``SAFE`` leaves unchanged
+``chk:chk:budget``                 every final setpoint is at least min and     heat bound, H and slew reference cut,      ``mbt_chk_sva``: ``a_budget``,
+                                   with the last N - 1 final setpoints at most  limited setpoints free                     ``a_window_budget``
+                                   B; a command that fails the budget test is
+                                   replaced by the safe setpoint
+``chk:chk:heat_<group>``           every final setpoint passes the exact heat   heat bound replaced by                     ``mbt_chk_sva``: ``a_heat``,
+``chk:chk:heat300_<group>``        test decay(H) + ((K x f) >> s) <= L, H       ``heat_bound_free.sv``, S and slew         ``mbt_heat_sva`` bound in
+                                   stays at or below L, and a command that      reference cut, limited setpoints free,     ``mbt_chk``: ``a_heat_update``,
+                                   fails the heat test leaves only as the       K = 320, or K = 300 with the rounding      ``a_heat_snapshot``,
+                                   safe setpoint                                and order of ``lim:heat_round``            ``a_heat_cap``, ``a_decay_stage``
+``lim:lim_caps:heat_<group>``      every limited setpoint passes the exact      heat bound replaced by                     ``mbt_lim_sva``: ``a_heat``,
+``lim:lim_caps:heat300_<group>``   heat test and H stays at or below L          ``heat_bound_free.sv``, S and slew         ``mbt_heat_sva`` bound in
+                                                                                reference cut, final setpoints free        ``mbt_lim``: ``a_heat_update``,
+                                                                                within the heat test that the checker      ``a_heat_snapshot``,
+                                                                                runs prove, K = 320, or K = 300 with the   ``a_heat_cap``, ``a_decay_stage``
+                                                                                rounding and order of ``lim:heat_round``
+``lim:heat_round:<step>``          at K = 300, K x (c + f) <= R x 2^s gives     free 16-bit c and f and 32-bit R, each     none, no RTL is read
+                                   ((K x c) >> s) + ((K x f) >> s) <= R, and    step assumes the steps before it
+                                   c <= f gives (K x c) >> s <= (K x f) >> s
+``fit:fit_terms:<sum>``            after every record, and whenever none is in  term registers and ring read data cut,     ``mbt_fit_sva``:
+                                   flight, the count and the sum (c, s, cc,     the leaving entry assumed to subtract      ``a_window_sums``
+                                   ss, cs, p, pc or ps) equal the sums over     what it added (tasks ``count`` and
+                                   the window, through ring wrap, invalid       ``leave``), records ``MBT_FIT_II``
+                                   entries, loads and reset                     cycles apart
+=================================  ===========================================  =========================================  ==================================
 
 A cut value can take any value in any cycle and a free value any value, so
 each abstraction only adds behaviour. The limiter runs take the caps of the
@@ -980,11 +984,13 @@ proved the same cap and budget properties for the first 24 cycles only, and
 the ``metric`` task of ``fit_sums.sby``, whose induction step did not finish.
 
 The heat invariants are proved by induction of depth 1, split into six
-runs per unit, one for each group of invariants: event counters (``count``),
-product and decay pipelines (``pipe``), H, Psnap and fsnap against the
-harness model (``state``), decay(H) <= Psnap + ((K x fsnap) >> s) and the
-floor decay(H) + ((K x min) >> s) <= L (``lemma``), the heat cap of the
-record in flight (``bound``), and the heat test itself (``test``). Each run
+runs per unit at K = 320 and eight at K = 300, one for each group of
+invariants: event counters (``count``), product and decay pipelines
+(``pipe``), H, Psnap and fsnap against the harness model (``state``),
+decay(H) <= Psnap + ((K x fsnap) >> s) and the floor
+decay(H) + ((K x min) >> s) <= L (``lemma``), the heat cap of the record in
+flight (``bound``), at K = 300 its rounded heat and its heat test
+(``round``, ``cap``), and the heat test itself (``test``). Each run
 proves its own group and assumes the groups before it in that order, which
 the earlier runs prove. No group rests on a later one, except that the
 checker's runs before ``test`` assume the heat test of the final setpoint of
@@ -996,24 +1002,26 @@ The heat bound is replaced by ``heat_bound_free.sv``, shared by both
 units. It takes a free bound C under the contract K x C <= (L - P) x 2^s
 against the headroom as it enters, and shifts it through four registers,
 the latency of the real pipelines, so it admits every bound that the
-contract allows and only adds behaviour. The harness states one step of the
-heat argument per register: the contract for the cap C - fsnap, then
+contract allows and only adds behaviour. At K = 320 the harness states one
+step of the heat argument per register: the contract for the cap C - fsnap, then
 ((K x cap) >> s) + ((K x fsnap) >> s) <= L - P, then the exact heat test of
 the cap. With all three steps in one cycle, the induction step of the
 heat test alone was not decided in 150 seconds, and one run of every group
 together at depth 1 was stopped after eight minutes.
 
-The heat runs use K = 320 (kV 80, k_heat 4, s = 8) and k_cool = 2^-6. The
-contract K x C(P) <= (L - P) x 2^s is proved for the limiter's and the
-checker's bound pipelines at the cap-proof coefficients
-(``lim:lim_bound:fixed``, ``lim:lim_bound:checker``, K = 300) and at the
-heat-proof coefficients (``lim:lim_bound:heat``,
-``lim:lim_bound:heat_checker``) by runs of depth 5 from a free state. The
-bound pipelines hold no state older than four cycles, so a run of that depth
-covers every headroom they can see.
+The heat runs use k_cool = 2^-6 and two sets of heat coefficients: K = 320
+(kV 80, k_heat 4, s = 8) in the tasks ``heat_<group>``, and K = 300 (kV
+100, k_heat 3, s = 4), the coefficients of the cap and budget runs, in the
+tasks ``heat300_<group>``. The contract K x C(P) <= (L - P) x 2^s is proved
+for the limiter's and the checker's bound pipelines at K = 300
+(``lim:lim_bound:fixed``, ``lim:lim_bound:checker``) and at K = 320
+(``lim:lim_bound:heat``, ``lim:lim_bound:heat_checker``) by runs of depth 5
+from a free state. The bound pipelines hold no state older than four
+cycles, so a run of that depth covers every headroom they can see.
 
-At K = 300 (kV 100, k_heat 3, s = 4), the coefficients of the cap and
-budget runs, the heat runs are not decided. The step that fails is the
+At K = 320 each step of the heat argument is stated one register after
+the values it rests on, and the solver decides every step. At K = 300 the
+same steps were not decided in two attempts. The step that failed is the
 rounding of the heat bound, from K x (cap + fsnap) <= (L - P) x 2^s at the
 second register of the bound abstraction to ((K x cap) >> s) +
 ((K x fsnap) >> s) <= L - P at the third. It rests on the distributive
@@ -1033,13 +1041,13 @@ step K x (cap + fsnap) = K x cap + K x fsnap. Two causes were found:
 
 With both measures, and with one group per register step, a small model of
 the four bound registers alone was proved in about one second per step. In
-the limiter harness they did not suffice. The following table lists the
-runs of ``lim_caps_formal.sv`` at K = 300 with both measures, each an
-induction of depth 1 with two runs in parallel and other jobs on the
-machine. The distributive step was stated first on the cap and fsnap of the
-same cycle, then on registered copies of the cycle before. A harness of the
-distributive and the floor step alone, on free operands, is listed too.
-None of these runs is in ``make formal``.
+the limiter harness they did not suffice. The following table lists those
+runs of ``lim_caps_formal.sv`` at K = 300, each an induction of depth 1
+with two runs in parallel and other jobs on the machine. The distributive
+step was stated first on the cap and fsnap of the same cycle, then on
+registered copies of the cycle before. A harness of the distributive and
+the floor step alone, on free operands, is listed too. None of these runs
+is in ``make formal``.
 
 =============================================  ===========================  =================  ========
 Attempt                                        Group                        Result             Time (s)
@@ -1060,18 +1068,100 @@ operands alone, K any value below 2^20         split                        prov
 operands alone, K any value below 2^20         floor                        not decided        120
 =============================================  ===========================  =================  ========
 
-The ``cap`` and ``test`` runs also take longer than the four minutes that a
-run may take in CI. A next attempt would state the rounding through
-(300 x a) >> 4 = 18 x a + ((3 x a) >> 2), whose constants have at most two
-set bits each, as 320 has, with K taken from a free input, the solver run
-without incremental mode, and one group per step.
+The runs at K = 300 in ``make formal`` take another route, in which no
+step carries a heat product across a register of the unit. Two facts are
+proved once by ``heat_round.sby`` (``heat_round_formal.sv``), for every
+16-bit c and f and every 32-bit R:
 
-The following table gives the sum of the run times of the heat runs,
-measured once with ``make -j 1 formal`` while other jobs ran on the
-machine, so the figures are approximate. ``make formal`` then held 46
+* the rounding, K x (c + f) <= R x 2^s gives ((K x c) >> s) +
+  ((K x f) >> s) <= R (function ``rounds`` of ``heat_proof.svh``),
+* the order, c <= f gives (K x c) >> s <= (K x f) >> s (function
+  ``monotone``).
+
+The unit harnesses assume them only on values of one cycle: the rounding on
+the cap, fsnap and L - P at the first register of the bound abstraction,
+and the order at the output, on the limited or final setpoint against the
+cap, min and, in the checker, the limited setpoint. A fact that holds for
+every value removes no behaviour when it is assumed. At the first register
+the rounding, the contract and the ``lemma`` group give the heat test of
+the cap, decay(H) + ((K x cap) >> s) <= L, within the cycle. Registers of
+the harness without reset or enable then carry the cap, decay(H) and L
+with the record to the output, so that one cycle later the solver meets the
+same terms again. Equalities tie the carried values to the unit's cap and
+to decay(H) and L. The K = 300 runs have two groups more than the K = 320
+runs, between ``bound`` and ``test``: ``round`` (the heat test of the cap
+at the first register and the equalities) and ``cap`` (the heat test on
+the carried values).
+
+The following table lists the steps of ``heat_round.sby``. Each is a run of
+depth 1 with yices on free operands and assumes the steps before it. The
+product K x x is written as the sum of x shifted by each set bit of K (8,
+5, 3 and 2 for 300), and the distributive law and the order are stated one
+set bit at a time.
+
+=====================  ==================================================  ========
+Step                   Statement                                           Time (s)
+=====================  ==================================================  ========
+``mul``                K x c, K x f and K x (c + f) equal their sums of    3 to 4
+                       shifted terms
+``dist1`` to           each partial sum of K x (c + f) is the sum of       1 to 59
+``dist4``              those of K x c and K x f
+``order1`` to          c <= f orders each partial sum                      1 to 3
+``order4``
+``split``              K x (c + f) = K x c + K x f                         1
+``floor``              both products below 2^40, and ((K x c) >> s) +      2
+                       ((K x f) >> s) <= (K x (c + f)) >> s
+``scale``              K x (c + f) <= R x 2^s gives                        1 to 2
+                       (K x (c + f)) >> s <= R
+``round``              ``rounds``                                          1 to 2
+``mono``               ``monotone``                                        1
+=====================  ==================================================  ========
+
+The times are from two passes (the ``order`` and ``mono`` steps from one),
+run one at a time while other jobs ran on the machine.
+The whole rounding in one run, without the steps, was not decided in 300
+seconds by bitwuzla, boolector or yices with K free, nor by bitwuzla with K
+held at 300. The distributive law in one run was not decided in 120 seconds
+by bitwuzla or yices at K = 300, nor in 200 seconds by bitwuzla with K
+free. Yices proved the reordering (a + b) + (c + d) = (a + c) + (b + d) of
+64-bit words in 2 seconds, bitwuzla in 57.
+
+In the unit harnesses the step from the rounded heat of the cap at the
+second register to the third alone was stopped undecided after 60 seconds,
+with and without incremental mode. The same step on registers of the
+harness without reset or enable was proved in 4 seconds with ``--noincr``
+and was not decided in 60 seconds without it, so the K = 300 runs use the
+engine line ``smtbmc bitwuzla -- --noincr``. The following table gives the
+K = 300 runs, each an induction of depth 1, with their wall times. They ran
+one at a time while other jobs ran on the machine. The base case of a run
+finishes within seconds, so the times are those of the induction step on
+one core.
+
+==========  ======================================  ===========================
+Group       ``lim:lim_caps:heat300_<group>`` (s)    ``chk:chk:heat300_<group>``
+                                                    (s)
+==========  ======================================  ===========================
+``count``   4                                       4
+``pipe``    24                                      33
+``state``   27                                      17
+``lemma``   122                                     124
+``bound``   9                                       8
+``round``   30                                      28
+``cap``     108                                     58
+``test``    34                                      47
+total       358                                     319
+==========  ======================================  ===========================
+
+Every K = 300 run and every step of ``heat_round.sby`` finishes within the
+four minutes that a run may take in CI, so all 30 runs are in ``make
+formal``. Together they add about 12 minutes on one core.
+
+The following table gives the sum of the run times of the heat runs at
+K = 320, measured once with ``make -j 1 formal`` while other jobs ran on
+the machine, so the figures are approximate. ``make formal`` then held 46
 runs, before the cover tasks of section 3.1 were added, and they took 1,205
-seconds in that measurement, 293 of them in the heat runs. It now holds 68
-runs, whose time is not given here.
+seconds in that measurement, 293 of them in the heat runs. It now holds
+98 runs, whose time is not given here.
 
 ======================================  ===========
 Runs                                    Time (s)
@@ -1084,9 +1174,9 @@ Runs                                    Time (s)
 
 The heat proofs leave the following open:
 
-* the heat invariants at K = 300 and the heat bound with free heat
-  coefficients (``lim:lim_bound:free``), which are not proved, so the heat
-  proofs hold for K = 320 only,
+* the heat bound with free heat coefficients (``lim:lim_bound:free``) and
+  the rounding and order with K free, which are not proved, so the heat
+  proofs hold for K = 300 and K = 320 only,
 * cooling while disabled, commits, a lower heat limit and a second enable,
   which the harnesses do not drive (one reset, enable held high, no
   commit).
