@@ -145,6 +145,30 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                lim:heat_round:dist4 lim:heat_round:order1 lim:heat_round:order2 \
                lim:heat_round:order3 lim:heat_round:order4 lim:heat_round:split \
                lim:heat_round:floor lim:heat_round:scale lim:heat_round:round lim:heat_round:mono \
+               lim:heat_round:free_mul lim:heat_round:free_dist0 lim:heat_round:free_dist1 \
+               lim:heat_round:free_dist2 lim:heat_round:free_dist3 lim:heat_round:free_dist4 \
+               lim:heat_round:free_dist5 lim:heat_round:free_dist6 lim:heat_round:free_dist7 \
+               lim:heat_round:free_dist8 lim:heat_round:free_dist9 lim:heat_round:free_dist10 \
+               lim:heat_round:free_dist11 lim:heat_round:free_dist12 \
+               lim:heat_round:free_dist13 lim:heat_round:free_dist14 \
+               lim:heat_round:free_dist15 lim:heat_round:free_dist16 \
+               lim:heat_round:free_dist17 lim:heat_round:free_dist18 \
+               lim:heat_round:free_dist19 lim:heat_round:free_dist20 \
+               lim:heat_round:free_dist21 lim:heat_round:free_dist22 \
+               lim:heat_round:free_dist23 lim:heat_round:free_order0 \
+               lim:heat_round:free_order1 lim:heat_round:free_order2 \
+               lim:heat_round:free_order3 lim:heat_round:free_order4 \
+               lim:heat_round:free_order5 lim:heat_round:free_order6 \
+               lim:heat_round:free_order7 lim:heat_round:free_order8 \
+               lim:heat_round:free_order9 lim:heat_round:free_order10 \
+               lim:heat_round:free_order11 lim:heat_round:free_order12 \
+               lim:heat_round:free_order13 lim:heat_round:free_order14 \
+               lim:heat_round:free_order15 lim:heat_round:free_order16 \
+               lim:heat_round:free_order17 lim:heat_round:free_order18 \
+               lim:heat_round:free_order19 lim:heat_round:free_order20 \
+               lim:heat_round:free_order21 lim:heat_round:free_order22 \
+               lim:heat_round:free_order23 lim:heat_round:free_split lim:heat_round:free_floor \
+               lim:heat_round:free_scale lim:heat_round:free_round lim:heat_round:free_mono \
                lim:lim_caps:heat300_count lim:lim_caps:heat300_pipe lim:lim_caps:heat300_state \
                lim:lim_caps:heat300_lemma lim:lim_caps:heat300_bound lim:lim_caps:heat300_round \
                lim:lim_caps:heat300_cap lim:lim_caps:heat300_test \

@@ -83,28 +83,7 @@ function automatic [31:0] decay(input [31:0] heat);
   end
 endfunction
 
-function automatic [39:0] added(input [15:0] setpoint);
-  reg [63:0] product;
-  begin
-    product = (HEAT_K * {48'd0, setpoint}) >> SHIFT;
-    added   = product[39:0];
-  end
-endfunction
-
-// rounding of the heat bound, proved at K = 300 by heat_round.sby
-function automatic rounds(input [15:0] cap, input [15:0] fin, input [31:0] room);
-  reg [63:0] room_scaled;
-  begin
-    room_scaled = {32'd0, room} << SHIFT;
-    rounds = HEAT_K * ({48'd0, cap} + {48'd0, fin}) > room_scaled ||
-        added(cap) + added(fin) <= {8'd0, room};
-  end
-endfunction
-
-// heat of a setpoint rises with the setpoint, proved as rounds is
-function automatic monotone(input [15:0] low, input [15:0] high);
-  monotone = low > high || added(low) <= added(high);
-endfunction
+`include "heat_terms.svh"
 
 // heat cap that a bound leaves after the previous final setpoint
 function automatic [15:0] cap_of(input [16:0] bound, input [15:0] previous);

@@ -6,14 +6,24 @@ module heat_round_formal (
     input wire [15:0] cap,
     input wire [15:0] fin,
     input wire [31:0] room,
-    input wire [31:0] heat_limit
+    input wire [31:0] heat_limit,
+    input wire [23:0] free_k,
+    input wire [ 5:0] free_shift
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+`ifdef FREE_COEFFICIENTS
+  // every K = kV x k_heat and every s that the registers can hold
+  wire [63:0] HEAT_K = {40'd0, free_k};
+  wire [ 5:0] SHIFT = free_shift;
+
+  `include "heat_terms.svh"
+`else
   `include "heat_proof.svh"
+`endif
 
   // Steps of the argument, one task each. A task proves its own step and
   // assumes the steps before it, which the earlier tasks prove.
@@ -38,13 +48,18 @@ module heat_round_formal (
     term = HEAT_K[position] ? {47'd0, x} << position : 64'd0;
   endfunction
 
-  // A clear bit of K adds nothing, so its check is the one of the set bit
-  // below it and belongs to the same step.
+  // A clear bit of a fixed K adds nothing, so its check is the one of the
+  // set bit below it and belongs to the same step. With K free every bit
+  // is a step of its own.
   function integer set_bits(input integer top);
     integer b;
     begin
       set_bits = 0;
+`ifdef FREE_COEFFICIENTS
+      set_bits = top + 1;
+`else
       for (b = 0; b <= top; b = b + 1) set_bits = set_bits + HEAT_K[b];
+`endif
     end
   endfunction
 
