@@ -957,9 +957,10 @@ Run                                Property                                     
                                                                                 within the heat test that the checker      ``a_heat_snapshot``,
                                                                                 runs prove, K = 320, or K = 300 with the   ``a_heat_cap``, ``a_decay_stage``
                                                                                 rounding and order of ``lim:heat_round``
-``lim:heat_round:<step>``          at K = 300, K x (c + f) <= R x 2^s gives     free 16-bit c and f and 32-bit R, each     none, no RTL is read
-                                   ((K x c) >> s) + ((K x f) >> s) <= R, and    step assumes the steps before it
-                                   c <= f gives (K x c) >> s <= (K x f) >> s
+``lim:heat_round:<step>``          K x (c + f) <= R x 2^s gives                 free 16-bit c and f and 32-bit R, K = 300  none, no RTL is read
+                                   ((K x c) >> s) + ((K x f) >> s) <= R, and    and s = 4, or K below 2^24 and s free
+                                   c <= f gives (K x c) >> s <= (K x f) >> s    (``free_<step>``), each step assumes
+                                                                                the steps before it
 ``fit:fit_terms:<sum>``            after every record, and whenever none is in  term registers and ring read data cut,     ``mbt_fit_sva``:
                                    flight, the count and the sum (c, s, cc,     the leaving entry assumed to subtract      ``a_window_sums``
                                    ss, cs, p, pc or ps) equal the sums over     what it added (tasks ``count`` and
@@ -1070,13 +1071,19 @@ operands alone, K any value below 2^20         floor                        not 
 
 The runs at K = 300 in ``make formal`` take another route, in which no
 step carries a heat product across a register of the unit. Two facts are
-proved once by ``heat_round.sby`` (``heat_round_formal.sv``), for every
-16-bit c and f and every 32-bit R:
+proved by ``heat_round.sby`` (``heat_round_formal.sv``), for every 16-bit c
+and f and every 32-bit R:
 
 * the rounding, K x (c + f) <= R x 2^s gives ((K x c) >> s) +
-  ((K x f) >> s) <= R (function ``rounds`` of ``heat_proof.svh``),
+  ((K x f) >> s) <= R (function ``rounds`` of ``heat_terms.svh``),
 * the order, c <= f gives (K x c) >> s <= (K x f) >> s (function
   ``monotone``).
+
+They are proved at K = 300 and s = 4, and again in the tasks
+``free_<step>`` for every K below 2^24, which holds every kV x k_heat, and
+every s. The unit harnesses include ``heat_terms.svh`` with K and s
+constant and the free tasks with K and s as free inputs, so the free tasks
+prove the same functions that the unit runs assume.
 
 The unit harnesses assume them only on values of one cycle: the rounding on
 the cap, fsnap and L - P at the first register of the bound abstraction,
@@ -1117,8 +1124,15 @@ Step                   Statement                                           Time 
 ``mono``               ``monotone``                                        1
 =====================  ==================================================  ========
 
-The times are from two passes (the ``order`` and ``mono`` steps from one),
-run one at a time while other jobs ran on the machine.
+The times are from three passes (the ``order`` and ``mono`` steps from
+two), run one at a time while other jobs ran on the machine. With K and s
+free the same steps are taken one bit of K at a time, as ``free_mul``,
+``free_dist0`` to ``free_dist23``, ``free_order0`` to ``free_order23``,
+``free_split``, ``free_floor``, ``free_scale``, ``free_round`` and
+``free_mono``. ``free_mul``, ``free_floor`` and ``free_scale`` use
+bitwuzla, which proved K x x equal to its sum of shifted terms in 1 second
+with K free, and the others use yices. The 54 free steps took 247 seconds
+together, two at a time, and none took more than 27 seconds.
 The whole rounding in one run, without the steps, was not decided in 300
 seconds by bitwuzla, boolector or yices with K free, nor by bitwuzla with K
 held at 300. The distributive law in one run was not decided in 120 seconds
@@ -1153,15 +1167,15 @@ total       358                                     319
 ==========  ======================================  ===========================
 
 Every K = 300 run and every step of ``heat_round.sby`` finishes within the
-four minutes that a run may take in CI, so all 30 runs are in ``make
-formal``. Together they add about 12 minutes on one core.
+four minutes that a run may take in CI, so all 84 runs are in ``make
+formal``. Together they add about 16 minutes on one core.
 
 The following table gives the sum of the run times of the heat runs at
 K = 320, measured once with ``make -j 1 formal`` while other jobs ran on
 the machine, so the figures are approximate. ``make formal`` then held 46
 runs, before the cover tasks of section 3.1 were added, and they took 1,205
 seconds in that measurement, 293 of them in the heat runs. It now holds
-98 runs, whose time is not given here.
+152 runs, whose time is not given here.
 
 ======================================  ===========
 Runs                                    Time (s)
@@ -1174,9 +1188,11 @@ Runs                                    Time (s)
 
 The heat proofs leave the following open:
 
-* the heat bound with free heat coefficients (``lim:lim_bound:free``) and
-  the rounding and order with K free, which are not proved, so the heat
-  proofs hold for K = 300 and K = 320 only,
+* the heat bound with free heat coefficients (``lim:lim_bound:free``),
+  which is not proved, and heat runs of the units with free coefficients,
+  which were not attempted, so the heat invariants of limiter and checker
+  are proved at K = 300 and K = 320 only, while the rounding and order that
+  the K = 300 runs assume hold for every K and s,
 * cooling while disabled, commits, a lower heat limit and a second enable,
   which the harnesses do not drive (one reset, enable held high, no
   commit).
