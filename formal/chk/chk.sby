@@ -79,4 +79,5 @@ opt_clean
 ../../rtl/chk/mbt_chk.v
 ../common/heat_bound_free.sv
 ../common/heat_proof.svh
+../common/heat_terms.svh
 chk_formal.sv

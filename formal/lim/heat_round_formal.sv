@@ -28,7 +28,7 @@ module heat_round_formal (
   // Steps of the argument, one task each. A task proves its own step and
   // assumes the steps before it, which the earlier tasks prove.
   localparam STEP_MUL = 0;  // K x as the sum of its shifted terms
-  localparam STEP_DIST = 1;  // distributive law up to the first set bit of K, one step per set bit
+  localparam STEP_DIST = 1;  // distributive law of the partial sums, one step per set bit
   localparam STEP_ORDER = STEP_DIST + 24;  // c <= f orders the partial sums, one step per set bit
   localparam STEP_SPLIT = STEP_ORDER + 24;  // K (c + f) = K c + K f
   localparam STEP_FLOOR = STEP_SPLIT + 1;  // the sum of two floors is at most the floor of the sum

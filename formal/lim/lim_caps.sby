@@ -72,4 +72,5 @@ opt_clean
 ../../rtl/lim/mbt_lim.v
 ../common/heat_bound_free.sv
 ../common/heat_proof.svh
+../common/heat_terms.svh
 lim_caps_formal.sv
