@@ -1109,7 +1109,7 @@ set bit at a time.
 =====================  ==================================================  ========
 Step                   Statement                                           Time (s)
 =====================  ==================================================  ========
-``mul``                K x c, K x f and K x (c + f) equal their sums of    3 to 4
+``mul``                K x c, K x f and K x (c + f) equal their sums of    2 to 4
                        shifted terms
 ``dist1`` to           each partial sum of K x (c + f) is the sum of       1 to 59
 ``dist4``              those of K x c and K x f
@@ -1133,6 +1133,7 @@ free the same steps are taken one bit of K at a time, as ``free_mul``,
 bitwuzla, which proved K x x equal to its sum of shifted terms in 1 second
 with K free, and the others use yices. The 54 free steps took 247 seconds
 together, two at a time, and none took more than 27 seconds.
+
 The whole rounding in one run, without the steps, was not decided in 300
 seconds by bitwuzla, boolector or yices with K free, nor by bitwuzla with K
 held at 300. The distributive law in one run was not decided in 120 seconds
@@ -1141,8 +1142,8 @@ free. Yices proved the reordering (a + b) + (c + d) = (a + c) + (b + d) of
 64-bit words in 2 seconds, bitwuzla in 57.
 
 In the unit harnesses the step from the rounded heat of the cap at the
-second register to the third alone was stopped undecided after 60 seconds,
-with and without incremental mode. The same step on registers of the
+second register to the third alone was stopped undecided after more than
+60 seconds, with and without incremental mode. The same step on registers of the
 harness without reset or enable was proved in 4 seconds with ``--noincr``
 and was not decided in 60 seconds without it, so the K = 300 runs use the
 engine line ``smtbmc bitwuzla -- --noincr``. The following table gives the
@@ -1189,10 +1190,13 @@ Runs                                    Time (s)
 The heat proofs leave the following open:
 
 * the heat bound with free heat coefficients (``lim:lim_bound:free``),
-  which is not proved, and heat runs of the units with free coefficients,
+  which is not proved and was not run again with the lemmas, and heat runs of the units with free coefficients,
   which were not attempted, so the heat invariants of limiter and checker
   are proved at K = 300 and K = 320 only, while the rounding and order that
-  the K = 300 runs assume hold for every K and s,
+  the K = 300 runs assume hold for every K and s. The free bound rests on
+  K x (H x R) <= H x 2^40 for free K, headroom H and reciprocal R, a
+  product of three free values, which the steps of ``heat_round.sby`` do
+  not cover,
 * cooling while disabled, commits, a lower heat limit and a second enable,
   which the harnesses do not drive (one reset, enable held high, no
   commit).
