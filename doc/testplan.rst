@@ -1089,7 +1089,9 @@ The unit harnesses assume them only on values of one cycle: the rounding on
 the cap, fsnap and L - P at the first register of the bound abstraction,
 and the order at the output, on the limited or final setpoint against the
 cap, min and, in the checker, the limited setpoint. A fact that holds for
-every value removes no behaviour when it is assumed. At the first register
+every value removes no behaviour when it is assumed. With the checker's heat
+verdict changed from > to >= in a copy of the RTL, the induction step of
+``chk:chk:heat300_test`` fails. At the first register
 the rounding, the contract and the ``lemma`` group give the heat test of
 the cap, decay(H) + ((K x cap) >> s) <= L, within the cycle. Registers of
 the harness without reset or enable then carry the cap, decay(H) and L
