@@ -115,7 +115,8 @@ elab:
 # the .sby file, so every run starts there. Tasks that did not finish within
 # the run limit are listed as known issues and are not run here.
 # The heat invariants are proved in groups, one run each, in the order of
-# the group list in the harness.
+# the group list in the harness, and the rounding and order of the heat
+# products in steps, in the order of heat_round_formal.sv.
 FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                safe:safe_entry:entry \
                lat:unit_latency:log lat:unit_latency:red lat:unit_latency:ang \
