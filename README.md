@@ -188,11 +188,15 @@ view and error in the test log.
   ratio 1.5 and 2.5 near 95 %, which the requirements ask at a lookahead of
   8 only.
 - Heat proofs: the heat invariants of limiter and checker are proved by
-  k-induction at fixed heat coefficients with K = kV · k_heat = 320 (kV 80,
-  k_heat 4, s = 8, k_cool 2^-6). At K = 300, the value of the other proofs,
-  the rounding step of the heat bound was not decided, and the heat bound
-  with free coefficients (`lim_bound.sby free`) is not proved, so the heat
-  proofs hold for those coefficients only.
+  k-induction at two sets of fixed heat coefficients, K = kV · k_heat = 320
+  (kV 80, k_heat 4, s = 8) and K = 300 (kV 100, k_heat 3, s = 4), with
+  k_cool 2^-6. The K = 300 runs assume the rounding and the order of the
+  heat products on the values of one cycle; those two lemmas are proved
+  apart (`lim:heat_round:*`, `doc/testplan.rst` 4.12) for every K below
+  2^24 and every shift. The heat bound with free coefficients
+  (`lim:lim_bound:free`) is not proved, and no unit heat run has free
+  coefficients, so the heat invariants hold for those two coefficient
+  sets only.
 - The cap, budget and heat proofs are assume-guarantee between limiter and
   checker and run with one reset, enable held high, no commit, no cooling
   while disabled and no drain, and records at least 16 cycles apart. The
