@@ -18,6 +18,14 @@ TESTS += chk_watchdog_busy
 test-chk_watchdog_busy: $(CHK_BIN)
 	$(RUN_TEST) chk_watchdog_busy $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=watchdog_busy
 
+TESTS += chk_watchdog_bound chk_watchdog_clear_bound
+
+test-chk_watchdog_bound: $(CHK_BIN)
+	$(RUN_TEST) chk_watchdog_bound $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=watchdog_bound
+
+test-chk_watchdog_clear_bound: $(CHK_BIN)
+	$(RUN_TEST) chk_watchdog_clear_bound $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=watchdog_clear_bound
+
 # ----------------------------------------------------------------------------
 # Heat bound of the safe setpoint against the reference model
 # ----------------------------------------------------------------------------
@@ -47,7 +55,8 @@ CHK_FAULT_BOUND := $(CHK_FAULT_BUILD)/mbt_lim_bound.v
 CHK_FAULT_RTL := rtl/common/mbt_ram_sp.v \
                  $(filter-out rtl/lim/mbt_lim_bound.v,$(shell cat rtl/lim/files.f)) \
                  $(CHK_FAULT_BOUND) $(shell cat rtl/chk/files.f)
-CHK_FAULT_TB := $(CHK_TB_PKG) dv/unit/lim/tb_limchk.sv dv/unit/lim/tb_limchk_tests.svh
+CHK_FAULT_TB := $(CHK_TB_PKG) dv/unit/lim/limchk_rules_pkg.sv dv/unit/lim/tb_limchk.sv \
+                dv/unit/lim/tb_limchk_tests.svh dv/unit/lim/tb_limchk_rule_tests.svh
 
 TESTS += chk_bound_fault
 
@@ -61,7 +70,8 @@ $(CHK_FAULT_BUILD)/Vtb_limchk: $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/c
 	mkdir -p $(CHK_FAULT_BUILD)
 	$(VERILATOR) $(VL_SIM) -Idv/unit/lim --Mdir $(CHK_FAULT_BUILD) --top-module tb_limchk \
 	  $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_chk_sva.sv \
-	  $(CHK_TB_PKG) dv/unit/lim/tb_limchk.sv -o Vtb_limchk >$(CHK_FAULT_BUILD)/build.log 2>&1
+	  $(CHK_TB_PKG) dv/unit/lim/limchk_rules_pkg.sv dv/unit/lim/tb_limchk.sv \
+	  -o Vtb_limchk >$(CHK_FAULT_BUILD)/build.log 2>&1
 
 test-chk_bound_fault: $(CHK_FAULT_BUILD)/Vtb_limchk
 	$(RUN_TEST) chk_bound_fault $(RESULTS) $(TEST_TIMEOUT) $(CHK_FAULT_BUILD)/Vtb_limchk \

@@ -192,11 +192,173 @@ module tb_limchk;
     return in;
   endfunction
 
+  // ==========================================================================
+  // Watchdog and cooling hold reference
+  // ==========================================================================
+  limchk_rules_pkg::limchk_rules rules = new();
+
+  // The tests of these rules take their expectations from this reference
+  // alone. They switch the old model off and only report its differences.
+  bit old_model_on = 1'b1;
+
+  // +rules=note reports the differences from this reference without failing,
+  // for a test whose stimulus also runs under another name with them failing.
+  bit rules_fail = 1'b1;
+  initial begin
+    string rules_arg;
+    if ($value$plusargs("rules=%s", rules_arg) && rules_arg == "note") rules_fail = 1'b0;
+  end
+
+  int unsigned n_rule_design = 0;
+  int unsigned n_rule_model = 0;
+  int unsigned entries_seen = 0;
+  int unsigned entry_wait = 0;
+
+  function automatic limchk_rules_pkg::rules_in_t rules_inputs();
+    limchk_rules_pkg::rules_in_t in;
+    in.enable      = enable;
+    in.cfg_load    = cfg_load;
+    in.heat_load   = heat_init;
+    in.safe_clear  = safe_clear;
+    in.skip_end    = skip_end;
+    in.ing_busy    = ing_busy;
+    in.ing_valid   = ing_valid;
+    in.mod_valid   = mod_valid;
+    in.inject      = inject;
+    in.inj_valid   = inj_valid;
+    in.fin_valid   = chk_fin_valid;
+    in.fin_ma      = chk_fin_ma;
+    in.view_period = cfg.view_period;
+    in.kcool       = cfg.kcool;
+    in.kv          = cfg.kv;
+    in.kheat       = cfg.kheat;
+    in.shift       = cfg.shift;
+    in.heat_init   = cfg.heat_init;
+    return in;
+  endfunction
+
+  task automatic rule_design(string what);
+    string tag = "NOTE";
+    n_rule_design++;
+    if (rules_fail) begin
+      tag = "FAIL";
+      errors++;
+    end
+    if (n_rule_design <= 10) $display("%s cycle %0d: design against the rules: %s", tag, cycle, what);
+  endtask
+
+  // Each compared item reports the cycle in which a difference starts and
+  // the cycle in which it ends, and every differing cycle counts as an error.
+  typedef enum int {
+    CMP_TIMEOUT,
+    CMP_CAUSE,
+    CMP_SAFE,
+    CMP_LIM_HEAT,
+    CMP_CHK_HEAT,
+    CMP_OLD_TIMEOUT,
+    CMP_OLD_CAUSE,
+    CMP_OLD_HEAT,
+    CMP_COUNT
+  } compare_e;
+
+  bit              compare_bad [CMP_COUNT];
+  longint unsigned compare_from[CMP_COUNT];
+  int unsigned     n_onsets = 0;
+
+  task automatic rule_compare(compare_e item, bit same, string what);
+    bit    old_side = (item >= CMP_OLD_TIMEOUT);
+    bit    counts = rules_fail && (!old_side || old_model_on);
+    string side = "design";
+    string tag = "NOTE";
+    if (old_side) side = "old model";
+    if (counts) tag = "FAIL";
+    if (!same) begin
+      if (old_side) n_rule_model++;
+      else n_rule_design++;
+      if (counts) errors++;
+      if (!compare_bad[item]) begin
+        compare_bad[item]  = 1'b1;
+        compare_from[item] = cycle;
+        n_onsets++;
+        if (n_onsets <= 40) $display("%s cycle %0d: %s against the rules: %s", tag, cycle, side, what);
+      end
+    end else if (compare_bad[item]) begin
+      compare_bad[item] = 1'b0;
+      if (n_onsets <= 40)
+        $display("%s cycle %0d: %s difference ends after %0d cycles", tag, cycle, side,
+                 cycle - compare_from[item]);
+    end
+  endtask
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     model.cfg = cfg;
     if (!rst_n) model.reset();
     else model.step(sample_inputs());
+    if (!rst_n) rules.reset();
+    else rules.step(rules_inputs());
+  end
+
+  // +trace=FIRST:LAST prints the reference state of those cycles
+  longint unsigned trace_first = 1;
+  longint unsigned trace_last = 0;
+  initial begin
+    string trace_arg;
+    if ($value$plusargs("trace=%s", trace_arg))
+      void'($sscanf(trace_arg, "%d:%d", trace_first, trace_last));
+  end
+
+  always @(negedge clk) begin
+    if (cycle >= trace_first && cycle <= trace_last)
+      $display("trace %0d ref %0d: en %0d mod %0d fin %0d heat %0d/%0d ref %0d due %0d wait %0d ready %0d hold %0d timeout %0d/%0d tv %0d kc %0d",
+               cycle, rules.now - 1, enable, mod_valid, chk_fin_valid, lim_heat, chk_heat,
+               rules.heat, rules.due_base, rules.step_waiting, rules.decay_ready,
+               rules.holding(rules.now - 1), chk_view_timeout, rules.timeout, cfg.view_period, cfg.kcool);
+    if (rst_n) begin
+      // record timing seen by the reference
+      while (rules.errors.size() != 0) rule_design(rules.errors.pop_front());
+
+      // design
+      rule_compare(CMP_TIMEOUT, chk_view_timeout === rules.timeout,
+                   $sformatf("view timeout %0d, expected %0d", chk_view_timeout, rules.timeout));
+      rule_compare(CMP_CAUSE, chk_cause[limchk_rules_pkg::CAUSE_WATCHDOG] === rules.watchdog_cause,
+                   $sformatf("watchdog cause %0d, expected %0d",
+                             chk_cause[limchk_rules_pkg::CAUSE_WATCHDOG], rules.watchdog_cause));
+      rule_compare(CMP_SAFE, !rules.watchdog_cause || chk_safe === 1'b1,
+                   "watchdog cause without safe state");
+      rule_compare(CMP_LIM_HEAT, lim_heat === 32'(rules.heat),
+                   $sformatf("limiter heat %0d, expected %0d", lim_heat, rules.heat));
+      rule_compare(CMP_CHK_HEAT, chk_heat === 32'(rules.heat),
+                   $sformatf("checker heat %0d, expected %0d", chk_heat, rules.heat));
+
+      // old model
+      rule_compare(CMP_OLD_TIMEOUT, model.view_timeout == rules.timeout,
+                   $sformatf("view timeout %0d, expected %0d", model.view_timeout, rules.timeout));
+      rule_compare(CMP_OLD_CAUSE,
+                   model.cause[limchk_rules_pkg::CAUSE_WATCHDOG] == rules.watchdog_cause,
+                   $sformatf("watchdog cause %0d, expected %0d",
+                             model.cause[limchk_rules_pkg::CAUSE_WATCHDOG], rules.watchdog_cause));
+      rule_compare(CMP_OLD_HEAT, model.heat == rules.heat,
+                   $sformatf("heat %0d, expected %0d", model.heat, rules.heat));
+
+      // safe entry event of every new watchdog cause, within eight cycles
+      if (chk_evt_valid && chk_evt_code == 8'(limchk_rules_pkg::EVT_SAFE_ENTRY) &&
+          chk_evt_data[limchk_rules_pkg::CAUSE_WATCHDOG] && entries_seen < rules.watchdog_entries) begin
+        entries_seen++;
+        entry_wait = 0;
+      end
+      if (entries_seen < rules.watchdog_entries) begin
+        entry_wait++;
+        if (entry_wait > 8) begin
+          rule_design("no safe entry event for the watchdog cause");
+          entries_seen++;
+          entry_wait = 0;
+        end
+      end
+    end else begin
+      entries_seen = rules.watchdog_entries;
+      entry_wait   = 0;
+    end
   end
 
   // Invariants of every final setpoint, from the model history before it
@@ -221,7 +383,7 @@ module tb_limchk;
   bit check_inv = 1'b1;
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && old_model_on) begin
       // limiter output
       if (follow_lim) begin
         model.lim_evt_q.delete();
@@ -456,6 +618,7 @@ module tb_limchk;
   endtask
 
   `include "tb_limchk_tests.svh"
+  `include "tb_limchk_rule_tests.svh"
 
   // ==========================================================================
   // Run
@@ -483,11 +646,29 @@ module tb_limchk;
       "cool_coeff": test_cool_coeff();
       "cool_short_period": test_cool_short_period();
       "cool_in_flight": test_cool_in_flight();
+      "watchdog_bound": test_watchdog_bound();
+      "watchdog_clear_bound": test_watchdog_clear_bound();
+      "cool_hold_edge": test_cool_hold_edge();
+      "cool_static_writes": test_cool_static_writes();
+      "cool_period_equal": test_cool_period_equal();
+      "cool_period_below": test_cool_period_below();
+      "cool_kcool_every5": test_cool_kcool_every5();
+      "cool_drain_b2b": test_cool_drain_b2b();
       default:    fail({"unknown test ", test_name});
     endcase
     tick(40);
-    if (model.evt_q.size() != 0) fail($sformatf("%0d checker events missing", model.evt_q.size()));
-    if (model.lim_evt_q.size() != 0) fail("limiter events missing");
+    if (old_model_on && model.evt_q.size() != 0)
+      fail($sformatf("%0d checker events missing", model.evt_q.size()));
+    if (old_model_on && model.lim_evt_q.size() != 0) fail("limiter events missing");
+    begin
+      string note = "";
+      if (!old_model_on) note = {note, " (old model not compared)"};
+      if (!rules_fail) note = {note, " (reported only)"};
+      $display("rules: %0d design differences, %0d old model differences%s", n_rule_design,
+               n_rule_model, note);
+    end
+    $display("rules: %0d cooling steps due, %0d taken, %0d merged, %0d watchdog entries",
+             rules.n_due, rules.n_step, rules.n_merged, rules.watchdog_entries);
     $display("records: %0d limited, %0d checked, %0d in safe state, %0d checker events", n_lim_out,
              n_chk_out, n_safe_out, n_evt);
     foreach (model.n_bind[k]) $display("binding %-10s %0d", k, model.n_bind[k]);
