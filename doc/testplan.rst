@@ -592,7 +592,15 @@ and floor limited to 1.0
 -----------------------
 
 The following table maps the rules of the limiter and checker sections to
-their tests, which share one testbench and one reference model.
+their tests. They share one testbench with two references. The unit model
+covers every rule. A second reference covers the view watchdog and the
+cooling hold (``limchk_rules_pkg``), and every test compares the watchdog
+timeout, the watchdog cause and the heat of both units with it in every
+cycle. The tests named for these two rules below take their expectations from
+the second reference alone. A test marked (known issue) fails on the design
+and is listed in ``dv/known_issues.txt``, and ``lim_random`` reports its
+differences from the second reference without failing, because
+``lim_random_rules`` fails on them.
 
 ====================================================  ===========================================
 Rule                                                  Tests
@@ -601,9 +609,25 @@ Rule                                                  Tests
 10.8.4: heat carried over a clear, cooling while      ``lim_history``, ``top_heat_cooling``
 disabled
 10.8.4: cooling step just after a change of k_cool    ``lim_cool_coeff``
-10.8.4: view period below 5 written while disabled    ``lim_cool_short_period``
+10.8.4: k_cool written 6 to 0 cycles before a due     ``lim_cool_static_writes``
+step and 1 after, every 3 and 6 cycles, merged steps
+10.8.4: k_cool written every 5 cycles holds the step  ``lim_cool_kcool_every5``
+10.8.4: view period raised, lowered above the count   ``lim_cool_static_writes``
+since the last due step, and written with k_cool
+10.8.4: view period written equal to or below the     ``lim_cool_period_equal``,
+count since the last due step                         ``lim_cool_period_below``,
+                                                      ``lim_random_rules`` (known issues)
+10.8.4: view period below 5 written while disabled    ``lim_cool_short_period``,
+                                                      ``lim_cool_period_one``,
+                                                      ``lim_cool_period_zero`` (known issue)
 10.8.4: cooling step as a drain record enters the     ``lim_cool_in_flight``
 checker
+10.8.4: step due 2 cycles before to 24 cycles after   ``lim_cool_hold_edge``
+a drain record enters, and as a second record enters
+in the first cycle after the hold
+10.8.4: drain records 16 cycles apart with due steps  ``lim_cool_drain_b2b``
+merged, second record 22, 23 and 24 cycles after the
+first with a step due in the gap
 10.8.5: priority of slew, caps and floor, cap cut     ``lim_caps``, ``lim_random``
 10.8.5: bound code of the deciding limit, ties        ``lim_caps``, ``lim_random``
 10.8.6: ``MBT_EVT_CAP_CUT``                           ``lim_caps``, ``top_dr1_budget``
@@ -619,9 +643,16 @@ every frame to the clear at the fallback, events
 10.9.2: bound code passed through unchanged           ``chk_safe``
 10.9.4: causes and their bounds, clear against a      ``chk_safe``
 new cause
+10.9.4: clear one cycle before, in and after the      ``chk_watchdog_clear_bound`` (known issue)
+timeout cycle
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
+10.9.5: every restart one cycle before the bound, a   ``chk_watchdog_bound``
+view in the timeout cycle, view periods 400, 401, 5,
+6 and 7, reset in mid-count
 10.9.5: timeout while disabled with a candidate,      ``chk_watchdog_busy``, ``top_halt_disable``
 no safe-state cause
+10.9.5: enable low from the cycle before the bound,   ``chk_watchdog_bound``
+busy falling one cycle before it
 10.9.6: backward angle, bad views skipped             ``chk_safe``, ``top_safe_backward``
 10.9.7: event order and merging                       ``chk_safe``
 ====================================================  ===========================================

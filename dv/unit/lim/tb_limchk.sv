@@ -653,6 +653,8 @@ module tb_limchk;
       "cool_period_equal": test_cool_period_equal();
       "cool_period_below": test_cool_period_below();
       "cool_kcool_every5": test_cool_kcool_every5();
+      "cool_period_one": test_cool_period_one();
+      "cool_period_zero": test_cool_period_zero();
       "cool_drain_b2b": test_cool_drain_b2b();
       default:    fail({"unknown test ", test_name});
     endcase

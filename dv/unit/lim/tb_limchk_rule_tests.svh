@@ -394,6 +394,34 @@ task automatic test_cool_period_below();
   expect_step_at("next step", base + 250, base + 250);
 endtask
 
+// A period below 5 written with the disable, steps five cycles apart
+task automatic cool_small_period(int unsigned view_period);
+  longint unsigned first;
+  old_model_on = 1'b0;
+  default_cfg();
+  cfg.kcool = 64'd1 << 29;
+  start();
+  clear_safe();
+  repeat (20) send(4000);
+  tick(40);
+  drive_begin();
+  enable = 1'b0;
+  cfg.view_period = view_period;
+  first = rules.now;
+  wait_drive(first + 62);
+  $display("VIEW_PERIOD %0d: %0d steps in 60 cycles, last in cycle %0d of the scan end", view_period,
+           rules.n_step, rules.last_step - first);
+  if (rules.n_step != 12) fail($sformatf("reference took %0d steps, expected 12", rules.n_step));
+endtask
+
+task automatic test_cool_period_one();
+  cool_small_period(1);
+endtask
+
+task automatic test_cool_period_zero();
+  cool_small_period(0);
+endtask
+
 task automatic test_cool_kcool_every5();
   longint unsigned due;
   old_model_on = 1'b0;

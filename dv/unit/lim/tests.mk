@@ -41,10 +41,11 @@ test-lim_cool_in_flight: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_in_flight $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_in_flight
 
 # ----------------------------------------------------------------------------
-# Cooling hold against the watchdog and cooling reference alone
+# Cooling hold, expectations from the watchdog and cooling reference alone
 # ----------------------------------------------------------------------------
 TESTS += lim_cool_hold_edge lim_cool_static_writes lim_cool_drain_b2b
-TESTS += lim_cool_period_equal lim_cool_period_below lim_cool_kcool_every5 lim_random_rules
+TESTS += lim_cool_period_equal lim_cool_period_below lim_cool_period_one lim_cool_period_zero
+TESTS += lim_cool_kcool_every5
 
 test-lim_cool_hold_edge: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_hold_edge $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_hold_edge
@@ -58,11 +59,25 @@ test-lim_cool_period_equal: $(LIMCHK_BIN)
 test-lim_cool_period_below: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_period_below $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_period_below
 
+test-lim_cool_period_one: $(LIMCHK_BIN)
+	$(RUN_TEST) lim_cool_period_one $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_period_one
+
+test-lim_cool_period_zero: $(LIMCHK_BIN)
+	$(RUN_TEST) lim_cool_period_zero $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_period_zero
+
 test-lim_cool_kcool_every5: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_kcool_every5 $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_kcool_every5
 
 test-lim_cool_drain_b2b: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_drain_b2b $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_drain_b2b
+
+# ----------------------------------------------------------------------------
+# Stimulus of lim_random with the watchdog and cooling reference failing it
+# ----------------------------------------------------------------------------
+# lim_random reports its differences from that reference without failing
+# (+rules=note). The same stimulus fails on them here, listed in
+# dv/known_issues.txt.
+TESTS += lim_random_rules
 
 test-lim_random_rules: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_random_rules $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=random
