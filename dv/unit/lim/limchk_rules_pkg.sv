@@ -192,10 +192,12 @@ package limchk_rules_pkg;
 
       // cooling grid while disabled
       if (!in.enable) begin
-        if (!disabled_run) begin
+        bit first_low = !disabled_run;
+        if (first_low) begin
           disabled_run = 1'b1;
           due_base     = cycle;
-        end else if (cycle - due_base >= in.view_period) begin
+        end
+        if ((!first_low || in.view_period == 0) && cycle - due_base >= in.view_period) begin
           if (step_waiting) n_merged++;
           step_waiting = 1'b1;
           due_base     = cycle;

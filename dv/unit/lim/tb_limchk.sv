@@ -309,11 +309,14 @@ module tb_limchk;
   end
 
   always @(negedge clk) begin
-    if (cycle >= trace_first && cycle <= trace_last)
-      $display("trace %0d ref %0d: en %0d mod %0d fin %0d heat %0d/%0d ref %0d due %0d wait %0d ready %0d hold %0d timeout %0d/%0d tv %0d kc %0d",
-               cycle, rules.now - 1, enable, mod_valid, chk_fin_valid, lim_heat, chk_heat,
-               rules.heat, rules.due_base, rules.step_waiting, rules.decay_ready,
-               rules.holding(rules.now - 1), chk_view_timeout, rules.timeout, cfg.view_period, cfg.kcool);
+    if (cycle >= trace_first && cycle <= trace_last) begin
+      $write("trace %0d: en %0d clear %0d mod %0d fin %0d heat %0d/%0d ref %0d ", cycle, enable,
+             safe_clear, mod_valid, chk_fin_valid, lim_heat, chk_heat, rules.heat);
+      $display("due %0d wait %0d ready %0d timeout %0d/%0d safe %0d cause %h/%0d tv %0d kc %0d",
+               rules.due_base, rules.step_waiting, rules.decay_ready, chk_view_timeout,
+               rules.timeout, chk_safe, chk_cause, rules.watchdog_cause, cfg.view_period,
+               cfg.kcool);
+    end
     if (rst_n) begin
       // record timing seen by the reference
       while (rules.errors.size() != 0) rule_design(rules.errors.pop_front());
