@@ -615,7 +615,8 @@ step and 1 after, every 3 and 6 cycles, merged steps
 10.8.4: view period raised, lowered above the count   ``lim_cool_static_writes``
 since the last due step, and written with k_cool
 10.8.4: view period written equal to or below the     ``lim_cool_period_equal``,
-count since the last due step                         ``lim_cool_period_below``,
+count since the last due step, or in the cycle of a   ``lim_cool_period_below``,
+due step                                              ``lim_cool_period_due_cycle``,
                                                       ``lim_random_rules`` (known issues)
 10.8.4: view period below 5 written while disabled    ``lim_cool_short_period``,
                                                       ``lim_cool_period_one``,
@@ -628,6 +629,9 @@ in the first cycle after the hold
 10.8.4: drain records 16 cycles apart with due steps  ``lim_cool_drain_b2b``
 merged, second record 22, 23 and 24 cycles after the
 first with a step due in the gap
+10.8.4: 60 random scans, each disabled with up to     ``lim_cool_random``
+four drain records in flight, then k_cool and view
+period written at random while drained
 10.8.5: priority of slew, caps and floor, cap cut     ``lim_caps``, ``lim_random``
 10.8.5: bound code of the deciding limit, ties        ``lim_caps``, ``lim_random``
 10.8.6: ``MBT_EVT_CAP_CUT``                           ``lim_caps``, ``top_dr1_budget``
@@ -653,6 +657,9 @@ view in the timeout cycle, view periods 400, 401, 5,
 no safe-state cause
 10.9.5: enable low from the cycle before the bound,   ``chk_watchdog_bound``
 busy falling one cycle before it
+10.9.5: 60,000 cycles of random views, skip ends,     ``chk_watchdog_random``
+clears, enables with a new view period and busy
+periods
 10.9.6: backward angle, bad views skipped             ``chk_safe``, ``top_safe_backward``
 10.9.7: event order and merging                       ``chk_safe``
 ====================================================  ===========================================

@@ -18,13 +18,16 @@ TESTS += chk_watchdog_busy
 test-chk_watchdog_busy: $(CHK_BIN)
 	$(RUN_TEST) chk_watchdog_busy $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=watchdog_busy
 
-TESTS += chk_watchdog_bound chk_watchdog_clear_bound
+TESTS += chk_watchdog_bound chk_watchdog_clear_bound chk_watchdog_random
 
 test-chk_watchdog_bound: $(CHK_BIN)
 	$(RUN_TEST) chk_watchdog_bound $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=watchdog_bound
 
 test-chk_watchdog_clear_bound: $(CHK_BIN)
 	$(RUN_TEST) chk_watchdog_clear_bound $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=watchdog_clear_bound
+
+test-chk_watchdog_random: $(CHK_BIN)
+	$(RUN_TEST) chk_watchdog_random $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=watchdog_random
 
 # ----------------------------------------------------------------------------
 # Heat bound of the safe setpoint against the reference model

@@ -658,6 +658,9 @@ module tb_limchk;
       "cool_kcool_every5": test_cool_kcool_every5();
       "cool_period_one": test_cool_period_one();
       "cool_period_zero": test_cool_period_zero();
+      "cool_random": test_cool_random();
+      "cool_period_due_cycle": test_cool_period_due_cycle();
+      "watchdog_random": test_watchdog_random();
       "cool_drain_b2b": test_cool_drain_b2b();
       default:    fail({"unknown test ", test_name});
     endcase

@@ -425,6 +425,22 @@ task automatic test_cool_period_zero();
   cool_small_period(0);
 endtask
 
+// VIEW_PERIOD raised in the cycle in which the old value makes a step due
+task automatic test_cool_period_due_cycle();
+  longint unsigned base;
+  old_model_on = 1'b0;
+  default_cfg();
+  cfg.kcool = 64'd1 << 29;
+  heat_up_and_disable();
+  base = rules.due_base;
+  wait_drive(base + 400);
+  drive_begin();
+  cfg.view_period = 500;
+  wait_drive(base + 520);
+  expect_step_at("VIEW_PERIOD raised in the due cycle", base + 500, base + 500);
+  wait_drive(base + 1100);
+endtask
+
 task automatic test_cool_kcool_every5();
   longint unsigned due;
   old_model_on = 1'b0;
@@ -486,4 +502,123 @@ task automatic test_cool_drain_b2b();
     expect_step_at($sformatf("second record after %0d", gaps[k]), due,
                    (gaps[k] <= 23) ? due - 23 + gaps[k] + 23 : due);
   end
+endtask
+
+// ==========================================================================
+// Random scans with drains and static writes, expectations from the rules
+// ==========================================================================
+// VIEW_PERIOD is written only at least two cycles above the count since the
+// last due step and never in a cycle in which the old value makes a step
+// due, and k_cool and VIEW_PERIOD only once the block has drained. The other
+// writes have tests of their own.
+task automatic random_static_writes(int unsigned cycles);
+  longint unsigned stop = rules.now + cycles;
+  while (rules.now + 8 < stop) begin
+    int unsigned gap = $urandom_range(1, 60);
+    case ($urandom_range(0, 5))
+      0, 1: begin
+        tick(gap);
+        drive_begin();
+        cfg.kcool = longint'($urandom_range(1, 255)) << $urandom_range(20, 24);
+      end
+      2: begin
+        int unsigned every = $urandom_range(1, 7);
+        repeat ($urandom_range(2, 8)) begin
+          tick(every);
+          drive_begin();
+          cfg.kcool = longint'($urandom_range(1, 255)) << 22;
+        end
+      end
+      3: begin
+        longint unsigned count;
+        tick(gap);
+        drive_begin();
+        count = rules.now - rules.due_base;
+        if (count != cfg.view_period) cfg.view_period = count + 2 + $urandom_range(0, 200);
+      end
+      default: tick(gap);
+    endcase
+  end
+  if (rules.now + 1 < stop) wait_drive(stop);
+endtask
+
+task automatic test_cool_random();
+  int unsigned in_flight;
+  process::self().srandom(71023);
+  old_model_on = 1'b0;
+  default_cfg();
+  cfg.heat_limit = 2_000_000;
+  cfg.budget     = 16 * 9000;
+  start();
+  clear_safe();
+  for (int scan = 0; scan < 60; scan++) begin
+    spacing = $urandom_range(21, 40);
+    repeat ($urandom_range(5, 40)) send($urandom_range(320, 8000), 0, $urandom_range(16, 40));
+
+    // disable with records in flight, then drain records 16 to 30 cycles apart
+    tick($urandom_range(0, 24));
+    disable_block();
+    in_flight = $urandom_range(0, 4);
+    repeat (in_flight) begin
+      tick($urandom_range(15, 29));
+      drive_record($urandom_range(320, 8000));
+    end
+    tick(31);
+
+    // a period of 21 to 120 for the next scan, written just after a due
+    // step, and no step waiting at the enable
+    random_static_writes($urandom_range(50, 1500));
+    wait_drive(rules.due_base + cfg.view_period + 1);
+    drive_begin();
+    cfg.view_period = $urandom_range(21, 120);
+    tick(10);
+    while (rules.step_waiting) tick(1);
+    if ($urandom_range(0, 7) == 0) history_clear();
+    if ($urandom_range(0, 11) == 0) begin
+      start();
+      clear_safe();
+    end else begin
+      enable_block(1'b0, 1'b0);
+      clear_safe();
+    end
+  end
+  $display("random scans: %0d steps taken, %0d merged, %0d watchdog entries", rules.n_step,
+           rules.n_merged, rules.watchdog_entries);
+endtask
+
+// ==========================================================================
+// Random watchdog restarts, clears, enables and busy periods
+// ==========================================================================
+// No clear is driven in a timeout cycle, which chk_watchdog_clear_bound
+// covers. k_cool is 0, so heat does not move while disabled.
+task automatic test_watchdog_random();
+  int unsigned kind;
+  process::self().srandom(90411);
+  old_model_on = 1'b0;
+  default_cfg();
+  cfg.kcool = 0;
+  cfg.view_period = 40;
+  start();
+  clear_safe();
+  for (int step = 0; step < 60000; step++) begin
+    drive_begin();
+    kind = $urandom_range(0, 999);
+    if (kind < 8) begin
+      ing_valid = 1'b1;
+      ing_rec = '0;
+    end else if (kind < 10 && enable) skip_end = 1'b1;
+    else if (kind < 13 && !rules.timeout) safe_clear = 1'b1;
+    else if (kind < 15 && enable) ing_busy = 1'b1;
+    else if (kind < 17) ing_busy = 1'b0;
+    else if (kind < 18) begin
+      enable = !enable;
+      if (enable) begin
+        cfg_load = 1'b1;
+        if ($urandom_range(0, 1)) cfg.view_period = $urandom_range(5, 60);
+      end
+    end
+  end
+  ing_busy = 1'b0;
+  $display("random watchdog: %0d entries, last timeout in cycle %0d", rules.watchdog_entries,
+           rules.last_timeout);
 endtask

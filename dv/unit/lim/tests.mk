@@ -45,7 +45,7 @@ test-lim_cool_in_flight: $(LIMCHK_BIN)
 # ----------------------------------------------------------------------------
 TESTS += lim_cool_hold_edge lim_cool_static_writes lim_cool_drain_b2b
 TESTS += lim_cool_period_equal lim_cool_period_below lim_cool_period_one lim_cool_period_zero
-TESTS += lim_cool_kcool_every5
+TESTS += lim_cool_period_due_cycle lim_cool_kcool_every5 lim_cool_random
 
 test-lim_cool_hold_edge: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_hold_edge $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_hold_edge
@@ -65,11 +65,17 @@ test-lim_cool_period_one: $(LIMCHK_BIN)
 test-lim_cool_period_zero: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_period_zero $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_period_zero
 
+test-lim_cool_period_due_cycle: $(LIMCHK_BIN)
+	$(RUN_TEST) lim_cool_period_due_cycle $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_period_due_cycle
+
 test-lim_cool_kcool_every5: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_kcool_every5 $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_kcool_every5
 
 test-lim_cool_drain_b2b: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_drain_b2b $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_drain_b2b
+
+test-lim_cool_random: $(LIMCHK_BIN)
+	$(RUN_TEST) lim_cool_random $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_random
 
 # ----------------------------------------------------------------------------
 # Stimulus of lim_random with the watchdog and cooling reference failing it
