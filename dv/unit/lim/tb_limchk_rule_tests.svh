@@ -542,9 +542,16 @@ task automatic random_static_writes(int unsigned cycles);
   if (rules.now + 1 < stop) wait_drive(stop);
 endtask
 
+// +seed=N replaces the fixed seed of the two random tests
+function automatic int unsigned rule_seed(int unsigned fixed);
+  int unsigned seed = fixed;
+  void'($value$plusargs("seed=%d", seed));
+  return seed;
+endfunction
+
 task automatic test_cool_random();
   int unsigned in_flight;
-  process::self().srandom(71023);
+  process::self().srandom(rule_seed(71023));
   old_model_on = 1'b0;
   default_cfg();
   cfg.heat_limit = 2_000_000;
@@ -593,7 +600,7 @@ endtask
 // covers. k_cool is 0, so heat does not move while disabled.
 task automatic test_watchdog_random();
   int unsigned kind;
-  process::self().srandom(90411);
+  process::self().srandom(rule_seed(90411));
   old_model_on = 1'b0;
   default_cfg();
   cfg.kcool = 0;
