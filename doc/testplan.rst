@@ -592,11 +592,11 @@ and floor limited to 1.0
 -----------------------
 
 The following table maps the rules of the limiter and checker sections to
-their tests. They share one testbench with two references. The unit model
-covers every rule. A second reference covers the view watchdog and the
-cooling hold (``limchk_rules_pkg``), and every test compares the watchdog
-timeout, the watchdog cause and the heat of both units with it in every
-cycle. The tests named for these two rules below take their expectations from
+their tests. Every test except ``chk_bound`` runs on one testbench with two
+references. The unit model covers every rule. A second reference covers the
+view watchdog and the cooling hold (``limchk_rules_pkg``), and the testbench
+compares the watchdog timeout, the watchdog cause and the heat of both units
+with it in every cycle. The tests named for these two rules below take their expectations from
 the second reference alone. A test marked (known issue) fails on the design
 and is listed in ``dv/known_issues.txt``, and ``lim_random`` reports its
 differences from the second reference without failing, because
