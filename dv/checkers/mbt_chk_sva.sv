@@ -105,11 +105,20 @@ module mbt_chk_sva (
   wire [63:0] heat_cool = (64'(mbt_chk_heat) * 64'(mbt_reg_cfg_heat_kcool)) >> 32;
   wire [63:0] heat_after = 64'(mbt_chk_heat) - heat_cool + heat_add;
 
+  // timeout of a block enabled in the cycle before it
+  logic enable_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enable_q <= 1'b0;
+    else enable_q <= mbt_reg_enable;
+  end
+  wire timeout_enabled = mbt_chk_view_timeout && enable_q;
+
   // cycles since each kind of cause, for the bound of the safe state
   int unsigned since_cause;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) since_cause <= 0;
-    else if ((mbt_glk_cause != 0) || cap_fail || backward || watchdog_fire) since_cause <= 1;
+    else if ((mbt_glk_cause != 0) || cap_fail || backward || watchdog_fire || timeout_enabled)
+      since_cause <= 1;
     else if (since_cause != 0 && since_cause < SAFE_BOUND + 1) since_cause <= since_cause + 1;
     else since_cause <= 0;
   end
@@ -242,8 +251,12 @@ module mbt_chk_sva (
   assert property (@(posedge clk) disable iff (!rst_n) cap_fail |=> mbt_chk_safe);
 
   a_timeout_safe :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_enabled |-> mbt_chk_safe);
+
+  // the timeout cycle is a detection cycle, so a clear there keeps the cause
+  a_clear_in_timeout_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_chk_view_timeout && $past(mbt_reg_enable) |-> mbt_chk_safe);
+      mbt_reg_safe_clear && timeout_enabled |=> mbt_chk_safe && mbt_chk_cause[MBT_CAUSE_WATCHDOG]);
 
   // a timeout while disabled ends a halted candidate and adds no cause
   a_timeout_disabled_no_cause :
@@ -275,7 +288,7 @@ module mbt_chk_sva (
   a_only_clear_lowers :
   assert property (@(posedge clk) disable iff (!rst_n)
       $fell(mbt_chk_safe) |-> $past(mbt_reg_safe_clear && (mbt_glk_cause == 0) && !cap_fail &&
-                                    !backward && !watchdog_fire));
+                                    !backward && !watchdog_fire && !timeout_enabled));
 
   // a command above max or below min is in safe state six cycles after the
   // limiter's record
@@ -303,6 +316,8 @@ module mbt_chk_sva (
   c_clear_with_cause :
   cover property (@(posedge clk) disable iff (!rst_n)
       mbt_reg_safe_clear && (cap_fail || backward || mbt_chk_view_timeout || |mbt_glk_cause));
+  c_clear_in_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_reg_safe_clear && timeout_enabled);
   c_timeout_disabled :
   cover property (@(posedge clk) disable iff (!rst_n) expire && !mbt_reg_enable);
   c_cap_fail :

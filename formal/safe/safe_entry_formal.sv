@@ -213,14 +213,21 @@ module safe_entry_formal (
   wire            restart = ing_valid || cfg_load || skip_end || safe_clear || view_timeout;
   wire            wd_bad = enable && !restart && settled && (quiet == limit - 1'b1);
 
+  // A timeout of a block enabled in the cycle before it is a detection
+  // cycle of its own, where the cause survives a clear
+  reg             enable_q;
+  wire            wd_timeout = view_timeout && enable_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_power <= {MBT_POWER_W{1'b0}};
-      m_angle <= {MBT_ANGLE_W{1'b0}};
-      m_have  <= 1'b0;
-      quiet   <= {{(WD_W - 1) {1'b0}}, 1'b1};
+      m_power    <= {MBT_POWER_W{1'b0}};
+      m_angle    <= {MBT_ANGLE_W{1'b0}};
+      m_have     <= 1'b0;
+      quiet      <= {{(WD_W - 1) {1'b0}}, 1'b1};
+      enable_q   <= 1'b0;
     end else begin
-      m_power <= power_use;
+      m_power    <= power_use;
+      enable_q   <= enable;
       if (cfg_load) begin
         m_have <= 1'b0;
       end else if (tap_good) begin
@@ -244,7 +251,7 @@ module safe_entry_formal (
   reg                    past_any;
   reg                    past_wd_kept;
   reg                    past_settled;
-  wire                   any_cause = (glk_cause != 0) || back_bad || wd_bad ||
+  wire                   any_cause = (glk_cause != 0) || back_bad || wd_bad || wd_timeout ||
       u_chk.mbt_chk_failed;
 
   always @(posedge clk or negedge rst_n) begin
@@ -263,7 +270,7 @@ module safe_entry_formal (
       rec_pipe   <= {rec_pipe[PIPE-2:0], lim_valid};
       past_cause <= glk_cause;
       past_cause[MBT_CAUSE_BACKWARD] <= glk_cause[MBT_CAUSE_BACKWARD] || back_bad;
-      past_cause[MBT_CAUSE_WATCHDOG] <= glk_cause[MBT_CAUSE_WATCHDOG] || wd_bad;
+      past_cause[MBT_CAUSE_WATCHDOG] <= glk_cause[MBT_CAUSE_WATCHDOG] || wd_bad || wd_timeout;
       past_clear <= safe_clear;
       past_safe  <= safe;
       past_any   <= any_cause;
@@ -319,6 +326,7 @@ module safe_entry_formal (
       if (settled) assert (u_chk.u_safe.limit_m1 == limit - 2'd2);
       assert (quiet != 0 && quiet <= limit);
       assert (u_chk.u_safe.count == quiet - 1'b1);
+      assert (u_chk.u_safe.timeout_enabled == wd_timeout);
       assert (u_chk.mbt_chk_valid_s == rec_pipe[PIPE-2:0]);
       assert ((rec_pipe & (rec_pipe - 1'b1)) == 0);
       if (rec_pipe != 0) assert (since_rec <= PIPE);

@@ -60,6 +60,7 @@ module mbt_chk_safe (
   // ==========================================================================
   reg [MBT_CHK_WD_W-1:0] limit_m1;
   reg [MBT_CHK_WD_W-1:0] count;
+  reg timeout_enabled;
 
   // The timeout itself restarts the count, so it repeats every T cycles
   wire restart = mbt_ing_rec_valid || mbt_reg_cfg_load || mbt_ing_skip_end ||
@@ -72,6 +73,11 @@ module mbt_chk_safe (
   wire expire = running && !restart && (count == limit_m1);
   wire watchdog_fire = expire && mbt_reg_enable;
 
+  // The cause is detected a cycle early so that safe state is high in the
+  // timeout cycle, and again in the timeout cycle so that a clear there keeps
+  // it. Without a clear the bit is set by then and raises no second entry.
+  wire watchdog_cause = watchdog_fire || timeout_enabled;
+
   // Compare against T - 2 so that the registered timeout lands T cycles
   // after the restart.
   wire [MBT_CHK_WD_W-1:0] period_ext = {1'b0, mbt_reg_cfg_view_period};
@@ -79,12 +85,14 @@ module mbt_chk_safe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_m1     <= {MBT_CHK_WD_W{1'b0}};
-      count        <= {MBT_CHK_WD_W{1'b0}};
-      view_timeout <= 1'b0;
+      limit_m1        <= {MBT_CHK_WD_W{1'b0}};
+      count           <= {MBT_CHK_WD_W{1'b0}};
+      view_timeout    <= 1'b0;
+      timeout_enabled <= 1'b0;
     end else begin
-      limit_m1     <= limit_full - {{(MBT_CHK_WD_W - 2) {1'b0}}, 2'd2};
-      view_timeout <= expire;
+      limit_m1        <= limit_full - {{(MBT_CHK_WD_W - 2) {1'b0}}, 2'd2};
+      view_timeout    <= expire;
+      timeout_enabled <= watchdog_fire;
       if (!running || restart) begin
         count <= {MBT_CHK_WD_W{1'b0}};
       end else begin
@@ -127,7 +135,7 @@ module mbt_chk_safe (
 
   assign detected = mbt_glk_cause |
                     ({{(MBT_CAUSE_W - 1) {1'b0}}, cap_fail} << MBT_CAUSE_CAP) |
-                    ({{(MBT_CAUSE_W - 1) {1'b0}}, watchdog_fire} << MBT_CAUSE_WATCHDOG) |
+                    ({{(MBT_CAUSE_W - 1) {1'b0}}, watchdog_cause} << MBT_CAUSE_WATCHDOG) |
                     ({{(MBT_CAUSE_W - 1) {1'b0}}, backward} << MBT_CAUSE_BACKWARD);
 
   // A cause in the cycle of a clear survives it

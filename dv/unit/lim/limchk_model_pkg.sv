@@ -190,6 +190,7 @@ package limchk_model_pkg;
     bit              [7:0] cause;
     int unsigned           wd_count;
     bit                    view_timeout;
+    bit                    timeout_enabled;
     bit                    have_angle;
     int unsigned           last_angle;
 
@@ -244,6 +245,7 @@ package limchk_model_pkg;
       cause        = 8'h1 << CAUSE_RESET;
       wd_count     = 0;
       view_timeout = 0;
+      timeout_enabled = 0;
       have_angle   = 0;
       last_angle   = 0;
       lim_q.delete();
@@ -394,7 +396,10 @@ package limchk_model_pkg;
       // ---------------- safe state
       detected = 0;
       if (cap_fail) detected[CAUSE_CAP] = 1;
+      // a timeout of an enabled block is detected in the cycle before it and
+      // in its own cycle, where it survives a clear
       if (expire && in.enable) detected[CAUSE_WATCHDOG] = 1;
+      if (timeout_enabled) detected[CAUSE_WATCHDOG] = 1;
       if (backward) detected[CAUSE_BACKWARD] = 1;
       detected |= in.glk_cause;
       kept      = in.safe_clear ? 8'h0 : cause;
@@ -508,6 +513,7 @@ package limchk_model_pkg;
 
       // ---------------- registers of the safe unit
       view_timeout = expire;
+      timeout_enabled = expire && in.enable;
       if (!(in.enable || in.ing_busy) || restart) wd_count = 0;
       else wd_count++;
       if (in.cfg_load) have_angle = 0;
