@@ -24,7 +24,10 @@ module mbt_heat_sva #(
     decay_in,
     decay_out,
     cap_valid,
-    heat_cap
+    heat_cap,
+    view_period,
+    step,
+    step_hold
 );
 
   // Shared definitions are included whole, so most of them go unused here.
@@ -51,6 +54,9 @@ module mbt_heat_sva #(
   input wire [MBT_HEAT_W-1:0] decay_out;
   input wire cap_valid;
   input wire [MBT_MA_W-1:0] heat_cap;
+  input wire [MBT_PERIOD_W-1:0] view_period;
+  input wire step;
+  input wire step_hold;
 
   // --------------------------------------------------------------------------
   // Heat arithmetic of the specification
@@ -100,6 +106,31 @@ module mbt_heat_sva #(
   a_heat_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       cap_valid && heat_cap != 16'd0 |-> cap_heat_after <= 64'(limit));
+
+  // --------------------------------------------------------------------------
+  // Cooling steps while disabled
+  // --------------------------------------------------------------------------
+  // Cycles since the last step, or since the first disabled cycle. Every
+  // step falls due at most T_v cycles after the one before, so once T_v
+  // cycles have passed a step is taken in every cycle without a hold.
+  int unsigned since_step;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_step <= 0;
+    else if (enable) since_step <= 0;
+    else if (step) since_step <= 1;
+    else if (since_step != 32'hFFFF_FFFF) since_step <= since_step + 1;
+  end
+
+  a_cooling_step_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enable && !step_hold && since_step >= 32'(view_period) |-> step);
+
+  a_cooling_step_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> !enable && !step_hold);
+
+  c_cooling_period_lowered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !enable && since_step > 32'(view_period) + 1 && step);
 
   a_decay_stage :
   assert property (@(posedge clk) disable iff (!rst_n)

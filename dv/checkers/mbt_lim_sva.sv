@@ -277,25 +277,28 @@ bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
 );
 
 bind mbt_lim mbt_heat_sva u_mbt_heat_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .cfg_kv    (mbt_reg_cfg_kv),
-    .cfg_kheat (mbt_reg_cfg_heat_kheat),
-    .cfg_shift (mbt_reg_cfg_heat_shift),
-    .cfg_kcool (mbt_reg_cfg_heat_kcool),
-    .enable    (mbt_reg_enable),
-    .heat_init (mbt_reg_heat_init),
-    .heat      (mbt_lim_heat),
-    .limit     (mbt_lim_act_limit),
-    .fin_valid (mbt_chk_fin_valid),
-    .fin_ma    (mbt_chk_fin_ma),
-    .heat_snap (u_hist.heat_snap),
-    .fin_snap  (u_hist.fin_snap),
-    .add_busy  (u_hist.add_s1 || u_hist.add_s2 || u_hist.add_s3),
-    .decay_in  (u_hist.decay_in),
-    .decay_out (u_hist.decay_out),
-    .cap_valid (mbt_lim_rec_valid && !mbt_chk_fin_valid),
-    .heat_cap  (mbt_lim_heat_cap_s6)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg_kv     (mbt_reg_cfg_kv),
+    .cfg_kheat  (mbt_reg_cfg_heat_kheat),
+    .cfg_shift  (mbt_reg_cfg_heat_shift),
+    .cfg_kcool  (mbt_reg_cfg_heat_kcool),
+    .enable     (mbt_reg_enable),
+    .heat_init  (mbt_reg_heat_init),
+    .heat       (mbt_lim_heat),
+    .limit      (mbt_lim_act_limit),
+    .fin_valid  (mbt_chk_fin_valid),
+    .fin_ma     (mbt_chk_fin_ma),
+    .heat_snap  (u_hist.heat_snap),
+    .fin_snap   (u_hist.fin_snap),
+    .add_busy   (u_hist.add_s1 || u_hist.add_s2 || u_hist.add_s3),
+    .decay_in   (u_hist.decay_in),
+    .decay_out  (u_hist.decay_out),
+    .cap_valid  (mbt_lim_rec_valid && !mbt_chk_fin_valid),
+    .heat_cap   (mbt_lim_heat_cap_s6),
+    .view_period(mbt_reg_cfg_view_period),
+    .step       (u_hist.tick),
+    .step_hold  (u_hist.hold_tick)
 );
 
 // ----------------------------------------------------------------------------

@@ -236,9 +236,13 @@ module mbt_chk_hist (
   // decay(H) is stale from the cycle k_cool changes until the restarted
   // pipeline has delivered it again
   wire                    decay_fresh = !(|decay_step[3:0]) && (kcool_seen == cfg_kcool);
-  wire                    step_now = step_due && !enable && !busy && !rec_seen && (settle == 4'd0) &&
-      decay_fresh;
-  wire                    period_end = (since_step == cfg_view_period - 1'b1);
+
+  // Due when the view period left is zero or negative, so that a period
+  // lowered below the count takes effect at once
+  wire [  MBT_PERIOD_W:0] period_left = {1'b0, cfg_view_period} - {1'b0, since_step};
+  wire                    period_end = period_left[MBT_PERIOD_W] || !(|period_left);
+  wire                    step_now = (step_due || period_end) && !enable && !busy && !rec_seen &&
+      (settle == 4'd0) && decay_fresh;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,8 +251,9 @@ module mbt_chk_hist (
       busy       <= 1'b0;
       settle     <= 4'd0;
     end else begin
-      since_step <= (enable || period_end) ? {MBT_PERIOD_W{1'b0}} : since_step + 1'b1;
-      step_due   <= !enable && (period_end || (step_due && !step_now));
+      since_step <= enable ? {MBT_PERIOD_W{1'b0}} :
+          (period_end ? {{(MBT_PERIOD_W - 1) {1'b0}}, 1'b1} : since_step + 1'b1);
+      step_due   <= !enable && (step_due || period_end) && !step_now;
       busy       <= rec_seen || (busy && !fin_valid);
       settle     <= fin_valid ? MBT_LIM_TICK_QUIET[3:0] : ((settle == 4'd0) ? 4'd0 : settle - 1'b1);
     end

@@ -239,7 +239,11 @@ module mbt_lim_hist (
   wire                    decay_ready = (decay_count > DECAY_FIRST) && (decay_kcool == cfg_kcool);
   wire                    hold_tick = in_flight || rec_seen || (quiet != 4'd0) || !decay_ready;
 
-  wire                    tick = tick_due && !hold_tick && !enable;
+  // A step falls due once the count reaches the present view period. A period
+  // written below the count, or 0, then makes it due at once, where an equal
+  // compare would wrap the count.
+  wire                    period_due = (period_count >= cfg_view_period);
+  wire                    tick = (tick_due || period_due) && !hold_tick && !enable;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,14 +255,9 @@ module mbt_lim_hist (
       if (enable) begin
         period_count <= {MBT_PERIOD_W{1'b0}};
         tick_due     <= 1'b0;
-      end else if (period_count == cfg_view_period - 1'b1) begin
-        period_count <= {MBT_PERIOD_W{1'b0}};
-        tick_due     <= 1'b1;
       end else begin
-        period_count <= period_count + 1'b1;
-        if (tick) begin
-          tick_due <= 1'b0;
-        end
+        period_count <= period_due ? {{(MBT_PERIOD_W - 1) {1'b0}}, 1'b1} : period_count + 1'b1;
+        tick_due     <= (tick_due || period_due) && !tick;
       end
 
       if (rec_seen) begin

@@ -332,7 +332,7 @@ package limchk_model_pkg;
     // One clock edge. Returns after the model registers hold the values of
     // the next cycle.
     function void step(in_t in);
-      bit hold, tick, expire, restart, backward, safe_next, cap_fail, fin_valid, heat_updated;
+      bit hold, due, tick, expire, restart, backward, safe_next, cap_fail, fin_valid, heat_updated;
       bit [7:0] detected, kept, entry;
       int unsigned fin;
       lim_rec_t    lr;
@@ -436,16 +436,16 @@ package limchk_model_pkg;
         kcool_age  = 0;
       end
       hold = in_flight || in.mod_valid || (quiet != 0) || (heat_age < 4) || (kcool_age < 5);
-      tick = tick_due && !hold && !in.enable;
+      // a step is due in every disabled cycle in which the cycles since the
+      // last due step (or the first disabled cycle) reach the present T_v
+      due  = !in.enable && period_count >= cfg.view_period;
+      tick = (tick_due || due) && !hold && !in.enable;
       if (in.enable) begin
         period_count = 0;
         tick_due = 0;
-      end else if (period_count == cfg.view_period - 1) begin
-        period_count = 0;
-        tick_due = 1;
       end else begin
-        period_count++;
-        if (tick) tick_due = 0;
+        period_count = due ? 1 : period_count + 1;
+        tick_due = (tick_due || due) && !tick;
       end
       if (in.mod_valid) in_flight = 1;
       else if (fin_valid) in_flight = 0;

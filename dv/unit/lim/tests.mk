@@ -20,7 +20,7 @@ test-lim_caps: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_caps $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=caps
 
 test-lim_random: $(LIMCHK_BIN)
-	$(RUN_TEST) lim_random $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=random +rules=note
+	$(RUN_TEST) lim_random $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=random
 
 test-lim_history: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_history $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=history
@@ -80,9 +80,8 @@ test-lim_cool_random: $(LIMCHK_BIN)
 # ----------------------------------------------------------------------------
 # Stimulus of lim_random with the watchdog and cooling reference failing it
 # ----------------------------------------------------------------------------
-# lim_random reports its differences from that reference without failing
-# (+rules=note). The same stimulus fails on them here, listed in
-# dv/known_issues.txt.
+# lim_random checks the same rules on the same stimulus, so the two targets
+# run one check under two names.
 TESTS += lim_random_rules
 
 test-lim_random_rules: $(LIMCHK_BIN)
