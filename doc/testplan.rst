@@ -265,8 +265,10 @@ Run                         Property                                      Abstra
                             cause put the block in safe state with the    fields held, records 16 cycles apart      ``a_failure_next``,
                             cause recorded within 8 cycles of detection                                             ``a_cap_from_record``,
                             (6 for the cap, 1 for the others); only a                                               ``a_clear_leaves``,
-                            clear with no cause present lowers it and                                               ``a_only_clear_lowers``
-                            empties the causes
+                            clear with no cause present lowers it and                                               ``a_only_clear_lowers``,
+                            empties the causes, and a clear in the                                                  ``a_clear_in_timeout_keeps``
+                            timeout cycle of an enabled block keeps
+                            safe state with the watchdog cause
 ``lat:ing_latency:stream``  I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
                             their token, a sample 5 after the next                                                  ``a_token_latency``,
                             token, the record 1 cycle after TLAST or the                                            ``a_sample_latency``,
@@ -597,10 +599,8 @@ references. The unit model covers every rule. A second reference covers the
 view watchdog and the cooling hold (``limchk_rules_pkg``), and the testbench
 compares the watchdog timeout, the watchdog cause and the heat of both units
 with it in every cycle. The tests named for these two rules below take their expectations from
-the second reference alone. A test marked (known issue) fails on the design
-and is listed in ``dv/known_issues.txt``, and ``lim_random`` reports its
-differences from the second reference without failing, because
-``lim_random_rules`` fails on them.
+the second reference alone. ``lim_random`` and ``lim_random_rules`` run the
+same stimulus, and both fail on any difference from the second reference.
 
 ====================================================  ===========================================
 Rule                                                  Tests
@@ -617,10 +617,12 @@ since the last due step, and written with k_cool
 10.8.4: view period written equal to or below the     ``lim_cool_period_equal``,
 count since the last due step, or in the cycle of a   ``lim_cool_period_below``,
 due step                                              ``lim_cool_period_due_cycle``,
-                                                      ``lim_random_rules`` (known issues)
+                                                      ``lim_random``, ``lim_random_rules``
 10.8.4: view period below 5 written while disabled    ``lim_cool_short_period``,
                                                       ``lim_cool_period_one``,
-                                                      ``lim_cool_period_zero`` (known issue)
+                                                      ``lim_cool_period_zero``
+10.8.4: a step taken in every cycle without a hold    bound assertion ``a_cooling_step_due`` of
+once T_v cycles have passed since the last step       both units, in every test that binds them
 10.8.4: cooling step as a drain record enters the     ``lim_cool_in_flight``
 checker
 10.8.4: step due 2 cycles before to 24 cycles after   ``lim_cool_hold_edge``
@@ -647,8 +649,9 @@ every frame to the clear at the fallback, events
 10.9.2: bound code passed through unchanged           ``chk_safe``
 10.9.4: causes and their bounds, clear against a      ``chk_safe``
 new cause
-10.9.4: clear one cycle before, in and after the      ``chk_watchdog_clear_bound`` (known issue)
-timeout cycle
+10.9.4: clear one cycle before, in and after the      ``chk_watchdog_clear_bound``,
+timeout cycle                                         ``safe:safe_entry:entry`` (proof), bound
+                                                      assertion ``a_clear_in_timeout_keeps``
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
 10.9.5: every restart one cycle before the bound, a   ``chk_watchdog_bound``
 view in the timeout cycle, view periods 400, 401, 5,

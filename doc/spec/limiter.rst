@@ -145,8 +145,13 @@ and H itself bounds δ(H).
 
 While the block is disabled, one cooling step H = δ(H) is due every T_v
 cycles. The first is due T_v cycles after the cycle in which
-``mbt_reg_enable`` is first low. A due step is applied in the first cycle in
-which all of the following hold:
+``mbt_reg_enable`` is first low. A step is due in every disabled cycle in
+which the number of cycles since the last due step, or since the first
+disabled cycle, is at least T_v. The T_v present in a cycle decides whether a
+step is due in that cycle. A T_v at or below that count, or 0, written while
+disabled therefore makes a step due in the first cycle in which it is
+present, and the count starts again from there. A due step is applied in the
+first cycle in which all of the following hold:
 
 * ``mbt_reg_enable`` is low,
 * no record is between the cycle of ``mbt_mod_rec_valid`` (the limiter's
