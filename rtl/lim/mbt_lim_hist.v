@@ -239,9 +239,9 @@ module mbt_lim_hist (
   wire                    decay_ready = (decay_count > DECAY_FIRST) && (decay_kcool == cfg_kcool);
   wire                    hold_tick = in_flight || rec_seen || (quiet != 4'd0) || !decay_ready;
 
-  // A step falls due once the count reaches the present view period. A period
-  // written below the count, or 0, then makes it due at once, where an equal
-  // compare would wrap the count.
+  // A step falls due once the count reaches the present view period, so a
+  // period written at or below the count, or 0, makes it due at once rather
+  // than after the 24-bit count wraps.
   wire                    period_due = (period_count >= cfg_view_period);
   wire                    tick = (tick_due || period_due) && !hold_tick && !enable;
 
