@@ -130,7 +130,8 @@ module mbt_heat_sva #(
 
   c_cooling_period_lowered :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !enable && since_step > 32'(view_period) + 1 && step);
+      !enable && $past(!enable) && view_period < $past(view_period) &&
+      since_step > 32'(view_period));
 
   a_decay_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
