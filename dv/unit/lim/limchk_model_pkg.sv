@@ -190,6 +190,7 @@ package limchk_model_pkg;
     bit              [7:0] cause;
     int unsigned           wd_count;
     bit                    view_timeout;
+    bit                    timeout_enabled;
     bit                    have_angle;
     int unsigned           last_angle;
 
@@ -244,6 +245,7 @@ package limchk_model_pkg;
       cause        = 8'h1 << CAUSE_RESET;
       wd_count     = 0;
       view_timeout = 0;
+      timeout_enabled = 0;
       have_angle   = 0;
       last_angle   = 0;
       lim_q.delete();
@@ -330,7 +332,7 @@ package limchk_model_pkg;
     // One clock edge. Returns after the model registers hold the values of
     // the next cycle.
     function void step(in_t in);
-      bit hold, tick, expire, restart, backward, safe_next, cap_fail, fin_valid, heat_updated;
+      bit hold, due, tick, expire, restart, backward, safe_next, cap_fail, fin_valid, heat_updated;
       bit [7:0] detected, kept, entry;
       int unsigned fin;
       lim_rec_t    lr;
@@ -394,7 +396,10 @@ package limchk_model_pkg;
       // ---------------- safe state
       detected = 0;
       if (cap_fail) detected[CAUSE_CAP] = 1;
+      // a timeout of an enabled block is detected in the cycle before it and
+      // in its own cycle, where it survives a clear
       if (expire && in.enable) detected[CAUSE_WATCHDOG] = 1;
+      if (timeout_enabled) detected[CAUSE_WATCHDOG] = 1;
       if (backward) detected[CAUSE_BACKWARD] = 1;
       detected |= in.glk_cause;
       kept      = in.safe_clear ? 8'h0 : cause;
@@ -431,16 +436,16 @@ package limchk_model_pkg;
         kcool_age  = 0;
       end
       hold = in_flight || in.mod_valid || (quiet != 0) || (heat_age < 4) || (kcool_age < 5);
-      tick = tick_due && !hold && !in.enable;
+      // a step is due in every disabled cycle in which the cycles since the
+      // last due step (or the first disabled cycle) reach the present T_v
+      due  = !in.enable && period_count >= cfg.view_period;
+      tick = (tick_due || due) && !hold && !in.enable;
       if (in.enable) begin
         period_count = 0;
         tick_due = 0;
-      end else if (period_count == cfg.view_period - 1) begin
-        period_count = 0;
-        tick_due = 1;
       end else begin
-        period_count++;
-        if (tick) tick_due = 0;
+        period_count = due ? 1 : period_count + 1;
+        tick_due = (tick_due || due) && !tick;
       end
       if (in.mod_valid) in_flight = 1;
       else if (fin_valid) in_flight = 0;
@@ -508,6 +513,7 @@ package limchk_model_pkg;
 
       // ---------------- registers of the safe unit
       view_timeout = expire;
+      timeout_enabled = expire && in.enable;
       if (!(in.enable || in.ing_busy) || restart) wd_count = 0;
       else wd_count++;
       if (in.cfg_load) have_angle = 0;
