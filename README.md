@@ -225,10 +225,13 @@ view and error in the test log.
   reached, because it needs NCH × NRG to change between two packets, which
   the register unit allows only after a drain; 21 cycles are reached
   (CP-ING-6, `doc/testplan.rst` 3.2).
-- Cooling while disabled is conservative in two cases: a smaller
-  `VIEW_PERIOD` written while disabled below the running count delays the
-  next step by up to 2^24 cycles, and `HEAT_KCOOL` written more often than
-  every five cycles holds the steps back.
+- Cooling while disabled is conservative when `HEAT_KCOOL` is written
+  every five cycles or more often, which holds the steps back. A heat load
+  while disabled takes the place of a cooling step due in the same cycle;
+  the register unit loads the heat only with an enable, so no test reaches
+  it. The cooling timer is checked in simulation and by the bound assertion
+  `a_cooling_step_due`; no proof covers it (the cap and heat proofs hold
+  `VIEW_PERIOD` and keep the block enabled).
 - Statistics: link facts that occur after the partial close of a scan's
   last rotation (a resend or a safe entry of its last frames) are cleared by
   the next enable and appear in no snapshot, only in the event FIFO. The
@@ -267,12 +270,18 @@ view and error in the test log.
   was. `make synth` checks that the five optional blocks are present in the
   default netlist and absent from the minimum one by their instance names
   only.
-- A unit reference model written by the designer of the same change: the
-  limiter and checker unit model (`limchk_model_pkg`) for the watchdog and
-  cooling-hold rules. The top-level reference model, which the top-level
-  tests of the same rules use, the fit and statistics unit references and
-  the register unit testbench's model of the drain and of the commit heat
-  check were written or corrected from the specification alone.
+- The limiter and checker unit model (`limchk_model_pkg`) was written by
+  the designers of the watchdog and cooling-hold rules. A second cycle
+  reference of those rules (`limchk_rules_pkg`), written from the
+  specification alone, now runs beside it in every `tb_limchk` test, and
+  found a clear in the cycle of a view timeout lowering safe state and a
+  `VIEW_PERIOD` written while disabled at or below the running count, or
+  0, stopping the cooling steps for up to 2^24 cycles. Both were design
+  faults against the specification and are fixed. The second reference
+  models the watchdog cause only and takes the value of each final setpoint
+  from the design; no test checks the order of the SAFE_CLEAR and
+  SAFE_ENTRY events of a clear in the timeout cycle, which the
+  specification now gives.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
