@@ -239,13 +239,16 @@ mbt_ang  ``make synth-unit``  12,763   0       798.3     24
 mbt_zrf  ``make synth-unit``  19,688   2       773.1     31
 mbt_fit  ``make synth-unit``  50,627   2       982.5     43
 mbt_mod  ``make synth-unit``  19,275   0       1,231.6   38
-mbt_lim  ``make synth-unit``  28,797   4       460.6     34
-mbt_chk  ``make synth-unit``  30,039   4       544.0     32
+mbt_lim  ``make synth-unit``  29,073   4       581.8     32
+mbt_chk  ``make synth-unit``  29,930   4       504.2     33
 mbt_glk  ``make synth-unit``  17,411   1       1,011.1   3
 mbt_reg  ``make synth-unit``  38,131   0       554.0     29
 =======  ===================  =======  ======  ========  ======
 
-Every row was measured on the present design. The worst path of
+Every unit row was measured on the present design. The ``mbt_top`` row
+was measured before the cooling timer of limiter and checker and the
+watchdog cause of the checker took their present form, which changed the
+two units by +276 and -109 cells in their own runs. The worst path of
 ``mbt_top`` runs from the APB address through the register decode to the
 event drop counter in ``mbt_reg_evt``, over 34 cells, with 314.6 ps to
 spare before placement and without wire load. Before the heat margin of
@@ -268,8 +271,8 @@ mbt_ang  ``mbt_reg_cfg_lookahead[0]``             ``mbt_ang_target_s6[31]$_DFF_P
 mbt_zrf  ``mbt_reg_cfg_lookahead[1]``             ``g_zref.u_core.u_step_mul.pp_dl_s1[24]$_DFF_PN0_``
 mbt_fit  ``u_solve.mbt_fit_step[3]$_DFFE_PN0P_``  ``u_solve.mbt_fit_prod0[34]$_DFFE_PP_``
 mbt_mod  ``mbt_mod_valid_pipe[4]$_DFF_PN0_``      ``mbt_mod_pp_low_s15[32]$_DFFE_PN0P_``
-mbt_lim  ``mbt_reg_cfg_nviews[0]``                ``u_hist.window_sum[27]$_DFFE_PN0P_``
-mbt_chk  ``mbt_reg_cfg_heat_kcool[18]``           ``u_hist.u_decay.part_cross_b_s1[30]$_DFF_PN0_``
+mbt_lim  ``mbt_mod_rec_valid``                    ``mbt_lim_headroom_s1[15]$_DFFE_PN0P_``
+mbt_chk  ``mbt_reg_cfg_heat_kcool[18]``           ``u_hist.u_decay.part_top_s1[31]$_DFF_PN0_``
 mbt_glk  ``mbt_cmd_tready``                       ``mbt_glk_frame_new``
 mbt_reg  ``mbt_paddr[5]``                         ``u_evt.mbt_reg_evt_drops[0]$_DFFE_PN0P_``
 =======  =======================================  ===================================================
@@ -324,17 +327,17 @@ mbt_mod                                mbt_mod            21,900  9,045
          u_exp2                        mbt_mod_exp2       4,133   3,893
          u_exp2.u_rom                  mbt_mod_exp2_rom   240     240
          u_fifo                        mbt_fifo           3,743   3,743
-mbt_lim                                mbt_lim            30,136  5,724
-         u_hist                        mbt_lim_hist       13,662  6,751
+mbt_lim                                mbt_lim            30,169  5,724
+         u_hist                        mbt_lim_hist       13,695  6,784
          u_hist.u_decay                mbt_lim_decay      6,771   6,771
          u_hist.u_ring                 mbt_ram_sp         140     140
          u_bound                       mbt_lim_bound      10,750  10,750
-mbt_chk                                mbt_chk            32,416  6,711
-         u_hist                        mbt_chk_hist       14,509  7,446
+mbt_chk                                mbt_chk            32,607  6,711
+         u_hist                        mbt_chk_hist       14,679  7,616
          u_hist.u_decay                mbt_chk_decay      6,923   6,923
          u_hist.u_ring                 mbt_ram_sp         140     140
          u_bound                       mbt_chk_bound      10,513  10,513
-         u_safe                        mbt_chk_safe       683     683
+         u_safe                        mbt_chk_safe       704     704
 mbt_glk                                mbt_glk            17,381  3,170
          u_acktab                      mbt_glk_acktab     11,702  11,702
          g_rbmon.u_rbmon               mbt_glk_rbmon      1,338   736
@@ -586,7 +589,7 @@ after the launching register (``u_hist.ring_addr``). The repair after
 global routing had found 21 endpoints short and inserted 17 hold buffers.
 The table gives the second run. Its worst setup path, 220.2 ps at WC, runs
 from the input ``mbt_reg_cfg_nviews`` to the budget window sum
-(``u_hist.pre_sum``), as at synthesis (section 4).
+(``u_hist.pre_sum``), as at synthesis before the cooling timer change.
 
 ``mbt_chk`` stopped in detailed placement on its first run at 30 %
 (DPL-0036), with four cells left without a row between its macros. The

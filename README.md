@@ -152,7 +152,7 @@ are cycle counts, taken from simulation or proved.
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, at most 77 in the minimum build, composed from proved stage latencies | `make formal`, `lat:*` |
 | Line and branch coverage | 90 % | 99.7 % of lines, 98.9 % of branches, 107 of 107 cover points | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
-| Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 30,039, 28,797, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing) | `make synth-unit` |
+| Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing) | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner | no negative slack | +314.6 ps for the full design (217,264 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | case `short` (48 frames) equal to the model's in both builds; in the minimum build also `axial` (1,800 frames) and `errors` (694) | `make gl-top`, with and without `BUILD_VARIANT=minimum` |
