@@ -58,8 +58,9 @@ CHK_FAULT_BOUND := $(CHK_FAULT_BUILD)/mbt_lim_bound.v
 CHK_FAULT_RTL := rtl/common/mbt_ram_sp.v \
                  $(filter-out rtl/lim/mbt_lim_bound.v,$(shell cat rtl/lim/files.f)) \
                  $(CHK_FAULT_BOUND) $(shell cat rtl/chk/files.f)
-CHK_FAULT_TB := $(CHK_TB_PKG) dv/unit/lim/limchk_rules_pkg.sv dv/unit/lim/tb_limchk.sv \
-                dv/unit/lim/tb_limchk_tests.svh dv/unit/lim/tb_limchk_rule_tests.svh
+CHK_FAULT_TB := $(CHK_TB_PKG) dv/unit/lim/limchk_rules_pkg.sv dv/unit/lim/limchk_safe_pkg.sv \
+                dv/unit/lim/tb_limchk.sv dv/unit/lim/tb_limchk_tests.svh \
+                dv/unit/lim/tb_limchk_rule_tests.svh dv/unit/lim/tb_limchk_safe_tests.svh
 
 TESTS += chk_bound_fault
 
@@ -73,9 +74,20 @@ $(CHK_FAULT_BUILD)/Vtb_limchk: $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/c
 	mkdir -p $(CHK_FAULT_BUILD)
 	$(VERILATOR) $(VL_SIM) -Idv/unit/lim --Mdir $(CHK_FAULT_BUILD) --top-module tb_limchk \
 	  $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_chk_sva.sv \
-	  $(CHK_TB_PKG) dv/unit/lim/limchk_rules_pkg.sv dv/unit/lim/tb_limchk.sv \
-	  -o Vtb_limchk >$(CHK_FAULT_BUILD)/build.log 2>&1
+	  $(CHK_TB_PKG) dv/unit/lim/limchk_rules_pkg.sv dv/unit/lim/limchk_safe_pkg.sv \
+	  dv/unit/lim/tb_limchk.sv -o Vtb_limchk >$(CHK_FAULT_BUILD)/build.log 2>&1
 
 test-chk_bound_fault: $(CHK_FAULT_BUILD)/Vtb_limchk
 	$(RUN_TEST) chk_bound_fault $(RESULTS) $(TEST_TIMEOUT) $(CHK_FAULT_BUILD)/Vtb_limchk \
 	  $(VL_RUN) +test=bound_fault
+
+# ----------------------------------------------------------------------------
+# Safe-state causes, clears and events against the safe-state reference
+# ----------------------------------------------------------------------------
+SAFE_TESTS := clear_race clear_after_fail two_causes in_safe disabled setpoint setpoint_entry
+SAFE_TESTS += events reset random
+
+TESTS += $(addprefix chk_safe_,$(SAFE_TESTS))
+
+$(addprefix test-chk_safe_,$(SAFE_TESTS)): test-chk_safe_%: $(CHK_BIN)
+	$(RUN_TEST) chk_safe_$* $(RESULTS) $(TEST_TIMEOUT) $(CHK_BIN) $(VL_RUN) +test=safe_$*

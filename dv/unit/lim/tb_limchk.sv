@@ -622,6 +622,7 @@ module tb_limchk;
 
   `include "tb_limchk_tests.svh"
   `include "tb_limchk_rule_tests.svh"
+  `include "tb_limchk_safe_tests.svh"
 
   // ==========================================================================
   // Run
@@ -662,7 +663,9 @@ module tb_limchk;
       "cool_period_due_cycle": test_cool_period_due_cycle();
       "watchdog_random": test_watchdog_random();
       "cool_drain_b2b": test_cool_drain_b2b();
-      default:    fail({"unknown test ", test_name});
+      default:
+      if (is_safe_test(test_name)) run_safe_test(test_name);
+      else fail({"unknown test ", test_name});
     endcase
     tick(40);
     if (old_model_on && model.evt_q.size() != 0)
