@@ -85,7 +85,7 @@ test-chk_bound_fault: $(CHK_FAULT_BUILD)/Vtb_limchk
 # Safe-state causes, clears and events against the safe-state reference
 # ----------------------------------------------------------------------------
 SAFE_TESTS := clear_race clear_after_fail two_causes in_safe disabled setpoint setpoint_entry
-SAFE_TESTS += events reset random
+SAFE_TESTS += backward_edges events reset random
 
 TESTS += $(addprefix chk_safe_,$(SAFE_TESTS))
 

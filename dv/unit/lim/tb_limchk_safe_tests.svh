@@ -568,6 +568,63 @@ task automatic test_safe_disabled();
 endtask
 
 // ==========================================================================
+// Backward angle at the sign bit and on views that are not good
+// ==========================================================================
+task automatic tap_step(int unsigned delta, int unsigned flags = 0);
+  safe_at(safe_next(21));
+  put_tap(tap_angle + delta, flags);
+  tick(4);
+  safe_report($sformatf("angle step %h flags %h", 20'(delta), 16'(flags)));
+  if (safe_ref.cause != 0) safe_settle();
+endtask
+
+task automatic test_safe_backward_edges();
+  int unsigned bad[3] = '{1 << limchk_safe_pkg::FLG_PRED_ONLY, 1 << limchk_safe_pkg::FLG_CRC_BAD,
+                          1 << limchk_safe_pkg::FLG_FRAME_ERR};
+  safe_start();
+  safe_settle();
+
+  // first good view after enable has nothing to compare with
+  tap_step(20'h80000);
+  tap_step(20'h7FFFF);
+  tap_step(20'h80000);
+  tap_step(20'h00000);
+  tap_step(20'hFFFFF);
+  tap_step(20'h00001);
+  tap_step(20'h80001);
+
+  // a view that is not good neither trips nor becomes the previous angle
+  foreach (bad[k]) begin
+    tap_step(20'h70000, bad[k]);
+    tap_step(20'h90010);
+    tap_step(20'h40000, bad[k]);
+    tap_step(20'h7FFF0);
+  end
+
+  // a safe-state clear and a history clear keep the previous angle
+  safe_at(safe_next(5));
+  safe_clear = 1'b1;
+  tap_step(20'hFFF00);
+  history_clear();
+  tap_step(20'hFFF00);
+
+  // enable forgets it, also with the block in safe state
+  drive_begin();
+  enable = 1'b0;
+  tick(20);
+  enable_block(1'b0, 1'b0);
+  tap_step(20'hFFF00);
+  tap_step(20'hFFF00);
+  drive_source(SRC_ACK, safe_next(5));
+  drive_begin();
+  enable = 1'b0;
+  tick(20);
+  enable_block(1'b0, 1'b0);
+  tap_step(20'h80000);
+  safe_settle();
+endtask
+
+// ==========================================================================
 // Final setpoint and slew reference around safe state
 // ==========================================================================
 task automatic climb_to(int unsigned level);
@@ -875,6 +932,7 @@ endtask
 function automatic bit is_safe_test(string name);
   case (name)
     "safe_clear_race", "safe_clear_after_fail", "safe_two_causes", "safe_in_safe",
+        "safe_backward_edges",
         "safe_disabled", "safe_setpoint", "safe_setpoint_entry", "safe_events", "safe_reset",
         "safe_random":
     return 1'b1;
@@ -886,6 +944,7 @@ task automatic run_safe_test(string name);
   case (name)
     "safe_clear_race": test_safe_clear_race();
     "safe_clear_after_fail": test_safe_clear_after_fail();
+    "safe_backward_edges": test_safe_backward_edges();
     "safe_setpoint_entry": test_safe_setpoint_entry();
     "safe_two_causes": test_safe_two_causes();
     "safe_in_safe":    test_safe_in_safe();
