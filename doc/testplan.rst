@@ -592,7 +592,7 @@ and floor limited to 1.0
 -----------------------
 
 The following table maps the rules of the limiter and checker sections to
-their tests. Every test except ``chk_bound`` runs on one testbench with two
+their tests. Every test except ``chk_bound`` runs on one testbench with three
 references. The unit model covers every rule. A second reference covers the
 view watchdog and the cooling hold (``limchk_rules_pkg``), and the testbench
 compares the watchdog timeout, the watchdog cause and the heat of both units
@@ -601,6 +601,20 @@ the second reference alone. A test marked (known issue) fails on the design
 and is listed in ``dv/known_issues.txt``, and ``lim_random`` reports its
 differences from the second reference without failing, because
 ``lim_random_rules`` fails on them.
+
+A third reference (``limchk_safe_pkg``) covers the safe state, the cause set,
+the events of section 10.9.7, the final setpoint and the checker's slew
+reference. The ``chk_safe_`` tests with a suffix take their expectations from
+it alone and compare safe state, causes and every record in every cycle.
+Their records enter the checker directly, and heat and budget are kept far
+from their caps, so only the min, max, power and slew checks can fail. The
+reference decides a check failure in stage c5 and lets every event leave in
+the cycle after it is raised, one per cycle in the order raised, with up to
+two cycles of delay accepted, because the specification gives no event
+latency. It reads two rules where the specification leaves a choice. The
+clear in the detection cycle of CAP is taken as a clear in stage c5, the
+cycle in which the failure is decided. The slew reference is at or below the
+fallback in the first cycle of safe state.
 
 ====================================================  ===========================================
 Rule                                                  Tests
@@ -649,6 +663,30 @@ every frame to the clear at the fallback, events
 new cause
 10.9.4: clear one cycle before, in and after the      ``chk_watchdog_clear_bound`` (known issue)
 timeout cycle
+10.9.4: clear one cycle before, in and after the      ``chk_safe_clear_race``
+detection of CAP, BACKWARD, READBACK, ACK and
+OVERFLOW, with no cause, another cause or the same
+cause set before, CAP also one cycle before and in
+stage c5
+10.9.4, 10.9.7: clear in the cycle after a check      ``chk_safe_clear_after_fail`` (known issue)
+failure is decided
+10.9.4: two causes in one cycle, alone and with a     ``chk_safe_two_causes``
+clear, three link causes in one pulse, watchdog
+timeout with a link cause
+10.9.4: every cause while in safe state, the same     ``chk_safe_in_safe``
+cause twice, four causes in four cycles
+10.9.4: causes while disabled, the watchdog counted   ``chk_safe_disabled``
+only after an enabled cycle
+10.9.4: reset in safe state and with a record in      ``chk_safe_reset``
+flight, clear and new cause in the first cycle after
+reset
+10.9.3, 10.8.4: final setpoint and slew reference in  ``chk_safe_setpoint``
+safe state and after the clear, reduced safe
+setpoint, records in flight over a cause and a clear
+10.8.4, 10.9.2: record with stage s5 in the first     ``chk_safe_setpoint_entry`` (known issue)
+cycle of safe state
+10.9.4, 10.9.7: 40,000 cycles of random causes,       ``chk_safe_random`` (known issue)
+clears, records, views, enables and busy periods
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
 10.9.5: every restart one cycle before the bound, a   ``chk_watchdog_bound``
 view in the timeout cycle, view periods 400, 401, 5,
@@ -661,7 +699,12 @@ busy falling one cycle before it
 clears, enables with a new view period and busy
 periods
 10.9.6: backward angle, bad views skipped             ``chk_safe``, ``top_safe_backward``
+10.9.6: angle steps at the sign bit, bad views not    ``chk_safe_backward_edges``
+taken as the previous angle, previous angle kept over
+clears and forgotten at enable
 10.9.7: event order and merging                       ``chk_safe``
+10.9.7: clear with a new cause, merging into a        ``chk_safe_events``
+waiting entry, SEQ of every event
 ====================================================  ===========================================
 
 4.9 Link
