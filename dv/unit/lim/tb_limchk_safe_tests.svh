@@ -867,6 +867,7 @@ task automatic test_safe_random();
   int unsigned kind;
   longint unsigned next_record = 0;
   longint unsigned next_tap = 0;
+  bit views_on = 1'b1;
   void'($value$plusargs("seed=%d", seed));
   process::self().srandom(seed);
   $display("seed %0d", seed);
@@ -888,7 +889,9 @@ task automatic test_safe_random();
       put_record(m, $urandom_range(0, 5) == 0 ? (1 << limchk_safe_pkg::FLG_CAP_CUT) : 0);
       next_record = safe_ref.now + 1 + $urandom_range(21, 60);
     end
-    if (safe_ref.now >= next_tap && kind >= 100 && kind < 130) begin
+    // views and most clears stop now and then, so that the watchdog expires
+    if (step % 2000 == 0) views_on = $urandom_range(0, 3) != 0;
+    if (views_on && safe_ref.now >= next_tap && kind >= 100 && kind < 130) begin
       int unsigned flags = 0;
       if ($urandom_range(0, 5) == 0) flags = 1 << limchk_safe_pkg::FLG_CRC_BAD;
       if ($urandom_range(0, 9) == 0) flags = 1 << limchk_safe_pkg::FLG_FRAME_ERR;
@@ -898,7 +901,8 @@ task automatic test_safe_random();
       next_tap = safe_ref.now + 1 + 21;
     end
     if (kind >= 200 && kind < 215) glk_cause = 8'($urandom_range(1, 7)) << 3;
-    if (kind >= 300 && kind < 330 && !safe_ref.timeout && safe_ref.waiting.size() == 0)
+    if (kind >= 300 && kind < 330 && (views_on || kind == 300) && !safe_ref.timeout &&
+        safe_ref.waiting.size() == 0)
       safe_clear = 1'b1;
     if (kind == 400 && safe_ref.in_flight.size() == 0 && safe_ref.now >= next_record &&
         rules.now >= rules.decay_ready + 2 && !rules.step_waiting) begin
