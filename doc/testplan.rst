@@ -686,7 +686,8 @@ setpoint, records in flight over a cause and a clear
 10.8.4, 10.9.2: record with stage s5 in the first     ``chk_safe_setpoint_entry`` (known issue)
 cycle of safe state
 10.9.4, 10.9.7: 40,000 cycles of random causes,       ``chk_safe_random`` (known issue)
-clears, records, views, enables and busy periods
+clears, records, views, enables and busy periods,
+spans without views in which the watchdog expires
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
 10.9.5: every restart one cycle before the bound, a   ``chk_watchdog_bound``
 view in the timeout cycle, view periods 400, 401, 5,

@@ -36,7 +36,6 @@ package limchk_safe_pkg;
   localparam int CHECK_SLEW_DOWN = 4;
 
   // Pipeline timing
-  localparam int CHK_LATENCY = 6;
   localparam int DECIDE_STAGE = 5;
   localparam int REF_LEAD = 3;
   localparam int ANGLE_W = 20;
@@ -101,7 +100,7 @@ package limchk_safe_pkg;
   // Cycle model
   // ==========================================================================
   // Values named by output ports hold the state of the cycle after the last
-  // call to step(). The tests check the heat and budget terms out of reach,
+  // call to step(). The tests keep the heat and budget terms out of reach,
   // so the safe setpoint reduces to the fallback and the slew window.
   class limchk_safe;
 
@@ -147,8 +146,6 @@ package limchk_safe_pkg;
     int unsigned     n_merged;
     int unsigned     n_safe_records;
     int unsigned     n_reduced;
-    longint unsigned last_safe_rise;
-    longint unsigned last_decision;
     bit [7:0]        cause_history;
     int unsigned     n_at_entry;
     string           notes[$];
@@ -265,7 +262,6 @@ package limchk_safe_pkg;
         decided.failed = failed_checks(decided, in);
         has_decided = 1'b1;
         cap = decided.failed != 0;
-        last_decision = cycle;
         if (decided.at_entry) begin
           n_at_entry++;
           notes.push_back($sformatf("record %0d had stage s5 in the first safe cycle", decided.seq));
@@ -313,7 +309,6 @@ package limchk_safe_pkg;
         raise(EVT_SAFE_ENTRY, 32'(fresh), seq_left, seq_left_known);
         n_entries++;
       end
-      if (!safe && (kept | detected) != 0) last_safe_rise = cycle + 1;
       cause = kept | detected;
       cause_history |= detected;
       safe = cause != 0;

@@ -16,6 +16,7 @@ limchk_safe_pkg::event_t safe_expected[$];
 // The reference lets each leave in the cycle after it is raised, and an event
 // may leave up to this many cycles later.
 localparam int SAFE_EVENT_LAG = 2;
+localparam int SAFE_HEAT_BOUND = 150_016;
 int unsigned safe_event_lag[SAFE_EVENT_LAG+1];
 longint unsigned safe_last_fail = 0;
 
@@ -106,6 +107,10 @@ always @(negedge clk) begin
     if (!safe_ref_stepped && chk_safe !== 1'b1) safe_mismatch("safe state low during reset");
   end else if (safe_ref_on) begin
     while (safe_ref.notes.size() != 0) $display("NOTE cycle %0d: %s", safe_ref.now, safe_ref.notes.pop_front());
+
+    // premise of the configuration
+    if (chk_heat > SAFE_HEAT_BOUND)
+      safe_mismatch($sformatf("checker heat %0d above the bound the tests rely on", chk_heat));
 
     // state, printed where a difference starts and ends
     safe_state_compare(0, chk_safe === safe_ref.safe,
