@@ -46,6 +46,12 @@ COV_FILE     = $(if $@,$(@:test-%=%),$$(@:test-%=%)).dat
 VL_SIM      := --binary --timing --assert --x-assign unique --x-initial unique \
                -Wno-fatal -Wno-lint -Wno-style -Irtl/include -j 2 \
                $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+
+# Unit simulators run for seconds, so their generated C++ is compiled
+# without optimization, which cuts the build of tb_reg to a third. The
+# top-level simulators run for minutes and keep Verilator's -Os.
+VL_UNIT     := $(VL_SIM) -MAKEFLAGS OPT_FAST=-O0
+
 VL_RUN       = +verilator+rand+reset+2 \
                $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(COV_FILE))
 
@@ -53,7 +59,7 @@ VL_RUN       = +verilator+rand+reset+2 \
 # rewritten only when they change, so that a change of COVERAGE rebuilds
 # every simulator instead of reusing one built the other way.
 VL_FLAGS    := $(BUILD)/simulator_flags.txt
-$(shell mkdir -p $(BUILD) $(COV_DATA) && { echo '$(VL_SIM)' | cmp -s - $(VL_FLAGS) || echo '$(VL_SIM)' > $(VL_FLAGS); })
+$(shell mkdir -p $(BUILD) $(COV_DATA) && { echo '$(VL_UNIT)' | cmp -s - $(VL_FLAGS) || echo '$(VL_UNIT)' > $(VL_FLAGS); })
 .EXTRA_PREREQS := $(VL_FLAGS)
 
 TESTS :=

@@ -10,7 +10,7 @@ TESTS += ang_sincos ang_unit
 
 $(ANG_BUILD)/sincos/Vtb_sincos: $(ANG_RTL) dv/unit/ang/tb_sincos.sv
 	mkdir -p $(ANG_BUILD)/sincos
-	$(VERILATOR) $(VL_SIM) --Mdir $(ANG_BUILD)/sincos --top-module tb_sincos \
+	$(VERILATOR) $(VL_UNIT) --Mdir $(ANG_BUILD)/sincos --top-module tb_sincos \
 	  $(ANG_RTL) dv/unit/ang/tb_sincos.sv -o Vtb_sincos >$(ANG_BUILD)/sincos/build.log 2>&1
 
 test-ang_sincos: $(ANG_BUILD)/sincos/Vtb_sincos
@@ -20,7 +20,7 @@ test-ang_sincos: $(ANG_BUILD)/sincos/Vtb_sincos
 
 $(ANG_BUILD)/unit/Vtb_ang: $(ANG_RTL) $(ANG_SVA) dv/unit/ang/tb_ang.sv dv/unit/common/rec_check.svh
 	mkdir -p $(ANG_BUILD)/unit
-	$(VERILATOR) $(VL_SIM) -Idv/unit/common --Mdir $(ANG_BUILD)/unit --top-module tb_ang \
+	$(VERILATOR) $(VL_UNIT) -Idv/unit/common --Mdir $(ANG_BUILD)/unit --top-module tb_ang \
 	  $(ANG_RTL) $(ANG_SVA) dv/unit/ang/tb_ang.sv -o Vtb_ang >$(ANG_BUILD)/unit/build.log 2>&1
 
 test-ang_unit: $(ANG_BUILD)/unit/Vtb_ang

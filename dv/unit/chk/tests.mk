@@ -28,7 +28,7 @@ TESTS += chk_bound
 
 $(CHK_BUILD)/bound/Vtb_chk_bound: rtl/chk/mbt_chk_bound.v $(CHK_TB_PKG) dv/unit/chk/tb_chk_bound.sv
 	mkdir -p $(CHK_BUILD)/bound
-	$(VERILATOR) $(VL_SIM) --Mdir $(CHK_BUILD)/bound --top-module tb_chk_bound \
+	$(VERILATOR) $(VL_UNIT) --Mdir $(CHK_BUILD)/bound --top-module tb_chk_bound \
 	  rtl/chk/mbt_chk_bound.v $(CHK_TB_PKG) dv/unit/chk/tb_chk_bound.sv \
 	  -o Vtb_chk_bound >$(CHK_BUILD)/bound/build.log 2>&1
 
@@ -59,7 +59,7 @@ $(CHK_FAULT_BOUND): rtl/lim/mbt_lim_bound.v
 $(CHK_FAULT_BUILD)/Vtb_limchk: $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_chk_sva.sv \
     $(CHK_FAULT_TB)
 	mkdir -p $(CHK_FAULT_BUILD)
-	$(VERILATOR) $(VL_SIM) -Idv/unit/lim --Mdir $(CHK_FAULT_BUILD) --top-module tb_limchk \
+	$(VERILATOR) $(VL_UNIT) -Idv/unit/lim --Mdir $(CHK_FAULT_BUILD) --top-module tb_limchk \
 	  $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_chk_sva.sv \
 	  $(CHK_TB_PKG) dv/unit/lim/tb_limchk.sv -o Vtb_limchk >$(CHK_FAULT_BUILD)/build.log 2>&1
 

@@ -17,7 +17,7 @@ TESTS     += $(addprefix fit_,$(FIT_TESTS)) fit_noopp
 # testbench per build: opp1 default, opp0 without the opposite view
 $(FIT_DIR)/opp%/Vtb_fit: $(FIT_SRC) rtl/include/mbt_defs.vh rtl/include/mbt_fit_defs.vh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) --top-module tb_fit -GOPPOSITE_ON=$* \
+	$(VERILATOR) $(VL_UNIT) --top-module tb_fit -GOPPOSITE_ON=$* \
 	    -Mdir $(@D) -o Vtb_fit $(FIT_SRC) >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(addprefix test-fit_,$(FIT_TESTS)): test-fit_%: $(FIT_DIR)/opp1/Vtb_fit

@@ -13,11 +13,11 @@ TESTS += $(addprefix glk_,$(GLK_TESTS)) glk_minimal
 
 $(GLK_BUILD)/rb1/Vtb_glk: $(GLK_SRC) rtl/include/mbt_defs.vh rtl/include/mbt_glk_defs.vh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) --top-module tb_glk -Mdir $(@D) -o Vtb_glk $(GLK_SRC) > $(@D)/build.log 2>&1
+	$(VERILATOR) $(VL_UNIT) --top-module tb_glk -Mdir $(@D) -o Vtb_glk $(GLK_SRC) > $(@D)/build.log 2>&1
 
 $(GLK_BUILD)/rb0/Vtb_glk: $(GLK_SRC) rtl/include/mbt_defs.vh rtl/include/mbt_glk_defs.vh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) --top-module tb_glk -GREADBACK_ON=0 -Mdir $(@D) -o Vtb_glk $(GLK_SRC) > $(@D)/build.log 2>&1
+	$(VERILATOR) $(VL_UNIT) --top-module tb_glk -GREADBACK_ON=0 -Mdir $(@D) -o Vtb_glk $(GLK_SRC) > $(@D)/build.log 2>&1
 
 define GLK_TEST_RULE
 .PHONY: test-glk_$(1)

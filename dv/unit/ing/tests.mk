@@ -14,13 +14,13 @@ TESTS += ing_crc_step $(addprefix ing_,$(ING_CASES))
 
 $(ING_TB): $(ING_RTL) $(ING_SVA) $(ING_DIR)/tb_ing.sv rtl/include/mbt_defs.vh rtl/include/mbt_ing_defs.vh
 	@mkdir -p $(ING_BUILD)
-	$(VERILATOR) $(VL_SIM) --top-module tb_ing -Mdir $(ING_BUILD)/obj_ing -o Vtb_ing \
+	$(VERILATOR) $(VL_UNIT) --top-module tb_ing -Mdir $(ING_BUILD)/obj_ing -o Vtb_ing \
 	  $(ING_RTL) $(ING_SVA) $(ING_DIR)/tb_ing.sv >$(ING_BUILD)/build_ing.log 2>&1 || \
 	  (cat $(ING_BUILD)/build_ing.log; false)
 
 $(ING_CRCTB): rtl/common/mbt_crc32_step.v $(ING_DIR)/tb_crc.sv
 	@mkdir -p $(ING_BUILD)
-	$(VERILATOR) $(VL_SIM) --top-module tb_crc -Mdir $(ING_BUILD)/obj_crc -o Vtb_crc \
+	$(VERILATOR) $(VL_UNIT) --top-module tb_crc -Mdir $(ING_BUILD)/obj_crc -o Vtb_crc \
 	  rtl/common/mbt_crc32_step.v $(ING_DIR)/tb_crc.sv >$(ING_BUILD)/build_crc.log 2>&1 || \
 	  (cat $(ING_BUILD)/build_crc.log; false)
 
@@ -43,7 +43,7 @@ TESTS     += ing_clear
 
 $(ING_CLRTB): $(ING_RTL) $(ING_SVA) $(ING_DIR)/tb_ing_clear.sv rtl/include/mbt_defs.vh rtl/include/mbt_ing_defs.vh
 	@mkdir -p $(ING_BUILD)
-	$(VERILATOR) $(VL_SIM) --top-module tb_ing_clear -Mdir $(ING_BUILD)/obj_clear -o Vtb_ing_clear \
+	$(VERILATOR) $(VL_UNIT) --top-module tb_ing_clear -Mdir $(ING_BUILD)/obj_clear -o Vtb_ing_clear \
 	  $(ING_RTL) $(ING_SVA) $(ING_DIR)/tb_ing_clear.sv >$(ING_BUILD)/build_clear.log 2>&1 || \
 	  (cat $(ING_BUILD)/build_clear.log; false)
 

@@ -12,7 +12,7 @@ TESTS += lim_caps lim_random lim_history
 
 $(LIMCHK_BIN): $(LIMCHK_RTL) $(LIMCHK_SVA) $(LIMCHK_TB) dv/unit/lim/tb_limchk_tests.svh
 	mkdir -p $(LIM_BUILD)/limchk
-	$(VERILATOR) $(VL_SIM) -Idv/unit/lim --Mdir $(LIM_BUILD)/limchk --top-module tb_limchk \
+	$(VERILATOR) $(VL_UNIT) -Idv/unit/lim --Mdir $(LIM_BUILD)/limchk --top-module tb_limchk \
 	  $(LIMCHK_RTL) $(LIMCHK_SVA) $(LIMCHK_TB) -o Vtb_limchk >$(LIM_BUILD)/limchk/build.log 2>&1
 
 test-lim_caps: $(LIMCHK_BIN)

@@ -14,7 +14,7 @@ TESTS += log_accuracy log_accuracy_min log_bhc log_stream log_stream_min
 $(LOG_DIR)/bhc%/Vtb_log: $(LOG_SRC) rtl/include/mbt_defs.vh rtl/include/mbt_log_defs.vh \
     dv/unit/common/vec_stim.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) --top-module tb_log -Idv/unit/common -GBEAM_HARDENING_ON=$* \
+	$(VERILATOR) $(VL_UNIT) --top-module tb_log -Idv/unit/common -GBEAM_HARDENING_ON=$* \
 	    -Mdir $(@D) -o Vtb_log $(LOG_SRC) >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 # log_run NAME SCENARIO BUILD

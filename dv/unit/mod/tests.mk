@@ -10,17 +10,17 @@ TESTS += mod_exp2 mod_unit mod_nowin
 
 $(MOD_BUILD)/exp2/Vtb_mod_exp2: $(MOD_RTL) dv/unit/mod/tb_mod_exp2.sv
 	mkdir -p $(MOD_BUILD)/exp2
-	$(VERILATOR) $(VL_SIM) --Mdir $(MOD_BUILD)/exp2 --top-module tb_mod_exp2 \
+	$(VERILATOR) $(VL_UNIT) --Mdir $(MOD_BUILD)/exp2 --top-module tb_mod_exp2 \
 	  $(MOD_RTL) dv/unit/mod/tb_mod_exp2.sv -o Vtb_mod_exp2 >$(MOD_BUILD)/exp2/build.log 2>&1
 
 $(MOD_BUILD)/on/Vtb_mod: $(MOD_RTL) $(MOD_SVA) dv/unit/mod/tb_mod.sv dv/unit/common/rec_check.svh
 	mkdir -p $(MOD_BUILD)/on
-	$(VERILATOR) $(VL_SIM) -Idv/unit/common --Mdir $(MOD_BUILD)/on --top-module tb_mod -GORGAN_WINDOW_ON=1 \
+	$(VERILATOR) $(VL_UNIT) -Idv/unit/common --Mdir $(MOD_BUILD)/on --top-module tb_mod -GORGAN_WINDOW_ON=1 \
 	  $(MOD_RTL) $(MOD_SVA) dv/unit/mod/tb_mod.sv -o Vtb_mod >$(MOD_BUILD)/on/build.log 2>&1
 
 $(MOD_BUILD)/off/Vtb_mod: $(MOD_RTL) $(MOD_SVA) dv/unit/mod/tb_mod.sv dv/unit/common/rec_check.svh
 	mkdir -p $(MOD_BUILD)/off
-	$(VERILATOR) $(VL_SIM) -Idv/unit/common --Mdir $(MOD_BUILD)/off --top-module tb_mod -GORGAN_WINDOW_ON=0 \
+	$(VERILATOR) $(VL_UNIT) -Idv/unit/common --Mdir $(MOD_BUILD)/off --top-module tb_mod -GORGAN_WINDOW_ON=0 \
 	  $(MOD_RTL) $(MOD_SVA) dv/unit/mod/tb_mod.sv -o Vtb_mod >$(MOD_BUILD)/off/build.log 2>&1
 
 test-mod_exp2: $(MOD_BUILD)/exp2/Vtb_mod_exp2

@@ -13,7 +13,7 @@ TESTS += red_random red_helical red_b2b red_reset
 $(RED_DIR)/tb/Vtb_red: $(RED_SRC) rtl/include/mbt_defs.vh rtl/include/mbt_red_defs.vh \
     dv/unit/common/vec_stim.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) --top-module tb_red -Idv/unit/common -Mdir $(@D) -o Vtb_red $(RED_SRC) \
+	$(VERILATOR) $(VL_UNIT) --top-module tb_red -Idv/unit/common -Mdir $(@D) -o Vtb_red $(RED_SRC) \
 	    >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 # red_run NAME SCENARIO

@@ -16,13 +16,13 @@ TESTS += $(addprefix reg_,$(REG_CASES)) reg_apb_min
 
 $(REG_TB): $(REG_DEPS)
 	@mkdir -p $(REG_BUILD)
-	$(VERILATOR) $(VL_SIM) --top-module tb_reg -Mdir $(REG_BUILD)/obj_full -o Vtb_reg \
+	$(VERILATOR) $(VL_UNIT) --top-module tb_reg -Mdir $(REG_BUILD)/obj_full -o Vtb_reg \
 	  $(REG_RTL) $(REG_SVA) $(REG_DIR)/tb_reg.sv >$(REG_BUILD)/build_full.log 2>&1 || \
 	  (cat $(REG_BUILD)/build_full.log; false)
 
 $(REG_TBMIN): $(REG_DEPS)
 	@mkdir -p $(REG_BUILD)
-	$(VERILATOR) $(VL_SIM) --top-module tb_reg -GFULL=0 -Mdir $(REG_BUILD)/obj_min -o Vtb_reg \
+	$(VERILATOR) $(VL_UNIT) --top-module tb_reg -GFULL=0 -Mdir $(REG_BUILD)/obj_min -o Vtb_reg \
 	  $(REG_RTL) $(REG_SVA) $(REG_DIR)/tb_reg.sv >$(REG_BUILD)/build_min.log 2>&1 || \
 	  (cat $(REG_BUILD)/build_min.log; false)
 

@@ -10,12 +10,12 @@ TESTS += zrf_unit zrf_off
 
 $(ZRF_BUILD)/on/Vtb_zrf: $(ZRF_RTL) $(ZRF_SVA) dv/unit/zrf/tb_zrf.sv dv/unit/common/rec_check.svh
 	mkdir -p $(ZRF_BUILD)/on
-	$(VERILATOR) $(VL_SIM) -Idv/unit/common --Mdir $(ZRF_BUILD)/on --top-module tb_zrf -GZREF_ON=1 \
+	$(VERILATOR) $(VL_UNIT) -Idv/unit/common --Mdir $(ZRF_BUILD)/on --top-module tb_zrf -GZREF_ON=1 \
 	  $(ZRF_RTL) $(ZRF_SVA) dv/unit/zrf/tb_zrf.sv -o Vtb_zrf >$(ZRF_BUILD)/on/build.log 2>&1
 
 $(ZRF_BUILD)/off/Vtb_zrf: $(ZRF_RTL) $(ZRF_SVA) dv/unit/zrf/tb_zrf.sv dv/unit/common/rec_check.svh
 	mkdir -p $(ZRF_BUILD)/off
-	$(VERILATOR) $(VL_SIM) -Idv/unit/common --Mdir $(ZRF_BUILD)/off --top-module tb_zrf -GZREF_ON=0 \
+	$(VERILATOR) $(VL_UNIT) -Idv/unit/common --Mdir $(ZRF_BUILD)/off --top-module tb_zrf -GZREF_ON=0 \
 	  $(ZRF_RTL) $(ZRF_SVA) dv/unit/zrf/tb_zrf.sv -o Vtb_zrf >$(ZRF_BUILD)/off/build.log 2>&1
 
 test-zrf_unit: $(ZRF_BUILD)/on/Vtb_zrf
@@ -35,7 +35,7 @@ TESTS += zrf_clear
 
 $(ZRF_BUILD)/clear/Vtb_zrf_clear: $(ZRF_RTL) $(ZRF_SVA) dv/unit/zrf/tb_zrf_clear.sv
 	mkdir -p $(ZRF_BUILD)/clear
-	$(VERILATOR) $(VL_SIM) --Mdir $(ZRF_BUILD)/clear --top-module tb_zrf_clear \
+	$(VERILATOR) $(VL_UNIT) --Mdir $(ZRF_BUILD)/clear --top-module tb_zrf_clear \
 	  $(ZRF_RTL) $(ZRF_SVA) dv/unit/zrf/tb_zrf_clear.sv -o Vtb_zrf_clear >$(ZRF_BUILD)/clear/build.log 2>&1
 
 test-zrf_clear: $(ZRF_BUILD)/clear/Vtb_zrf_clear
