@@ -35,13 +35,13 @@ export PYTHONDONTWRITEBYTECODE := 1
 # ----------------------------------------------------------------------------
 $(TOP_DIR)/default/Vtb_top: $(TOP_TB) $(TOP_CHECKERS) $(TOP_RTL)
 	@mkdir -p $(TOP_DIR)/default
-	$(VERILATOR) $(VL_SIM) -f $(RTL_F) $(TOP_CHECKERS) $(TOP_TB) --top-module tb_top \
+	$(VERILATOR) $(VL_TOP) -f $(RTL_F) $(TOP_CHECKERS) $(TOP_TB) --top-module tb_top \
 	    -Mdir $(TOP_DIR)/default > $(TOP_DIR)/default/build.log 2>&1 || \
 	    (tail -40 $(TOP_DIR)/default/build.log; false)
 
 $(TOP_DIR)/minimum/Vtb_top: $(TOP_TB) $(TOP_CHECKERS) $(TOP_RTL)
 	@mkdir -p $(TOP_DIR)/minimum
-	$(VERILATOR) $(VL_SIM) $(VL_MIN) -f $(RTL_F) $(TOP_CHECKERS) $(TOP_TB) --top-module tb_top \
+	$(VERILATOR) $(VL_TOP) $(VL_MIN) -f $(RTL_F) $(TOP_CHECKERS) $(TOP_TB) --top-module tb_top \
 	    -Mdir $(TOP_DIR)/minimum > $(TOP_DIR)/minimum/build.log 2>&1 || \
 	    (tail -40 $(TOP_DIR)/minimum/build.log; false)
 
@@ -109,12 +109,12 @@ $(TOP_FAULT_F): rtl/mbt_default.f rtl/lim/files.f
 
 $(TOP_FAULT_DIR)/default/Vtb_top: $(TOP_TB) $(TOP_FAULT_CHECKERS) $(TOP_RTL) $(TOP_FAULT_LIM) $(TOP_FAULT_F)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) -f $(TOP_FAULT_F) $(TOP_FAULT_CHECKERS) $(TOP_TB) --top-module tb_top \
+	$(VERILATOR) $(VL_TOP) -f $(TOP_FAULT_F) $(TOP_FAULT_CHECKERS) $(TOP_TB) --top-module tb_top \
 	    -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; false)
 
 $(TOP_FAULT_DIR)/minimum/Vtb_top: $(TOP_TB) $(TOP_FAULT_CHECKERS) $(TOP_RTL) $(TOP_FAULT_LIM) $(TOP_FAULT_F)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) $(VL_MIN) -f $(TOP_FAULT_F) $(TOP_FAULT_CHECKERS) $(TOP_TB) \
+	$(VERILATOR) $(VL_TOP) $(VL_MIN) -f $(TOP_FAULT_F) $(TOP_FAULT_CHECKERS) $(TOP_TB) \
 	    --top-module tb_top -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; false)
 
 define TOP_FAULT_RULE
