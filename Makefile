@@ -65,6 +65,7 @@ $(shell mkdir -p $(BUILD) $(COV_DATA) && { echo '$(VL_UNIT) $(VL_TOP)' | cmp -s 
 .EXTRA_PREREQS := $(VL_FLAGS)
 
 TESTS :=
+TEST_FIRST :=
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include dv/top/tests.mk
 include dv/mutants/mutants.mk
@@ -101,10 +102,11 @@ lint:
 # Tests
 # ----------------------------------------------------------------------------
 # The summary is kept for make coverage, which merges the data of the tests
-# that passed.
+# that passed. The jobs of TEST_FIRST start before the others, so that the
+# run does not end on a long one.
 test:
 	@rm -rf $(RESULTS) $(COV_DATA) && mkdir -p $(RESULTS) $(COV_DATA)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_FIRST) $(addprefix test-,$(TESTS)) || true
 	@$(PYTHON) dv/scripts/summarize.py $(RESULTS) dv/known_issues.txt $(TESTS) \
 	    > $(BUILD)/summary.txt; rc=$$?; cat $(BUILD)/summary.txt; exit $$rc
 

@@ -27,6 +27,11 @@ TOP_MODEL    := $(wildcard dv/model/*.py)
 
 TESTS += top_model_selftest top_stats_selftest $(TOP_TESTS) top_latency
 
+# Both simulators and the longest cases, ahead of every unit test
+TEST_FIRST += $(TOP_DIR)/default/Vtb_top $(TOP_DIR)/minimum/Vtb_top \
+              test-top_prediction_long_default test-top_prediction_default \
+              test-top_prediction_minimum
+
 # The model runs from the source tree, so it must leave no bytecode there
 export PYTHONDONTWRITEBYTECODE := 1
 
