@@ -15,7 +15,10 @@ reach: depth 56
 ~reach: depth 12
 
 [engines]
-smtbmc yices
+# bitwuzla decides count in a quarter and leave in a twentieth of the time
+# that yices takes, and yices is faster on the cover task
+reach: smtbmc yices
+~reach: smtbmc bitwuzla
 
 [script]
 count:  read_slang --top fit_sums_formal -G CHECK=0 -I . mbt_ram_sp.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_sums.v fit_sums_formal.sv
