@@ -153,7 +153,13 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                lim:lim_bound:heat lim:lim_bound:heat_checker
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
-formal: $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
+# The longest runs start first, so that make -j formal does not end on one
+FORMAL_FIRST := lim:lim_bound:checker lim:lim_bound:fixed chk:chk:budget chk:chk:heat_test \
+                lim:lim_caps:budget chk:chk:heat_bound lat:heat_latency:heat \
+                lim:lim_caps:heat_bound glk:rb_trip:trip lim:lim_caps:heat_test
+FORMAL_ORDER := $(filter $(FORMAL_RUNS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
+
+formal: $(addprefix formal-,$(subst :,.,$(FORMAL_ORDER)))
 	@echo "formal: $(words $(FORMAL_RUNS)) runs passed"
 
 formal-%:
