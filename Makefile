@@ -188,10 +188,13 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                chk:chk:heat300_cap chk:chk:heat300_test
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
-# The longest runs start first, so that make -j formal does not end on one
-FORMAL_FIRST := lim:lim_bound:checker lim:lim_bound:fixed chk:chk:budget chk:chk:heat_test \
-                lim:lim_caps:budget chk:chk:heat_bound lat:heat_latency:heat \
-                lim:lim_caps:heat_bound glk:rb_trip:trip lim:lim_caps:heat_test
+# The longest runs start first, ahead of the list order, so that make -j
+# formal does not end on one
+FORMAL_FIRST := lim:lim_bound:checker chk:chk:heat300_lemma lim:lim_caps:heat300_lemma \
+                lim:lim_bound:fixed lim:lim_caps:heat300_cap chk:chk:budget chk:chk:heat_test \
+                lim:lim_caps:budget chk:chk:heat300_cap chk:chk:heat300_test chk:chk:heat_bound \
+                lim:lim_caps:heat_bound lat:heat_latency:heat glk:rb_trip:trip \
+                lim:lim_caps:heat_test
 FORMAL_ORDER := $(filter $(FORMAL_RUNS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_ORDER)))
