@@ -13,9 +13,7 @@ cover: mode cover
 cover: depth 38
 
 [engines]
-# bitwuzla decides the proof in under half the time of yices
-cover: smtbmc yices
-~cover: smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang --top heat_latency_formal -G GAP=16 -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v spacing_cover.sv record_spacing.sv heat_latency_formal.sv
