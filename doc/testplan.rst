@@ -54,9 +54,8 @@ one run reuse the compiled Verilator runtime. A fresh clone starts without
 a cache.
 
 The following table gives the CPU time of each stage, measured with
-``make ci JOBS=2`` from an empty build folder when ``make formal`` held 68
-runs, and the wall time that two cores would take. The 84 heat runs added
-since then are not included, and their times are given in section 4.12.
+``make ci JOBS=2`` from an empty build folder with the 152 runs of
+``make formal``, and the wall time that two cores would take.
 The machine was shared, so the wall time is estimated by placing every
 simulator build, test, proof and mutant on two cores for its own CPU time,
 in the order in which make started it. On that machine the same proofs
@@ -66,13 +65,13 @@ took 17 % more CPU time in one run than in another.
 Stage         CPU time (s)  Wall time on two
                             cores (s)
 ============  ============  ===================
-``lint``                 5                    5
-``test``             1,382                  692
+``lint``                 7                    7
+``test``             1,474                  739
 ``elab``                 5                    5
-``formal``           1,315                  664
-``mutants``            453                  227
-``coverage``             6                    6
-total                3,167                1,600
+``formal``           2,026                1,012
+``mutants``            521                  261
+``coverage``             5                    5
+total                4,038                2,028
 ============  ============  ===================
 
 2 Requirement figures
@@ -1227,9 +1226,9 @@ The following table gives the sum of the run times of the heat runs at
 K = 320, measured once with ``make -j 1 formal`` while other jobs ran on
 the machine, so the figures are approximate. ``make formal`` then held 46
 runs, before the cover tasks of section 3.1 were added, and they took 1,205
-seconds in that measurement, 293 of them in the heat runs. At 68 runs
-``make formal`` took 1,315 seconds of CPU time in ``make ci`` (section
-1.1). It now holds 152 runs, whose total time is not given here.
+seconds in that measurement, 293 of them in the heat runs. It now holds
+152 runs, which took 2,026 seconds of CPU time in ``make ci`` (section
+1.1).
 
 ======================================  ===========
 Runs                                    Time (s)
