@@ -46,6 +46,14 @@ COV_FILE     = $(if $@,$(@:test-%=%),$$(@:test-%=%)).dat
 VL_SIM      := --binary --timing --assert --x-assign unique --x-initial unique \
                -Wno-fatal -Wno-lint -Wno-style -Irtl/include -j 2 \
                $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+
+# Unit simulators run for seconds, so their generated C++ is compiled
+# without optimization, which cuts the build of tb_reg to a third. The
+# top-level simulators run for minutes and are compiled at -O1, which takes
+# about a third of the CPU time of Verilator's -Os and runs 10 % slower.
+VL_UNIT     := $(VL_SIM) -MAKEFLAGS OPT_FAST=-O0
+VL_TOP      := $(VL_SIM) -MAKEFLAGS OPT_FAST=-O1
+
 VL_RUN       = +verilator+rand+reset+2 \
                $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(COV_FILE))
 
@@ -53,10 +61,11 @@ VL_RUN       = +verilator+rand+reset+2 \
 # rewritten only when they change, so that a change of COVERAGE rebuilds
 # every simulator instead of reusing one built the other way.
 VL_FLAGS    := $(BUILD)/simulator_flags.txt
-$(shell mkdir -p $(BUILD) $(COV_DATA) && { echo '$(VL_SIM)' | cmp -s - $(VL_FLAGS) || echo '$(VL_SIM)' > $(VL_FLAGS); })
+$(shell mkdir -p $(BUILD) $(COV_DATA) && { echo '$(VL_UNIT) $(VL_TOP)' | cmp -s - $(VL_FLAGS) || echo '$(VL_UNIT) $(VL_TOP)' > $(VL_FLAGS); })
 .EXTRA_PREREQS := $(VL_FLAGS)
 
 TESTS :=
+TEST_FIRST :=
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include dv/top/tests.mk
 include dv/mutants/mutants.mk
@@ -93,10 +102,11 @@ lint:
 # Tests
 # ----------------------------------------------------------------------------
 # The summary is kept for make coverage, which merges the data of the tests
-# that passed.
+# that passed. The jobs of TEST_FIRST start before the others, so that the
+# run does not end on a long one.
 test:
 	@rm -rf $(RESULTS) $(COV_DATA) && mkdir -p $(RESULTS) $(COV_DATA)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_FIRST) $(addprefix test-,$(TESTS)) || true
 	@$(PYTHON) dv/scripts/summarize.py $(RESULTS) dv/known_issues.txt $(TESTS) \
 	    > $(BUILD)/summary.txt; rc=$$?; cat $(BUILD)/summary.txt; exit $$rc
 
@@ -178,7 +188,16 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                chk:chk:heat300_cap chk:chk:heat300_test
 FORMAL_OUT  := $(abspath $(BUILD))/formal
 
-formal: $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
+# The longest runs start first, ahead of the list order, so that make -j
+# formal does not end on one
+FORMAL_FIRST := lim:lim_bound:checker chk:chk:heat300_lemma lim:lim_caps:heat300_lemma \
+                lim:lim_bound:fixed lim:lim_caps:heat300_cap chk:chk:budget chk:chk:heat_test \
+                lim:lim_caps:budget chk:chk:heat300_cap chk:chk:heat300_test chk:chk:heat_bound \
+                lim:lim_caps:heat_bound lat:heat_latency:heat glk:rb_trip:trip \
+                lim:lim_caps:heat_test
+FORMAL_ORDER := $(filter $(FORMAL_RUNS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
+
+formal: $(addprefix formal-,$(subst :,.,$(FORMAL_ORDER)))
 	@echo "formal: $(words $(FORMAL_RUNS)) runs passed"
 
 formal-%:

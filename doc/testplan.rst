@@ -41,6 +41,39 @@ asserts (stream inputs ready from the second cycle after reset, quiet ports
 and safe state in reset, command bytes held while stalled), the frame CRC
 with zlib, the limits of every frame, and a latency of at most 192 cycles.
 
+1.1 Run time in CI
+------------------
+
+``make ci`` runs ``lint``, ``test``, ``elab``, ``formal``, ``mutants`` and
+``coverage`` one after the other, and ``JOBS`` sets how many tests or
+proofs run at a time. The mutants run two at a time. Most of the CPU time
+of ``make test`` goes into compiling the simulators, so the unit simulators
+are compiled without optimization and the top-level simulators at -O1,
+and both top-level simulators start first. ccache lets every simulator of
+one run reuse the compiled Verilator runtime. A fresh clone starts without
+a cache.
+
+The following table gives the CPU time of each stage, measured with
+``make ci JOBS=2`` from an empty build folder with the 152 runs of
+``make formal``, and the wall time that two cores would take.
+The machine was shared, so the wall time is estimated by placing every
+simulator build, test, proof and mutant on two cores for its own CPU time,
+in the order in which make started it. On that machine the same proofs
+took 17 % more CPU time in one run than in another.
+
+============  ============  ===================
+Stage         CPU time (s)  Wall time on two
+                            cores (s)
+============  ============  ===================
+``lint``                 7                    7
+``test``             1,474                  739
+``elab``                 5                    5
+``formal``           2,026                1,012
+``mutants``            521                  261
+``coverage``             5                    5
+total                4,038                2,028
+============  ============  ===================
+
 2 Requirement figures
 =====================
 
@@ -1279,7 +1312,8 @@ K = 320, measured once with ``make -j 1 formal`` while other jobs ran on
 the machine, so the figures are approximate. ``make formal`` then held 46
 runs, before the cover tasks of section 3.1 were added, and they took 1,205
 seconds in that measurement, 293 of them in the heat runs. It now holds
-152 runs, whose time is not given here.
+152 runs, which took 2,026 seconds of CPU time in ``make ci`` (section
+1.1).
 
 ======================================  ===========
 Runs                                    Time (s)
