@@ -615,19 +615,19 @@ module chk_formal (
 
   // Decay pipeline: each stage against its own input, and the input against
   // H by the cycles since H changed
-  wire [31:0] decay_s1 = u_chk.u_hist.u_decay.heat_s1;
-  wire [31:0] decay_s2 = u_chk.u_hist.u_decay.heat_s2;
+  wire [31:0] decay_s1 = u_chk.u_hist.u_decay.mbt_chk_heat_s1;
+  wire [31:0] decay_s2 = u_chk.u_hist.u_decay.mbt_chk_heat_s2;
   wire [31:0] low_s1 = KCOOL[15:0] * decay_s1[15:0];
 
   always @(*) begin
     if (!first_cycle) begin
       `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.kcool_seen == (second_cycle ? 32'd0 : KCOOL))
       `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.decay_step == ((since_heat <= 4'd7) ? (7'd1 << (since_heat - 4'd1)) : 7'd0))
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.part_top_s1 == KCOOL[31:16] * decay_s1[31:16])
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.part_cross_a_s1 == KCOOL[15:0] * decay_s1[31:16])
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.part_cross_b_s1 == KCOOL[31:16] * decay_s1[15:0])
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.part_low_s1 == low_s1[31:16])
-      `HEAT_CHECK(HEAT_PIPE, decay_s2 - u_chk.u_hist.u_decay.upper_s2 - {30'd0, u_chk.u_hist.u_decay.carry_s2} ==
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_part_top_s1 == KCOOL[31:16] * decay_s1[31:16])
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_part_cross_a_s1 == KCOOL[15:0] * decay_s1[31:16])
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_part_cross_b_s1 == KCOOL[31:16] * decay_s1[15:0])
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_part_low_s1 == low_s1[31:16])
+      `HEAT_CHECK(HEAT_PIPE, decay_s2 - u_chk.u_hist.u_decay.mbt_chk_upper_s2 - {30'd0, u_chk.u_hist.u_decay.mbt_chk_carry_s2} ==
               decay(decay_s2))
       if (since_heat >= 4'd2) begin
         `HEAT_CHECK(HEAT_PIPE, decay_s1 == ((since_heat >= 4'd5 && since_heat <= 4'd7) ? chk_decayed : chk_heat))
@@ -636,7 +636,7 @@ module chk_formal (
         `HEAT_CHECK(HEAT_PIPE, decay_s2 == ((since_heat >= 4'd6 && since_heat <= 4'd8) ? chk_decayed : chk_heat))
       end
       if (since_heat >= 4'd4) begin
-        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.heat_out ==
+        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_decay_heat_s3 ==
                 ((since_heat >= 4'd7 && since_heat <= 4'd9) ? decay(chk_decayed) : chk_decayed))
       end
       if (since_heat >= 4'd5) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.heat_decayed == chk_decayed)

@@ -529,19 +529,19 @@ module lim_caps_formal (
 
   // Decay pipeline: each stage against its own input, and the input against
   // H by the cycles since H changed
-  wire [31:0] decay_s1 = u_lim.u_hist.u_decay.heat_s1;
-  wire [31:0] decay_s2 = u_lim.u_hist.u_decay.heat_s2;
+  wire [31:0] decay_s1 = u_lim.u_hist.u_decay.mbt_lim_heat_s1;
+  wire [31:0] decay_s2 = u_lim.u_hist.u_decay.mbt_lim_heat_s2;
   wire [31:0] lim_decayed = decay(lim_heat);
 
   always @(*) begin
     if (!first_cycle) begin
       `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.decay_kcool == (second_cycle ? 32'd0 : KCOOL))
       `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.decay_count == ((since_heat >= 4'd8) ? 3'd7 : since_heat[2:0] - 3'd1))
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.prod_hh_s1 == decay_s1[31:16] * KCOOL[31:16])
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.prod_hl_s1 == decay_s1[31:16] * KCOOL[15:0])
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.prod_lh_s1 == decay_s1[15:0] * KCOOL[31:16])
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.prod_ll_s1 == decay_s1[15:0] * KCOOL[15:0])
-      `HEAT_CHECK(HEAT_PIPE, decay_s2 - (u_lim.u_hist.u_decay.prod_hh_s2 + {15'd0, u_lim.u_hist.u_decay.carry_s2}) ==
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_prod_hh_s1 == decay_s1[31:16] * KCOOL[31:16])
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_prod_hl_s1 == decay_s1[31:16] * KCOOL[15:0])
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_prod_lh_s1 == decay_s1[15:0] * KCOOL[31:16])
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_prod_ll_s1 == decay_s1[15:0] * KCOOL[15:0])
+      `HEAT_CHECK(HEAT_PIPE, decay_s2 - (u_lim.u_hist.u_decay.mbt_lim_prod_hh_s2 + {15'd0, u_lim.u_hist.u_decay.mbt_lim_carry_s2}) ==
               decay(decay_s2))
       if (since_heat >= 4'd2) begin
         `HEAT_CHECK(HEAT_PIPE, decay_s1 == ((since_heat >= 4'd5 && since_heat <= 4'd7) ? lim_decayed : lim_heat))
@@ -550,7 +550,7 @@ module lim_caps_formal (
         `HEAT_CHECK(HEAT_PIPE, decay_s2 == ((since_heat >= 4'd6 && since_heat <= 4'd8) ? lim_decayed : lim_heat))
       end
       if (since_heat >= 4'd4) begin
-        `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.heat_out ==
+        `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_decay_heat_s3 ==
                 ((since_heat >= 4'd7 && since_heat <= 4'd9) ? decay(lim_decayed) : lim_decayed))
       end
       if (since_heat >= 4'd5) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.heat_decayed == lim_decayed)

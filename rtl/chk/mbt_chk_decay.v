@@ -3,67 +3,101 @@
 // ============================================================================
 
 module mbt_chk_decay (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [31:0] heat_in,
-    input  wire [31:0] kcool,
-    output reg  [31:0] heat_out
+    clk,
+    rst_n,
+    mbt_chk_decay_heat_s0,
+    mbt_chk_decay_kcool_s0,
+    mbt_chk_decay_heat_s3
 );
 
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mbt_defs.vh"
+  `include "mbt_lim_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MBT_HEAT_W-1:0] mbt_chk_decay_heat_s0;
+  input wire [MBT_LIM_KCOOL_W-1:0] mbt_chk_decay_kcool_s0;
+  output reg [MBT_HEAT_W-1:0] mbt_chk_decay_heat_s3;
+
+  localparam HALF_W = MBT_LIM_LIMB_W;
+  localparam PROD_W = 2 * HALF_W;
+  localparam CARRY_W = 2;
+  localparam COLUMN_W = HALF_W + CARRY_W;
+
+  // ==========================================================================
+  // s1: partial products
+  // ==========================================================================
   // Only the upper halves of the low product and column reach bit 32
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] low_product = kcool[15:0] * heat_in[15:0];
+  wire [PROD_W-1:0] mbt_chk_low_product_s0 = mbt_chk_decay_kcool_s0[HALF_W-1:0] *
+      mbt_chk_decay_heat_s0[HALF_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [31:0] part_top_s1;
-  reg  [31:0] part_cross_a_s1;
-  reg  [31:0] part_cross_b_s1;
-  reg  [15:0] part_low_s1;
-  reg  [31:0] heat_s1;
+  reg [PROD_W-1:0] mbt_chk_part_top_s1;
+  reg [PROD_W-1:0] mbt_chk_part_cross_a_s1;
+  reg [PROD_W-1:0] mbt_chk_part_cross_b_s1;
+  reg [HALF_W-1:0] mbt_chk_part_low_s1;
+  reg [MBT_HEAT_W-1:0] mbt_chk_heat_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      part_top_s1     <= 32'd0;
-      part_cross_a_s1 <= 32'd0;
-      part_cross_b_s1 <= 32'd0;
-      part_low_s1     <= 16'd0;
-      heat_s1         <= 32'd0;
+      mbt_chk_part_top_s1     <= {PROD_W{1'b0}};
+      mbt_chk_part_cross_a_s1 <= {PROD_W{1'b0}};
+      mbt_chk_part_cross_b_s1 <= {PROD_W{1'b0}};
+      mbt_chk_part_low_s1     <= {HALF_W{1'b0}};
+      mbt_chk_heat_s1         <= {MBT_HEAT_W{1'b0}};
     end else begin
-      part_top_s1     <= kcool[31:16] * heat_in[31:16];
-      part_cross_a_s1 <= kcool[15:0] * heat_in[31:16];
-      part_cross_b_s1 <= kcool[31:16] * heat_in[15:0];
-      part_low_s1     <= low_product[31:16];
-      heat_s1         <= heat_in;
+      mbt_chk_part_top_s1 <= mbt_chk_decay_kcool_s0[MBT_LIM_KCOOL_W-1:HALF_W] *
+          mbt_chk_decay_heat_s0[MBT_HEAT_W-1:HALF_W];
+      mbt_chk_part_cross_a_s1 <= mbt_chk_decay_kcool_s0[HALF_W-1:0] *
+          mbt_chk_decay_heat_s0[MBT_HEAT_W-1:HALF_W];
+      mbt_chk_part_cross_b_s1 <= mbt_chk_decay_kcool_s0[MBT_LIM_KCOOL_W-1:HALF_W] *
+          mbt_chk_decay_heat_s0[HALF_W-1:0];
+      mbt_chk_part_low_s1 <= mbt_chk_low_product_s0[PROD_W-1:HALF_W];
+      mbt_chk_heat_s1 <= mbt_chk_decay_heat_s0;
     end
   end
 
-  // Upper halves of the cross terms, and the carry of their lower halves
+  // ==========================================================================
+  // s2: upper halves and column carry
+  // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [17:0] low_column = {2'd0, part_cross_a_s1[15:0]} + {2'd0, part_cross_b_s1[15:0]} +
-      {2'd0, part_low_s1};
+  wire [COLUMN_W-1:0] mbt_chk_low_column_s1 =
+      {{CARRY_W{1'b0}}, mbt_chk_part_cross_a_s1[HALF_W-1:0]} +
+      {{CARRY_W{1'b0}}, mbt_chk_part_cross_b_s1[HALF_W-1:0]} +
+      {{CARRY_W{1'b0}}, mbt_chk_part_low_s1};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [31:0] upper_s2;
-  reg [1:0] carry_s2;
-  reg [31:0] heat_s2;
+  reg [PROD_W-1:0] mbt_chk_upper_s2;
+  reg [CARRY_W-1:0] mbt_chk_carry_s2;
+  reg [MBT_HEAT_W-1:0] mbt_chk_heat_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upper_s2 <= 32'd0;
-      carry_s2 <= 2'd0;
-      heat_s2  <= 32'd0;
+      mbt_chk_upper_s2 <= {PROD_W{1'b0}};
+      mbt_chk_carry_s2 <= {CARRY_W{1'b0}};
+      mbt_chk_heat_s2  <= {MBT_HEAT_W{1'b0}};
     end else begin
-      upper_s2 <= part_top_s1 + {16'd0, part_cross_a_s1[31:16]} + {16'd0, part_cross_b_s1[31:16]};
-      carry_s2 <= low_column[17:16];
-      heat_s2  <= heat_s1;
+      mbt_chk_upper_s2 <= mbt_chk_part_top_s1 +
+          {{HALF_W{1'b0}}, mbt_chk_part_cross_a_s1[PROD_W-1:HALF_W]} +
+          {{HALF_W{1'b0}}, mbt_chk_part_cross_b_s1[PROD_W-1:HALF_W]};
+      mbt_chk_carry_s2 <= mbt_chk_low_column_s1[COLUMN_W-1:HALF_W];
+      mbt_chk_heat_s2  <= mbt_chk_heat_s1;
     end
   end
 
+  // ==========================================================================
+  // s3: decayed heat
+  // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      heat_out <= 32'd0;
+      mbt_chk_decay_heat_s3 <= {MBT_HEAT_W{1'b0}};
     end else begin
-      heat_out <= heat_s2 - upper_s2 - {30'd0, carry_s2};
+      mbt_chk_decay_heat_s3 <= mbt_chk_heat_s2 - mbt_chk_upper_s2 -
+          {{(MBT_HEAT_W - CARRY_W) {1'b0}}, mbt_chk_carry_s2};
     end
   end
 

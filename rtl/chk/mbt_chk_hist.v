@@ -200,11 +200,11 @@ module mbt_chk_hist (
   wire                  heat_update;
 
   mbt_chk_decay u_decay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .heat_in (decay_source),
-      .kcool   (cfg_kcool),
-      .heat_out(decay_result)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mbt_chk_decay_heat_s0 (decay_source),
+      .mbt_chk_decay_kcool_s0(cfg_kcool),
+      .mbt_chk_decay_heat_s3 (decay_result)
   );
 
   assign decay_restart = heat_update || (kcool_seen != cfg_kcool);

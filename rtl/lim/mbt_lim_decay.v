@@ -3,66 +3,96 @@
 // ============================================================================
 
 module mbt_lim_decay (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [31:0] heat_in,
-    input  wire [31:0] kcool,
-    output reg  [31:0] heat_out
+    clk,
+    rst_n,
+    mbt_lim_decay_heat_s0,
+    mbt_lim_decay_kcool_s0,
+    mbt_lim_decay_heat_s3
 );
 
-  // Partial products
-  reg [31:0] prod_hh_s1;
-  reg [31:0] prod_hl_s1;
-  reg [31:0] prod_lh_s1;
-  reg [31:0] prod_ll_s1;
-  reg [31:0] heat_s1;
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mbt_defs.vh"
+  `include "mbt_lim_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MBT_HEAT_W-1:0] mbt_lim_decay_heat_s0;
+  input wire [MBT_LIM_KCOOL_W-1:0] mbt_lim_decay_kcool_s0;
+  output reg [MBT_HEAT_W-1:0] mbt_lim_decay_heat_s3;
+
+  localparam HALF_W = MBT_LIM_LIMB_W;
+  localparam PROD_W = 2 * HALF_W;
+  localparam LOW_W = PROD_W + HALF_W + 1;
+
+  // ==========================================================================
+  // s1: partial products
+  // ==========================================================================
+  reg [PROD_W-1:0] mbt_lim_prod_hh_s1;
+  reg [PROD_W-1:0] mbt_lim_prod_hl_s1;
+  reg [PROD_W-1:0] mbt_lim_prod_lh_s1;
+  reg [PROD_W-1:0] mbt_lim_prod_ll_s1;
+  reg [MBT_HEAT_W-1:0] mbt_lim_heat_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prod_hh_s1 <= 32'd0;
-      prod_hl_s1 <= 32'd0;
-      prod_lh_s1 <= 32'd0;
-      prod_ll_s1 <= 32'd0;
-      heat_s1    <= 32'd0;
+      mbt_lim_prod_hh_s1 <= {PROD_W{1'b0}};
+      mbt_lim_prod_hl_s1 <= {PROD_W{1'b0}};
+      mbt_lim_prod_lh_s1 <= {PROD_W{1'b0}};
+      mbt_lim_prod_ll_s1 <= {PROD_W{1'b0}};
+      mbt_lim_heat_s1    <= {MBT_HEAT_W{1'b0}};
     end else begin
-      prod_hh_s1 <= heat_in[31:16] * kcool[31:16];
-      prod_hl_s1 <= heat_in[31:16] * kcool[15:0];
-      prod_lh_s1 <= heat_in[15:0] * kcool[31:16];
-      prod_ll_s1 <= heat_in[15:0] * kcool[15:0];
-      heat_s1    <= heat_in;
+      mbt_lim_prod_hh_s1 <= mbt_lim_decay_heat_s0[MBT_HEAT_W-1:HALF_W] *
+          mbt_lim_decay_kcool_s0[MBT_LIM_KCOOL_W-1:HALF_W];
+      mbt_lim_prod_hl_s1 <= mbt_lim_decay_heat_s0[MBT_HEAT_W-1:HALF_W] *
+          mbt_lim_decay_kcool_s0[HALF_W-1:0];
+      mbt_lim_prod_lh_s1 <= mbt_lim_decay_heat_s0[HALF_W-1:0] *
+          mbt_lim_decay_kcool_s0[MBT_LIM_KCOOL_W-1:HALF_W];
+      mbt_lim_prod_ll_s1 <= mbt_lim_decay_heat_s0[HALF_W-1:0] *
+          mbt_lim_decay_kcool_s0[HALF_W-1:0];
+      mbt_lim_heat_s1 <= mbt_lim_decay_heat_s0;
     end
   end
 
-  // Carry of the low half into bit 32, the low 32 bits are dropped
-  wire [32:0] mid_sum = {1'b0, prod_hl_s1} + {1'b0, prod_lh_s1};
+  // ==========================================================================
+  // s2: carry of the low half
+  // ==========================================================================
+  // Only the carry into bit 32 is kept, the low 32 bits are dropped
+  wire [PROD_W:0] mbt_lim_mid_sum_s1 = {1'b0, mbt_lim_prod_hl_s1} + {1'b0, mbt_lim_prod_lh_s1};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [48:0] low_sum = {mid_sum, 16'd0} + {17'd0, prod_ll_s1};
+  wire [LOW_W-1:0] mbt_lim_low_sum_s1 = {mbt_lim_mid_sum_s1, {HALF_W{1'b0}}} +
+      {{(HALF_W + 1) {1'b0}}, mbt_lim_prod_ll_s1};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [31:0] prod_hh_s2;
-  reg  [16:0] carry_s2;
-  reg  [31:0] heat_s2;
+  reg [PROD_W-1:0] mbt_lim_prod_hh_s2;
+  reg [HALF_W:0] mbt_lim_carry_s2;
+  reg [MBT_HEAT_W-1:0] mbt_lim_heat_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prod_hh_s2 <= 32'd0;
-      carry_s2   <= 17'd0;
-      heat_s2    <= 32'd0;
+      mbt_lim_prod_hh_s2 <= {PROD_W{1'b0}};
+      mbt_lim_carry_s2   <= {(HALF_W + 1) {1'b0}};
+      mbt_lim_heat_s2    <= {MBT_HEAT_W{1'b0}};
     end else begin
-      prod_hh_s2 <= prod_hh_s1;
-      carry_s2   <= low_sum[48:32];
-      heat_s2    <= heat_s1;
+      mbt_lim_prod_hh_s2 <= mbt_lim_prod_hh_s1;
+      mbt_lim_carry_s2   <= mbt_lim_low_sum_s1[LOW_W-1:PROD_W];
+      mbt_lim_heat_s2    <= mbt_lim_heat_s1;
     end
   end
 
+  // ==========================================================================
+  // s3: decayed heat
+  // ==========================================================================
   // Cooling never exceeds the heat because k_cool is below one
-  wire [31:0] cooling = prod_hh_s2 + {15'd0, carry_s2};
+  wire [MBT_HEAT_W-1:0] mbt_lim_cooling_s2 = mbt_lim_prod_hh_s2 +
+      {{(PROD_W - HALF_W - 1) {1'b0}}, mbt_lim_carry_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      heat_out <= 32'd0;
+      mbt_lim_decay_heat_s3 <= {MBT_HEAT_W{1'b0}};
     end else begin
-      heat_out <= heat_s2 - cooling;
+      mbt_lim_decay_heat_s3 <= mbt_lim_heat_s2 - mbt_lim_cooling_s2;
     end
   end
 

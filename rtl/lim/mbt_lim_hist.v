@@ -199,11 +199,11 @@ module mbt_lim_hist (
       heat;
 
   mbt_lim_decay u_decay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .heat_in (decay_in),
-      .kcool   (cfg_kcool),
-      .heat_out(decay_out)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mbt_lim_decay_heat_s0 (decay_in),
+      .mbt_lim_decay_kcool_s0(cfg_kcool),
+      .mbt_lim_decay_heat_s3 (decay_out)
   );
 
   always @(posedge clk or negedge rst_n) begin
