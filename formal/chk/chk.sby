@@ -27,25 +27,25 @@ smtbmc bitwuzla
 [script]
 caps: read_slang --top chk_formal -D CAPS_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 budget: read_slang --top chk_formal -D BUDGET_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_count: read_slang --top chk_formal -D HEAT_GROUP=HEAT_COUNT -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_pipe: read_slang --top chk_formal -D HEAT_GROUP=HEAT_PIPE -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_state: read_slang --top chk_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_lemma: read_slang --top chk_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_bound: read_slang --top chk_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_test: read_slang --top chk_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_count: read_slang --top chk_formal -D HEAT_GROUP=HEAT_COUNT -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_pipe: read_slang --top chk_formal -D HEAT_GROUP=HEAT_PIPE -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_state: read_slang --top chk_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_lemma: read_slang --top chk_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_bound: read_slang --top chk_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_test: read_slang --top chk_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 safe: read_slang --top chk_formal -D SAFE_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 hierarchy -top chk_formal
 proc
 flatten
 caps: cutpoint chk_formal/w:u_chk.mbt_chk_bound_s5
-caps: cutpoint chk_formal/w:u_chk.u_hist.heat
-caps: cutpoint chk_formal/w:u_chk.u_hist.window_sum
+caps: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_heat
+caps: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_sum
 budget: cutpoint chk_formal/w:u_chk.mbt_chk_bound_s5
-budget: cutpoint chk_formal/w:u_chk.u_hist.heat
-budget: cutpoint chk_formal/w:u_chk.u_hist.slew_ref
+budget: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_heat
+budget: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_ref
 heat: cutpoint chk_formal/w:u_chk.u_bound.free_bound
-heat: cutpoint chk_formal/w:u_chk.u_hist.window_sum
-heat: cutpoint chk_formal/w:u_chk.u_hist.slew_ref
+heat: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_sum
+heat: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_ref
 prep -top chk_formal
 memory_map
 opt_clean

@@ -15,13 +15,24 @@
 // free_bound has no driver here. The proof script makes it a cut point
 // before any optimization, because read_slang ignores the anyseq attribute
 // and an undriven net would otherwise be optimized as undefined.
+// The port names follow the unit, the checker's when HEAT_BOUND_CHK is set.
+`ifdef HEAT_BOUND_CHK
+`define HEAT_BOUND_HEADROOM mbt_chk_headroom_s1
+`define HEAT_BOUND_RECIP mbt_chk_act_recip
+`define HEAT_BOUND_OUT mbt_chk_bound_s5
+`else
+`define HEAT_BOUND_HEADROOM mbt_lim_headroom_s1
+`define HEAT_BOUND_RECIP mbt_lim_act_recip
+`define HEAT_BOUND_OUT mbt_lim_bound_s5
+`endif
+
 module `HEAT_BOUND_MODULE (
     clk,
     rst_n,
-    headroom,
-    recip,
-    shift,
-    bound
+    `HEAT_BOUND_HEADROOM,
+    `HEAT_BOUND_RECIP,
+    mbt_reg_cfg_heat_shift,
+    `HEAT_BOUND_OUT
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -31,10 +42,10 @@ module `HEAT_BOUND_MODULE (
 
   input wire clk;
   input wire rst_n;
-  input wire [MBT_HEAT_W-1:0] headroom;
-  input wire [MBT_HEAT_RECIP_W-1:0] recip;
-  input wire [5:0] shift;
-  output wire [MBT_LIM_BOUND_W-1:0] bound;
+  input wire [MBT_HEAT_W-1:0] `HEAT_BOUND_HEADROOM;
+  input wire [MBT_HEAT_RECIP_W-1:0] `HEAT_BOUND_RECIP;
+  input wire [5:0] mbt_reg_cfg_heat_shift;
+  output wire [MBT_LIM_BOUND_W-1:0] `HEAT_BOUND_OUT;
 
   wire [MBT_LIM_BOUND_W-1:0] free_bound;
 
@@ -57,11 +68,11 @@ module `HEAT_BOUND_MODULE (
     end
   end
 
-  assign bound = bound_d4;
+  assign `HEAT_BOUND_OUT = bound_d4;
 
   // contract on the value as it enters
   wire [63:0] bound_heat = 64'd`BOUND_K * {47'd0, free_bound};
-  wire [63:0] headroom_scaled = {32'd0, headroom} << shift;
+  wire [63:0] headroom_scaled = {32'd0, `HEAT_BOUND_HEADROOM} << mbt_reg_cfg_heat_shift;
 
   always @(*) begin
     assume (bound_heat <= headroom_scaled);

@@ -56,16 +56,23 @@ module lim_bound_formal (
 
 `ifdef CHECKER_BOUND
   mbt_chk_bound u_bound (
+      .clk                   (clk),
+      .rst_n                 (1'b1),
+      .mbt_chk_headroom_s1   (headroom),
+      .mbt_chk_act_recip     (recip),
+      .mbt_reg_cfg_heat_shift(shift),
+      .mbt_chk_bound_s5      (bound)
+  );
 `else
   mbt_lim_bound u_bound (
-`endif
-      .clk     (clk),
-      .rst_n   (1'b1),
-      .headroom(headroom),
-      .recip   (recip),
-      .shift   (shift),
-      .bound   (bound)
+      .clk                   (clk),
+      .rst_n                 (1'b1),
+      .mbt_lim_headroom_s1   (headroom),
+      .mbt_lim_act_recip     (recip),
+      .mbt_reg_cfg_heat_shift(shift),
+      .mbt_lim_bound_s5      (bound)
   );
+`endif
 
   reg [31:0] headroom_d1;
   reg [31:0] headroom_d2;

@@ -10,14 +10,14 @@
 module mbt_chk_bound (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire [31:0] headroom,
-    input  wire [47:0] recip,
-    input  wire [ 5:0] shift,
-    output wire [16:0] bound
+    input  wire [31:0] mbt_chk_headroom_s1,
+    input  wire [47:0] mbt_chk_act_recip,
+    input  wire [ 5:0] mbt_reg_cfg_heat_shift,
+    output wire [16:0] mbt_chk_bound_s5
 );
 
   (* anyseq *) reg [16:0] free_bound;
 
-  assign bound = free_bound;
+  assign mbt_chk_bound_s5 = free_bound;
 
 endmodule

@@ -85,7 +85,7 @@ module mbt_chk_decay (
           {{HALF_W{1'b0}}, mbt_chk_part_cross_a_s1[PROD_W-1:HALF_W]} +
           {{HALF_W{1'b0}}, mbt_chk_part_cross_b_s1[PROD_W-1:HALF_W]};
       mbt_chk_carry_s2 <= mbt_chk_low_column_s1[COLUMN_W-1:HALF_W];
-      mbt_chk_heat_s2  <= mbt_chk_heat_s1;
+      mbt_chk_heat_s2 <= mbt_chk_heat_s1;
     end
   end
 

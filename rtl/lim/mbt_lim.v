@@ -155,30 +155,30 @@ module mbt_lim (
       .RING_DEPTH(RING_DEPTH),
       .RING_AW   (RING_AW)
   ) u_hist (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enable         (mbt_reg_enable),
-      .hist_clear     (mbt_reg_hist_clear),
-      .heat_init      (mbt_reg_heat_init),
-      .cfg_load       (mbt_reg_cfg_load),
-      .cfg_nviews     (mbt_reg_cfg_nviews),
-      .cfg_view_period(mbt_reg_cfg_view_period),
-      .cfg_ma_min     (mbt_reg_cfg_ma_min),
-      .cfg_kcool      (mbt_reg_cfg_heat_kcool),
-      .cfg_shift      (mbt_reg_cfg_heat_shift),
-      .cfg_heat_init  (mbt_reg_cfg_heat_init),
-      .heat_k         (mbt_lim_heat_k),
-      .fallback       (mbt_lim_act_fallback),
-      .safe           (mbt_chk_safe),
-      .rec_seen       (mbt_mod_rec_valid),
-      .fin_valid      (mbt_chk_fin_valid),
-      .fin_ma         (mbt_chk_fin_ma),
-      .slew_ref       (mbt_lim_ref),
-      .window_sum     (mbt_lim_sum),
-      .heat           (mbt_lim_heat),
-      .heat_decayed2  (mbt_lim_decayed2),
-      .heat_snap      (mbt_lim_snap),
-      .fin_snap       (mbt_lim_fsnap)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_enable         (mbt_reg_enable),
+      .mbt_reg_hist_clear     (mbt_reg_hist_clear),
+      .mbt_reg_heat_init      (mbt_reg_heat_init),
+      .mbt_reg_cfg_load       (mbt_reg_cfg_load),
+      .mbt_reg_cfg_nviews     (mbt_reg_cfg_nviews),
+      .mbt_reg_cfg_view_period(mbt_reg_cfg_view_period),
+      .mbt_reg_cfg_ma_min     (mbt_reg_cfg_ma_min),
+      .mbt_reg_cfg_heat_kcool (mbt_reg_cfg_heat_kcool),
+      .mbt_reg_cfg_heat_shift (mbt_reg_cfg_heat_shift),
+      .mbt_reg_cfg_heat_init  (mbt_reg_cfg_heat_init),
+      .mbt_lim_heat_k         (mbt_lim_heat_k),
+      .mbt_lim_act_fallback   (mbt_lim_act_fallback),
+      .mbt_chk_safe           (mbt_chk_safe),
+      .mbt_mod_rec_valid      (mbt_mod_rec_valid),
+      .mbt_chk_fin_valid      (mbt_chk_fin_valid),
+      .mbt_chk_fin_ma         (mbt_chk_fin_ma),
+      .mbt_lim_ref            (mbt_lim_ref),
+      .mbt_lim_sum            (mbt_lim_sum),
+      .mbt_lim_heat           (mbt_lim_heat),
+      .mbt_lim_decayed2       (mbt_lim_decayed2),
+      .mbt_lim_snap           (mbt_lim_snap),
+      .mbt_lim_fsnap          (mbt_lim_fsnap)
   );
 
   // Records between the limiter input and their final setpoint
@@ -236,12 +236,12 @@ module mbt_lim (
   wire [MBT_LIM_BOUND_W-1:0] mbt_lim_bound_s5;
 
   mbt_lim_bound u_bound (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .headroom(mbt_lim_headroom_s1),
-      .recip   (mbt_lim_act_recip),
-      .shift   (mbt_reg_cfg_heat_shift),
-      .bound   (mbt_lim_bound_s5)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mbt_lim_headroom_s1   (mbt_lim_headroom_s1),
+      .mbt_lim_act_recip     (mbt_lim_act_recip),
+      .mbt_reg_cfg_heat_shift(mbt_reg_cfg_heat_shift),
+      .mbt_lim_bound_s5      (mbt_lim_bound_s5)
   );
 
   // ==========================================================================

@@ -49,8 +49,7 @@ module mbt_lim_decay (
           mbt_lim_decay_kcool_s0[HALF_W-1:0];
       mbt_lim_prod_lh_s1 <= mbt_lim_decay_heat_s0[HALF_W-1:0] *
           mbt_lim_decay_kcool_s0[MBT_LIM_KCOOL_W-1:HALF_W];
-      mbt_lim_prod_ll_s1 <= mbt_lim_decay_heat_s0[HALF_W-1:0] *
-          mbt_lim_decay_kcool_s0[HALF_W-1:0];
+      mbt_lim_prod_ll_s1 <= mbt_lim_decay_heat_s0[HALF_W-1:0] * mbt_lim_decay_kcool_s0[HALF_W-1:0];
       mbt_lim_heat_s1 <= mbt_lim_decay_heat_s0;
     end
   end

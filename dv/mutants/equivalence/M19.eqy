@@ -24,17 +24,17 @@ flatten
 memory_map
 
 [match mbt_lim]
-gold-nomatch u_bound.prod_s3
-gold-nomatch u_bound.bound
-gold-nomatch u_bound.scaled
-gold-nomatch u_bound.over
+gold-nomatch u_bound.mbt_lim_prod_s4
+gold-nomatch u_bound.mbt_lim_bound_s5
+gold-nomatch u_bound.mbt_lim_scaled_s4
+gold-nomatch u_bound.mbt_lim_over_s4
 gold-nomatch mbt_lim_bound_s5
 gold-nomatch mbt_lim_heat_rest
 gold-nomatch mbt_lim_valid_s
-gate-nomatch u_bound.prod_s3
-gate-nomatch u_bound.bound
-gate-nomatch u_bound.scaled
-gate-nomatch u_bound.over
+gate-nomatch u_bound.mbt_lim_prod_s4
+gate-nomatch u_bound.mbt_lim_bound_s5
+gate-nomatch u_bound.mbt_lim_scaled_s4
+gate-nomatch u_bound.mbt_lim_over_s4
 gate-nomatch mbt_lim_bound_s5
 gate-nomatch mbt_lim_heat_rest
 gate-nomatch mbt_lim_valid_s

@@ -31,12 +31,12 @@ module tb_chk_bound;
   end
 
   mbt_chk_bound u_bound (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .headroom(headroom),
-      .recip   (recip),
-      .shift   (shift_d3),
-      .bound   (bound)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mbt_chk_headroom_s1   (headroom),
+      .mbt_chk_act_recip     (recip),
+      .mbt_reg_cfg_heat_shift(shift_d3),
+      .mbt_chk_bound_s5      (bound)
   );
 
   // ==========================================================================
