@@ -155,35 +155,35 @@ module mbt_chk (
       .RING_DEPTH(RING_DEPTH),
       .RING_AW   (RING_AW)
   ) u_hist (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .mbt_reg_enable         (mbt_reg_enable),
-      .mbt_reg_hist_clear     (mbt_reg_hist_clear),
-      .mbt_reg_heat_init      (mbt_reg_heat_init),
-      .mbt_reg_cfg_load       (mbt_reg_cfg_load),
-      .mbt_reg_cfg_nviews     (mbt_reg_cfg_nviews),
-      .mbt_reg_cfg_view_period(mbt_reg_cfg_view_period),
-      .mbt_reg_cfg_kv         (mbt_reg_cfg_kv),
-      .mbt_reg_cfg_ma_min     (mbt_reg_cfg_ma_min),
-      .mbt_reg_cfg_heat_kcool (mbt_reg_cfg_heat_kcool),
-      .mbt_reg_cfg_heat_kheat (mbt_reg_cfg_heat_kheat),
-      .mbt_reg_cfg_heat_shift (mbt_reg_cfg_heat_shift),
-      .mbt_reg_cfg_heat_init  (mbt_reg_cfg_heat_init),
-      .mbt_chk_act_fallback   (mbt_chk_act_fallback),
-      .mbt_chk_safe           (mbt_chk_safe),
-      .mbt_mod_rec_valid      (mbt_mod_rec_valid),
-      .mbt_chk_fin_valid      (mbt_chk_fin_valid),
-      .mbt_chk_fin_ma         (mbt_chk_fin_ma),
-      .mbt_lim_rec_valid      (mbt_lim_rec_valid),
-      .mbt_chk_cmd            (mbt_chk_cmd),
-      .mbt_chk_power_s1       (mbt_chk_power_s1),
-      .mbt_chk_cmd_heat_s3    (mbt_chk_cmd_heat_s3),
-      .mbt_chk_ref            (mbt_chk_ref),
-      .mbt_chk_sum            (mbt_chk_sum),
-      .mbt_chk_heat           (mbt_chk_heat),
-      .mbt_chk_decayed        (mbt_chk_decayed),
-      .mbt_chk_snap           (mbt_chk_snap),
-      .mbt_chk_fsnap          (mbt_chk_fsnap)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (mbt_reg_enable),
+      .hist_clear     (mbt_reg_hist_clear),
+      .heat_init      (mbt_reg_heat_init),
+      .cfg_load       (mbt_reg_cfg_load),
+      .cfg_nviews     (mbt_reg_cfg_nviews),
+      .cfg_view_period(mbt_reg_cfg_view_period),
+      .cfg_kv         (mbt_reg_cfg_kv),
+      .cfg_ma_min     (mbt_reg_cfg_ma_min),
+      .cfg_kcool      (mbt_reg_cfg_heat_kcool),
+      .cfg_kheat      (mbt_reg_cfg_heat_kheat),
+      .cfg_shift      (mbt_reg_cfg_heat_shift),
+      .cfg_heat_init  (mbt_reg_cfg_heat_init),
+      .fallback       (mbt_chk_act_fallback),
+      .safe           (mbt_chk_safe),
+      .rec_seen       (mbt_mod_rec_valid),
+      .fin_valid      (mbt_chk_fin_valid),
+      .fin_ma         (mbt_chk_fin_ma),
+      .cmd_valid      (mbt_lim_rec_valid),
+      .cmd_ma         (mbt_chk_cmd),
+      .cmd_power      (mbt_chk_power_s1),
+      .cmd_heat       (mbt_chk_cmd_heat_s3),
+      .slew_ref       (mbt_chk_ref),
+      .window_sum     (mbt_chk_sum),
+      .heat           (mbt_chk_heat),
+      .heat_decayed   (mbt_chk_decayed),
+      .heat_snap      (mbt_chk_snap),
+      .fin_snap       (mbt_chk_fsnap)
   );
 
   // Slew reference as the limiter saw it in its loop stage
@@ -339,9 +339,9 @@ module mbt_chk (
       mbt_chk_fail_s5    <= {MBT_CHK_FAIL_W{1'b0}};
       mbt_chk_partial_s5 <= {MBT_MA_W{1'b0}};
     end else if (mbt_chk_valid_s[3]) begin
-      mbt_chk_fail_s5                    <= mbt_chk_fail_s4;
+      mbt_chk_fail_s5    <= mbt_chk_fail_s4;
       mbt_chk_fail_s5[MBT_CHK_FAIL_HEAT] <= mbt_chk_heat_after_s4 > {9'd0, mbt_chk_act_limit};
-      mbt_chk_partial_s5                 <= mbt_chk_partial_s4;
+      mbt_chk_partial_s5 <= mbt_chk_partial_s4;
     end
   end
 
@@ -379,15 +379,15 @@ module mbt_chk (
       .mbt_ing_skip_end       (mbt_ing_skip_end),
       .mbt_ing_busy           (mbt_ing_busy),
       .mbt_glk_cause          (mbt_glk_cause),
-      .mbt_chk_failed         (mbt_chk_failed),
-      .mbt_chk_safe           (mbt_chk_safe),
-      .mbt_chk_safe_next      (mbt_chk_safe_next),
-      .mbt_chk_cause          (mbt_chk_cause),
-      .mbt_chk_view_timeout   (mbt_chk_view_timeout),
-      .mbt_chk_entry_valid    (mbt_chk_entry_valid),
-      .mbt_chk_entry_bits     (mbt_chk_entry_bits),
-      .mbt_chk_clear_valid    (mbt_chk_clear_valid),
-      .mbt_chk_clear_bits     (mbt_chk_clear_bits)
+      .cap_fail               (mbt_chk_failed),
+      .safe                   (mbt_chk_safe),
+      .safe_next              (mbt_chk_safe_next),
+      .cause                  (mbt_chk_cause),
+      .view_timeout           (mbt_chk_view_timeout),
+      .entry_valid            (mbt_chk_entry_valid),
+      .entry_bits             (mbt_chk_entry_bits),
+      .clear_valid            (mbt_chk_clear_valid),
+      .clear_bits             (mbt_chk_clear_bits)
   );
 
   wire [MBT_MA_W-1:0] mbt_chk_final = mbt_chk_safe_next ? mbt_chk_safe_ma : mbt_chk_cmd_s1;

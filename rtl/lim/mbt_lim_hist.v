@@ -5,28 +5,28 @@
 module mbt_lim_hist (
     clk,
     rst_n,
-    mbt_reg_enable,
-    mbt_reg_hist_clear,
-    mbt_reg_heat_init,
-    mbt_reg_cfg_load,
-    mbt_reg_cfg_nviews,
-    mbt_reg_cfg_view_period,
-    mbt_reg_cfg_ma_min,
-    mbt_reg_cfg_heat_kcool,
-    mbt_reg_cfg_heat_shift,
-    mbt_reg_cfg_heat_init,
-    mbt_lim_heat_k,
-    mbt_lim_act_fallback,
-    mbt_chk_safe,
-    mbt_mod_rec_valid,
-    mbt_chk_fin_valid,
-    mbt_chk_fin_ma,
-    mbt_lim_ref,
-    mbt_lim_sum,
-    mbt_lim_heat,
-    mbt_lim_decayed2,
-    mbt_lim_snap,
-    mbt_lim_fsnap
+    enable,
+    hist_clear,
+    heat_init,
+    cfg_load,
+    cfg_nviews,
+    cfg_view_period,
+    cfg_ma_min,
+    cfg_kcool,
+    cfg_shift,
+    cfg_heat_init,
+    heat_k,
+    fallback,
+    safe,
+    rec_seen,
+    fin_valid,
+    fin_ma,
+    slew_ref,
+    window_sum,
+    heat,
+    heat_decayed2,
+    heat_snap,
+    fin_snap
 );
 
   // The includes hold every format of the block, most unused here
@@ -40,46 +40,44 @@ module mbt_lim_hist (
 
   input wire clk;
   input wire rst_n;
-  input wire mbt_reg_enable;
-  input wire mbt_reg_hist_clear;
-  input wire mbt_reg_heat_init;
-  input wire mbt_reg_cfg_load;
-  input wire [MBT_NVIEWS_W-1:0] mbt_reg_cfg_nviews;
-  input wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
-  input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
-  input wire [31:0] mbt_reg_cfg_heat_kcool;
-  input wire [5:0] mbt_reg_cfg_heat_shift;
-  input wire [MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
-  input wire [MBT_LIM_K_W-1:0] mbt_lim_heat_k;
-  input wire [MBT_MA_W-1:0] mbt_lim_act_fallback;
-  input wire mbt_chk_safe;
-  input wire mbt_mod_rec_valid;
-  input wire mbt_chk_fin_valid;
-  input wire [MBT_MA_W-1:0] mbt_chk_fin_ma;
-  output reg [MBT_MA_W-1:0] mbt_lim_ref;
-  output reg [MBT_BUDGET_W-1:0] mbt_lim_sum;
-  output reg [MBT_HEAT_W-1:0] mbt_lim_heat;
-  output reg [MBT_HEAT_W-1:0] mbt_lim_decayed2;
-  output reg [MBT_HEAT_W-1:0] mbt_lim_snap;
-  output reg [MBT_MA_W-1:0] mbt_lim_fsnap;
+  input wire enable;
+  input wire hist_clear;
+  input wire heat_init;
+  input wire cfg_load;
+  input wire [MBT_NVIEWS_W-1:0] cfg_nviews;
+  input wire [MBT_PERIOD_W-1:0] cfg_view_period;
+  input wire [MBT_MA_W-1:0] cfg_ma_min;
+  input wire [31:0] cfg_kcool;
+  input wire [5:0] cfg_shift;
+  input wire [MBT_HEAT_W-1:0] cfg_heat_init;
+  input wire [MBT_LIM_K_W-1:0] heat_k;
+  input wire [MBT_MA_W-1:0] fallback;
+  input wire safe;
+  input wire rec_seen;
+  input wire fin_valid;
+  input wire [MBT_MA_W-1:0] fin_ma;
+  output reg [MBT_MA_W-1:0] slew_ref;
+  output reg [MBT_BUDGET_W-1:0] window_sum;
+  output reg [MBT_HEAT_W-1:0] heat;
+  output reg [MBT_HEAT_W-1:0] heat_decayed2;
+  output reg [MBT_HEAT_W-1:0] heat_snap;
+  output reg [MBT_MA_W-1:0] fin_snap;
 
   // ==========================================================================
   // Slew reference
   // ==========================================================================
-  wire [MBT_MA_W-1:0] mbt_lim_fin_capped =
-      (mbt_chk_fin_ma < mbt_lim_act_fallback) ? mbt_chk_fin_ma : mbt_lim_act_fallback;
-  wire [MBT_MA_W-1:0] mbt_lim_ref_capped =
-      (mbt_lim_ref < mbt_lim_act_fallback) ? mbt_lim_ref : mbt_lim_act_fallback;
+  wire [MBT_MA_W-1:0] fin_capped = (fin_ma < fallback) ? fin_ma : fallback;
+  wire [MBT_MA_W-1:0] ref_capped = (slew_ref < fallback) ? slew_ref : fallback;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_lim_ref <= {MBT_MA_W{1'b0}};
-    end else if (mbt_reg_hist_clear) begin
-      mbt_lim_ref <= mbt_reg_cfg_ma_min;
-    end else if (mbt_chk_fin_valid) begin
-      mbt_lim_ref <= mbt_chk_safe ? mbt_lim_fin_capped : mbt_chk_fin_ma;
-    end else if (mbt_chk_safe) begin
-      mbt_lim_ref <= mbt_lim_ref_capped;
+      slew_ref <= {MBT_MA_W{1'b0}};
+    end else if (hist_clear) begin
+      slew_ref <= cfg_ma_min;
+    end else if (fin_valid) begin
+      slew_ref <= safe ? fin_capped : fin_ma;
+    end else if (safe) begin
+      slew_ref <= ref_capped;
     end
   end
 
@@ -88,18 +86,18 @@ module mbt_lim_hist (
   // ==========================================================================
   localparam NV = MBT_NVIEWS_W;
 
-  wire [          NV-1:0] mbt_lim_slots = mbt_reg_cfg_nviews - 1'b1;
-  wire [          NV-1:0] mbt_lim_last_slot = mbt_reg_cfg_nviews - {{(NV - 2) {1'b0}}, 2'd2};
+  wire [          NV-1:0] slots = cfg_nviews - 1'b1;
+  wire [          NV-1:0] last_slot = cfg_nviews - {{(NV - 2) {1'b0}}, 2'd2};
 
-  reg  [          NV-1:0] mbt_lim_slot;
-  reg  [          NV-1:0] mbt_lim_fill;
-  reg  [MBT_BUDGET_W-1:0] mbt_lim_pre_sum;
-  reg                     mbt_lim_read_req;
-  reg                     mbt_lim_read_data_valid;
+  reg  [          NV-1:0] slot;
+  reg  [          NV-1:0] fill;
+  reg  [MBT_BUDGET_W-1:0] pre_sum;
+  reg                     read_req;
+  reg                     read_data_valid;
 
-  wire [    MBT_MA_W-1:0] mbt_lim_ring_rdata;
-  wire                    mbt_lim_ring_en = mbt_chk_fin_valid || mbt_lim_read_req;
-  wire [     RING_AW-1:0] mbt_lim_ring_addr = mbt_lim_slot[RING_AW-1:0];
+  wire [    MBT_MA_W-1:0] ring_rdata;
+  wire                    ring_en = fin_valid || read_req;
+  wire [     RING_AW-1:0] ring_addr = slot[RING_AW-1:0];
 
   mbt_ram_sp #(
       .DEPTH (RING_DEPTH),
@@ -107,44 +105,43 @@ module mbt_lim_hist (
       .ADDR_W(RING_AW)
   ) u_ring (
       .clk  (clk),
-      .en   (mbt_lim_ring_en),
-      .we   (mbt_chk_fin_valid),
-      .addr (mbt_lim_ring_addr),
-      .wdata(mbt_chk_fin_ma),
-      .rdata(mbt_lim_ring_rdata)
+      .en   (ring_en),
+      .we   (fin_valid),
+      .addr (ring_addr),
+      .wdata(fin_ma),
+      .rdata(ring_rdata)
   );
 
   // (N - 1) x min for a clear, 13 x 16 bits
-  wire [NV+MBT_MA_W-1:0] mbt_lim_slots_by_min = {3'd0, mbt_lim_slots} * mbt_reg_cfg_ma_min;
+  wire [NV+MBT_MA_W-1:0] slots_by_min = {3'd0, slots} * cfg_ma_min;
 
   // A slot not written since the clear leaves as min
-  wire [MBT_MA_W-1:0] mbt_lim_leaving =
-      (mbt_lim_fill == mbt_lim_slots) ? mbt_lim_ring_rdata : mbt_reg_cfg_ma_min;
+  wire [MBT_MA_W-1:0] leaving = (fill == slots) ? ring_rdata : cfg_ma_min;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_lim_slot            <= {NV{1'b0}};
-      mbt_lim_fill            <= {NV{1'b0}};
-      mbt_lim_sum             <= {MBT_BUDGET_W{1'b0}};
-      mbt_lim_pre_sum         <= {MBT_BUDGET_W{1'b0}};
-      mbt_lim_read_req        <= 1'b0;
-      mbt_lim_read_data_valid <= 1'b0;
+      slot            <= {NV{1'b0}};
+      fill            <= {NV{1'b0}};
+      window_sum      <= {MBT_BUDGET_W{1'b0}};
+      pre_sum         <= {MBT_BUDGET_W{1'b0}};
+      read_req        <= 1'b0;
+      read_data_valid <= 1'b0;
     end else begin
-      mbt_lim_read_req        <= mbt_reg_hist_clear || mbt_chk_fin_valid;
-      mbt_lim_read_data_valid <= mbt_lim_read_req;
+      read_req        <= hist_clear || fin_valid;
+      read_data_valid <= read_req;
 
-      if (mbt_reg_hist_clear) begin
-        mbt_lim_slot <= {NV{1'b0}};
-        mbt_lim_fill <= {NV{1'b0}};
-        mbt_lim_sum  <= {{(MBT_BUDGET_W - NV - MBT_MA_W) {1'b0}}, mbt_lim_slots_by_min};
-      end else if (mbt_chk_fin_valid) begin
-        mbt_lim_slot <= (mbt_lim_slot == mbt_lim_last_slot) ? {NV{1'b0}} : mbt_lim_slot + 1'b1;
-        mbt_lim_fill <= (mbt_lim_fill == mbt_lim_slots) ? mbt_lim_fill : mbt_lim_fill + 1'b1;
-        mbt_lim_sum  <= mbt_lim_pre_sum + {{(MBT_BUDGET_W - MBT_MA_W) {1'b0}}, mbt_chk_fin_ma};
+      if (hist_clear) begin
+        slot       <= {NV{1'b0}};
+        fill       <= {NV{1'b0}};
+        window_sum <= {{(MBT_BUDGET_W - NV - MBT_MA_W) {1'b0}}, slots_by_min};
+      end else if (fin_valid) begin
+        slot       <= (slot == last_slot) ? {NV{1'b0}} : slot + 1'b1;
+        fill       <= (fill == slots) ? fill : fill + 1'b1;
+        window_sum <= pre_sum + {{(MBT_BUDGET_W - MBT_MA_W) {1'b0}}, fin_ma};
       end
 
-      if (mbt_lim_read_data_valid) begin
-        mbt_lim_pre_sum <= mbt_lim_sum - {{(MBT_BUDGET_W - MBT_MA_W) {1'b0}}, mbt_lim_leaving};
+      if (read_data_valid) begin
+        pre_sum <= window_sum - {{(MBT_BUDGET_W - MBT_MA_W) {1'b0}}, leaving};
       end
     end
   end
@@ -154,31 +151,31 @@ module mbt_lim_hist (
   // ==========================================================================
 
   // Heat of the final setpoint, (K x f) >> s over three stages
-  reg [MBT_LIM_AHEAT_W-1:0] mbt_lim_add_prod_s2;
-  reg [               27:0] mbt_lim_add_hi_s1;
-  reg [               27:0] mbt_lim_add_lo_s1;
-  reg [MBT_LIM_AHEAT_W-1:0] mbt_lim_add_heat_s3;
-  reg                       mbt_lim_add_s1;
-  reg                       mbt_lim_add_s2;
-  reg                       mbt_lim_add_s3;
+  reg [MBT_LIM_AHEAT_W-1:0] add_prod_s2;
+  reg [               27:0] add_hi_s1;
+  reg [               27:0] add_lo_s1;
+  reg [MBT_LIM_AHEAT_W-1:0] add_heat_s3;
+  reg                       add_s1;
+  reg                       add_s2;
+  reg                       add_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_lim_add_hi_s1   <= 28'd0;
-      mbt_lim_add_lo_s1   <= 28'd0;
-      mbt_lim_add_prod_s2 <= {MBT_LIM_AHEAT_W{1'b0}};
-      mbt_lim_add_heat_s3 <= {MBT_LIM_AHEAT_W{1'b0}};
-      mbt_lim_add_s1      <= 1'b0;
-      mbt_lim_add_s2      <= 1'b0;
-      mbt_lim_add_s3      <= 1'b0;
+      add_hi_s1   <= 28'd0;
+      add_lo_s1   <= 28'd0;
+      add_prod_s2 <= {MBT_LIM_AHEAT_W{1'b0}};
+      add_heat_s3 <= {MBT_LIM_AHEAT_W{1'b0}};
+      add_s1      <= 1'b0;
+      add_s2      <= 1'b0;
+      add_s3      <= 1'b0;
     end else begin
-      mbt_lim_add_s1      <= mbt_chk_fin_valid;
-      mbt_lim_add_s2      <= mbt_lim_add_s1;
-      mbt_lim_add_s3      <= mbt_lim_add_s2;
-      mbt_lim_add_hi_s1   <= {4'd0, mbt_lim_heat_k[23:12]} * mbt_chk_fin_ma;
-      mbt_lim_add_lo_s1   <= {4'd0, mbt_lim_heat_k[11:0]} * mbt_chk_fin_ma;
-      mbt_lim_add_prod_s2 <= {mbt_lim_add_hi_s1, 12'd0} + {12'd0, mbt_lim_add_lo_s1};
-      mbt_lim_add_heat_s3 <= mbt_lim_add_prod_s2 >> mbt_reg_cfg_heat_shift;
+      add_s1      <= fin_valid;
+      add_s2      <= add_s1;
+      add_s3      <= add_s2;
+      add_hi_s1   <= {4'd0, heat_k[23:12]} * fin_ma;
+      add_lo_s1   <= {4'd0, heat_k[11:0]} * fin_ma;
+      add_prod_s2 <= {add_hi_s1, 12'd0} + {12'd0, add_lo_s1};
+      add_heat_s3 <= add_prod_s2 >> cfg_shift;
     end
   end
 
@@ -191,128 +188,124 @@ module mbt_lim_hist (
   localparam [2:0] DECAY_SECOND = 3'd6;
   localparam [2:0] DECAY_IDLE = 3'd7;
 
-  reg  [MBT_HEAT_W-1:0] mbt_lim_heat_decayed;
-  reg  [           2:0] mbt_lim_decay_count;
-  reg  [          31:0] mbt_lim_decay_kcool;
-  wire [MBT_HEAT_W-1:0] mbt_lim_decay_heat_s0;
-  wire [MBT_HEAT_W-1:0] mbt_lim_decay_heat_s3;
-  wire                  mbt_lim_heat_change;
+  reg  [MBT_HEAT_W-1:0] heat_decayed;
+  reg  [           2:0] decay_count;
+  reg  [          31:0] decay_kcool;
+  wire [MBT_HEAT_W-1:0] decay_in;
+  wire [MBT_HEAT_W-1:0] decay_out;
+  wire                  heat_change;
 
-  assign mbt_lim_decay_heat_s0 =
-      ((mbt_lim_decay_count >= DECAY_FIRST) && (mbt_lim_decay_count < DECAY_SECOND)) ?
-      mbt_lim_decay_heat_s3 : mbt_lim_heat;
+  assign decay_in = ((decay_count >= DECAY_FIRST) && (decay_count < DECAY_SECOND)) ? decay_out :
+      heat;
 
   mbt_lim_decay u_decay (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .mbt_lim_decay_heat_s0 (mbt_lim_decay_heat_s0),
-      .mbt_lim_decay_kcool_s0(mbt_reg_cfg_heat_kcool),
-      .mbt_lim_decay_heat_s3 (mbt_lim_decay_heat_s3)
+      .mbt_lim_decay_heat_s0 (decay_in),
+      .mbt_lim_decay_kcool_s0(cfg_kcool),
+      .mbt_lim_decay_heat_s3 (decay_out)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_lim_decay_count  <= DECAY_IDLE;
-      mbt_lim_decay_kcool  <= 32'd0;
-      mbt_lim_heat_decayed <= {MBT_HEAT_W{1'b0}};
-      mbt_lim_decayed2     <= {MBT_HEAT_W{1'b0}};
+      decay_count   <= DECAY_IDLE;
+      decay_kcool   <= 32'd0;
+      heat_decayed  <= {MBT_HEAT_W{1'b0}};
+      heat_decayed2 <= {MBT_HEAT_W{1'b0}};
     end else begin
-      mbt_lim_decay_kcool <= mbt_reg_cfg_heat_kcool;
-      if (mbt_lim_heat_change || (mbt_lim_decay_kcool != mbt_reg_cfg_heat_kcool)) begin
-        mbt_lim_decay_count <= 3'd0;
-      end else if (mbt_lim_decay_count != DECAY_IDLE) begin
-        mbt_lim_decay_count <= mbt_lim_decay_count + 1'b1;
+      decay_kcool <= cfg_kcool;
+      if (heat_change || (decay_kcool != cfg_kcool)) begin
+        decay_count <= 3'd0;
+      end else if (decay_count != DECAY_IDLE) begin
+        decay_count <= decay_count + 1'b1;
       end
-      if (mbt_lim_decay_count == DECAY_FIRST) begin
-        mbt_lim_heat_decayed <= mbt_lim_decay_heat_s3;
+      if (decay_count == DECAY_FIRST) begin
+        heat_decayed <= decay_out;
       end
-      if (mbt_lim_decay_count == DECAY_SECOND) begin
-        mbt_lim_decayed2 <= mbt_lim_decay_heat_s3;
+      if (decay_count == DECAY_SECOND) begin
+        heat_decayed2 <= decay_out;
       end
     end
   end
 
   // Cooling steps while disabled
-  reg [MBT_PERIOD_W-1:0] mbt_lim_period_count;
-  reg mbt_lim_tick_due;
-  reg mbt_lim_in_flight;
-  reg [3:0] mbt_lim_quiet;
+  reg  [MBT_PERIOD_W-1:0] period_count;
+  reg                     tick_due;
+  reg                     in_flight;
+  reg  [             3:0] quiet;
 
-  // A step must not take mbt_lim_heat_decayed while it is formed again after
-  // a change of H or k_cool, because it then still holds the old decay.
-  wire mbt_lim_decay_ready = (mbt_lim_decay_count > DECAY_FIRST) &&
-      (mbt_lim_decay_kcool == mbt_reg_cfg_heat_kcool);
-  wire mbt_lim_hold_tick = mbt_lim_in_flight || mbt_mod_rec_valid || (mbt_lim_quiet != 4'd0) ||
-      !mbt_lim_decay_ready;
+  // A step must not take heat_decayed while it is formed again after a
+  // change of H or k_cool, because it then still holds the old decay.
+  wire                    decay_ready = (decay_count > DECAY_FIRST) && (decay_kcool == cfg_kcool);
+  wire                    hold_tick = in_flight || rec_seen || (quiet != 4'd0) || !decay_ready;
 
-  wire mbt_lim_tick = mbt_lim_tick_due && !mbt_lim_hold_tick && !mbt_reg_enable;
+  wire                    tick = tick_due && !hold_tick && !enable;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_lim_period_count <= {MBT_PERIOD_W{1'b0}};
-      mbt_lim_tick_due     <= 1'b0;
-      mbt_lim_in_flight    <= 1'b0;
-      mbt_lim_quiet        <= 4'd0;
+      period_count <= {MBT_PERIOD_W{1'b0}};
+      tick_due     <= 1'b0;
+      in_flight    <= 1'b0;
+      quiet        <= 4'd0;
     end else begin
-      if (mbt_reg_enable) begin
-        mbt_lim_period_count <= {MBT_PERIOD_W{1'b0}};
-        mbt_lim_tick_due     <= 1'b0;
-      end else if (mbt_lim_period_count == mbt_reg_cfg_view_period - 1'b1) begin
-        mbt_lim_period_count <= {MBT_PERIOD_W{1'b0}};
-        mbt_lim_tick_due     <= 1'b1;
+      if (enable) begin
+        period_count <= {MBT_PERIOD_W{1'b0}};
+        tick_due     <= 1'b0;
+      end else if (period_count == cfg_view_period - 1'b1) begin
+        period_count <= {MBT_PERIOD_W{1'b0}};
+        tick_due     <= 1'b1;
       end else begin
-        mbt_lim_period_count <= mbt_lim_period_count + 1'b1;
-        if (mbt_lim_tick) begin
-          mbt_lim_tick_due <= 1'b0;
+        period_count <= period_count + 1'b1;
+        if (tick) begin
+          tick_due <= 1'b0;
         end
       end
 
-      if (mbt_mod_rec_valid) begin
-        mbt_lim_in_flight <= 1'b1;
-      end else if (mbt_chk_fin_valid) begin
-        mbt_lim_in_flight <= 1'b0;
+      if (rec_seen) begin
+        in_flight <= 1'b1;
+      end else if (fin_valid) begin
+        in_flight <= 1'b0;
       end
 
-      if (mbt_chk_fin_valid) begin
-        mbt_lim_quiet <= MBT_LIM_TICK_QUIET[3:0];
-      end else if (mbt_lim_quiet != 4'd0) begin
-        mbt_lim_quiet <= mbt_lim_quiet - 1'b1;
+      if (fin_valid) begin
+        quiet <= MBT_LIM_TICK_QUIET[3:0];
+      end else if (quiet != 4'd0) begin
+        quiet <= quiet - 1'b1;
       end
     end
   end
 
   // Heat state
-  assign mbt_lim_heat_change = mbt_reg_heat_init || mbt_lim_add_s3 || mbt_lim_tick;
+  assign heat_change = heat_init || add_s3 || tick;
 
-  wire [MBT_LIM_AHEAT_W:0] mbt_lim_heat_sum =
-      {9'd0, mbt_lim_heat_decayed} + {1'b0, mbt_lim_add_heat_s3};
-  wire mbt_lim_heat_over = |mbt_lim_heat_sum[MBT_LIM_AHEAT_W:MBT_HEAT_W];
+  wire [MBT_LIM_AHEAT_W:0] heat_sum = {9'd0, heat_decayed} + {1'b0, add_heat_s3};
+  wire heat_over = |heat_sum[MBT_LIM_AHEAT_W:MBT_HEAT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_lim_heat  <= {MBT_HEAT_W{1'b0}};
-      mbt_lim_snap  <= {MBT_HEAT_W{1'b0}};
-      mbt_lim_fsnap <= {MBT_MA_W{1'b0}};
+      heat      <= {MBT_HEAT_W{1'b0}};
+      heat_snap <= {MBT_HEAT_W{1'b0}};
+      fin_snap  <= {MBT_MA_W{1'b0}};
     end else begin
-      if (mbt_reg_heat_init) begin
-        mbt_lim_heat <= mbt_reg_cfg_heat_init;
-      end else if (mbt_lim_add_s3) begin
-        mbt_lim_heat <= mbt_lim_heat_over ? {MBT_HEAT_W{1'b1}} : mbt_lim_heat_sum[MBT_HEAT_W-1:0];
-      end else if (mbt_lim_tick) begin
-        mbt_lim_heat <= mbt_lim_heat_decayed;
+      if (heat_init) begin
+        heat <= cfg_heat_init;
+      end else if (add_s3) begin
+        heat <= heat_over ? {MBT_HEAT_W{1'b1}} : heat_sum[MBT_HEAT_W-1:0];
+      end else if (tick) begin
+        heat <= heat_decayed;
       end
 
       // The heat coefficients may have changed while disabled, so an enable
       // restarts the bound from the heat itself.
-      if (mbt_reg_heat_init) begin
-        mbt_lim_snap  <= mbt_reg_cfg_heat_init;
-        mbt_lim_fsnap <= {MBT_MA_W{1'b0}};
-      end else if (mbt_reg_cfg_load) begin
-        mbt_lim_snap  <= mbt_lim_heat;
-        mbt_lim_fsnap <= {MBT_MA_W{1'b0}};
-      end else if (mbt_chk_fin_valid) begin
-        mbt_lim_snap  <= mbt_lim_decayed2;
-        mbt_lim_fsnap <= mbt_chk_fin_ma;
+      if (heat_init) begin
+        heat_snap <= cfg_heat_init;
+        fin_snap  <= {MBT_MA_W{1'b0}};
+      end else if (cfg_load) begin
+        heat_snap <= heat;
+        fin_snap  <= {MBT_MA_W{1'b0}};
+      end else if (fin_valid) begin
+        heat_snap <= heat_decayed2;
+        fin_snap  <= fin_ma;
       end
     end
   end
