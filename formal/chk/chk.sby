@@ -36,20 +36,20 @@ heat300: smtbmc bitwuzla -- --noincr
 [script]
 caps: read_slang --top chk_formal -D CAPS_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 budget: read_slang --top chk_formal -D BUDGET_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_count: read_slang --top chk_formal -D HEAT_GROUP=HEAT_COUNT -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_pipe: read_slang --top chk_formal -D HEAT_GROUP=HEAT_PIPE -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_state: read_slang --top chk_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_lemma: read_slang --top chk_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_bound: read_slang --top chk_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat_test: read_slang --top chk_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat300_count: read_slang --top chk_formal -D HEAT_GROUP=HEAT_COUNT -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat300_pipe: read_slang --top chk_formal -D HEAT_GROUP=HEAT_PIPE -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat300_state: read_slang --top chk_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat300_lemma: read_slang --top chk_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat300_bound: read_slang --top chk_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat300_round: read_slang --top chk_formal -D HEAT_GROUP=HEAT_ROUND -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat300_cap: read_slang --top chk_formal -D HEAT_GROUP=HEAT_CAP -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
-heat300_test: read_slang --top chk_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_count: read_slang --top chk_formal -D HEAT_GROUP=HEAT_COUNT -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_pipe: read_slang --top chk_formal -D HEAT_GROUP=HEAT_PIPE -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_state: read_slang --top chk_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_lemma: read_slang --top chk_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_bound: read_slang --top chk_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat_test: read_slang --top chk_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D BOUND_K=320 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_count: read_slang --top chk_formal -D HEAT_GROUP=HEAT_COUNT -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_pipe: read_slang --top chk_formal -D HEAT_GROUP=HEAT_PIPE -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_state: read_slang --top chk_formal -D HEAT_GROUP=HEAT_STATE -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_lemma: read_slang --top chk_formal -D HEAT_GROUP=HEAT_LEMMA -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_bound: read_slang --top chk_formal -D HEAT_GROUP=HEAT_BOUND -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_round: read_slang --top chk_formal -D HEAT_GROUP=HEAT_ROUND -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_cap: read_slang --top chk_formal -D HEAT_GROUP=HEAT_CAP -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
+heat300_test: read_slang --top chk_formal -D HEAT_GROUP=HEAT_TEST -D HEAT_PROOF -D FIXED_COEFFICIENTS -D BOUND_K=300 -D HEAT_BOUND_MODULE=mbt_chk_bound -D HEAT_BOUND_CHK -I . mbt_ram_sp.v heat_bound_free.sv mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 safe: read_slang --top chk_formal -D SAFE_PROOF -I . mbt_ram_sp.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v chk_formal.sv
 hierarchy -top chk_formal
 proc

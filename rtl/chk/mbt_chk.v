@@ -276,12 +276,12 @@ module mbt_chk (
   wire [MBT_CHK_BOUND_W-1:0] mbt_chk_bound_s5;
 
   mbt_chk_bound u_bound (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .headroom(mbt_chk_headroom_s1),
-      .recip   (mbt_chk_act_recip),
-      .shift   (mbt_reg_cfg_heat_shift),
-      .bound   (mbt_chk_bound_s5)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mbt_chk_headroom_s1   (mbt_chk_headroom_s1),
+      .mbt_chk_act_recip     (mbt_chk_act_recip),
+      .mbt_reg_cfg_heat_shift(mbt_reg_cfg_heat_shift),
+      .mbt_chk_bound_s5      (mbt_chk_bound_s5)
   );
 
   // ==========================================================================

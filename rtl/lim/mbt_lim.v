@@ -236,12 +236,12 @@ module mbt_lim (
   wire [MBT_LIM_BOUND_W-1:0] mbt_lim_bound_s5;
 
   mbt_lim_bound u_bound (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .headroom(mbt_lim_headroom_s1),
-      .recip   (mbt_lim_act_recip),
-      .shift   (mbt_reg_cfg_heat_shift),
-      .bound   (mbt_lim_bound_s5)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mbt_lim_headroom_s1   (mbt_lim_headroom_s1),
+      .mbt_lim_act_recip     (mbt_lim_act_recip),
+      .mbt_reg_cfg_heat_shift(mbt_reg_cfg_heat_shift),
+      .mbt_lim_bound_s5      (mbt_lim_bound_s5)
   );
 
   // ==========================================================================
