@@ -305,9 +305,13 @@ view and error in the test log.
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
   `mbt_fit_solve`, the shared multipliers of `mbt_mod`, the shared heat
-  pipelines of limiter and checker); the decay modules use ANSI headers,
-  literal widths and unprefixed ports, and several internal names lack the
-  `mbt_` prefix; the limiter's path for an outstanding record at a snapshot
-  cannot be taken.
+  pipelines of limiter and checker); module-local names without the `mbt_`
+  prefix remain in the limiter and checker history, the checker's safe-state
+  block, the link (about 130) and the register unit (about 290), and
+  literal widths in the heat bound modules; the limiter's path for an
+  outstanding record at a snapshot cannot be taken. The decay and heat
+  bound modules of limiter and checker were brought to the house style,
+  and an eqy run of each unit against the code before (366 and 629
+  partitions) found them equal.
 - The fit's solve uses four shared multipliers, not three, because three
   would need 17 steps against the initiation interval of 16.
