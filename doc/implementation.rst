@@ -455,7 +455,7 @@ constraints of section 3.
 
 Detailed routing sets the peak memory of a layout run, and every run
 below routed with two threads, except the last of ``mbt_fit_solve`` with
-five and the second of ``mbt_fit_sums`` with three. A unit without macros
+five, the second of ``mbt_fit_sums`` with three and ``mbt_reg`` with four. A unit without macros
 needs about 0.27 GB per 1,000 cells (``mbt_mod``, 6.6 GB for 25,589
 cells), and every RAM macro adds 2 to 3.5 GB. The largest peak measured is
 19.5 GB, for ``mbt_chk`` (37,841 cells with its four macros), and
@@ -474,13 +474,19 @@ then not laid out.
 
 The following table lists the layouts that were run, each with
 ``make pnr-<u>`` and ``SYN_CORES=3`` or ``SYN_CORES=2``, on the constraints
-of section 3. The runs of ``mbt_lim``, ``mbt_chk`` and ``mbt_fit_solve`` were
-stopped when detailed routing began and resumed there with two threads, the
-same flow call with ``NUM_CORES=2``, so that each routed when the machine
-had the memory for it, and ``mbt_fit_solve`` finally with five threads. Slack is in picoseconds. Cells include the buffers
-inserted by the flow and exclude filler and tap cells. Peak is the largest
-resident memory of one process of the run, measured with GNU ``time -v``
-around the make call.
+of section 3. The runs of ``mbt_lim``, ``mbt_chk``, ``mbt_fit_solve`` and
+``mbt_reg`` were stopped when detailed routing began and resumed there, the
+same flow call with ``NUM_CORES`` set, so that each routed when the machine
+had the memory for it: ``mbt_lim`` and ``mbt_chk`` with two threads,
+``mbt_fit_solve`` finally with five and ``mbt_reg`` with four. Slack is in
+picoseconds. Cells include the buffers inserted by the flow and exclude
+filler and tap cells. Peak is the largest resident memory of one process of
+the run, measured with GNU ``time -v`` around the make call.
+
+The layouts of ``mbt_lim`` and ``mbt_chk`` were run before the cooling timer
+of both units and the watchdog cause of the checker took their present form
+(section 4, +276 and -109 cells at synthesis), and have not been run again.
+Every other row is of the present design.
 
 =============  ======  ======  ===  ========  ========  =======  =======  =======  =========
 Unit           Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak GB  Result
@@ -497,7 +503,7 @@ mbt_mod        25,589  yes     0    847.9     1,676.1   80.3     10.0     6.6   
 mbt_lim        35,106  yes     0    220.2     1,168.2   87.3     -16.5    19.0     FAIL
 mbt_chk        37,841  yes     0    331.0     1,223.0   40.7     11.7     19.5     PASS
 mbt_glk        22,878  yes     0    819.2     1,006.5   79.0     -12.3    8.0      FAIL
-mbt_reg                                                                            not run
+mbt_reg        57,139  yes     0    207.7     1,206.8   98.7     10.4     15.0     PASS
 =============  ======  ======  ===  ========  ========  =======  =======  =======  =========
 
 ``mbt_log`` needed 1,112 hold buffers after clock tree synthesis. The
@@ -607,6 +613,19 @@ to leave the memory to ``mbt_lim`` and then to ``mbt_chk``. It was resumed
 a third time with five threads (``NUM_CORES=5``) once the machine was free,
 routed without a router violation in 16 min and passes at both corners.
 Its peak, 8.4 GB, is that of five routing threads.
+
+``mbt_reg`` has no macros. Its run, on a core at 40 % utilization with the
+repair aimed 20 ps past zero through ``cts_repair.tcl``, inserted 15,755
+hold buffers after clock tree synthesis, more than any other unit. The
+endpoints were not analysed one by one. The unit holds many copies from
+register to register through little logic (shadow to active set, live
+statistics to snapshot), where the 60 ps uncertainty applies to hold as
+well. It inserted 7 more after global routing. It was held before detailed routing until the machine had the
+memory, routed without a router violation in 1 h 43 min with four threads,
+and passes at both corners. Its worst setup path (207.7 ps at WC) and its
+worst hold paths at BC (10.4 ps) are the recovery and removal checks of the
+asynchronous reset. Its peak, 15.0 GB, is that of four routing threads,
+the largest of a unit without macros.
 
 ``mbt_mod`` met setup at both corners and hold at WC on its first run and
 ended at -1.2 ps of hold slack at BC on one endpoint
@@ -815,13 +834,18 @@ target, which passes on it with 48 frames equal to the model's.
 The following checks were not run or did not complete, and no result is
 claimed for them.
 
-* Layout of ``mbt_reg``. ``make pnr`` as a whole and ``make gl-red`` were
-  therefore not run either. The glue logic of ``mbt_fit`` and its record
-  FIFOs (``u_queue``, ``u_side``) have no layout target.
-* Layouts of ``mbt_glk``, ``mbt_zrf``, ``mbt_fit_sums`` and ``mbt_lim`` with
-  the hold uncertainty at the macro clock pins of section 5.1. ``mbt_glk``,
-  ``mbt_zrf`` and ``mbt_lim`` have had two runs and ``mbt_fit_sums`` one,
-  and ``config.mk`` keeps the settings of the runs in the table.
+* ``make pnr`` as a whole and ``make gl-red`` on the present design. Each
+  unit was laid out with ``make pnr-<u>``. The glue logic of ``mbt_fit``
+  and its record FIFOs (``u_queue``, ``u_side``) have no layout target.
+* Layouts of ``mbt_zrf`` and ``mbt_lim`` with one clock tree and the hold
+  uncertainty at the macro clock pins of section 5.1. Both have had two
+  runs. A third run of ``mbt_zrf`` with those settings was stopped before
+  detailed routing for lack of memory and time, and ``mbt_lim`` was taken
+  again from global routing with the larger uncertainty (92 hold buffers
+  inserted there, against 17) but not routed. ``config.mk`` keeps the
+  settings of the runs in the table.
+* Layouts of ``mbt_lim`` and ``mbt_chk`` on the present design (section
+  5.3).
 * ``mbt_fit`` in one piece. It would need about 20 GB.
 * Timing of the full design after placement. Section 4 gives the
   pre-placement figures only, without wire load.
