@@ -420,14 +420,15 @@ with a limit of 40 % of the cells in buffers.
 5.1 Clock of the RAM macros
 ---------------------------
 
-Hold at BC on the address and data inputs of the RAM macros is the one
-check that the units with macros miss, except ``mbt_ing``. The macros need
+Hold at BC on the address and data inputs of the RAM macros was the one
+check that the units with macros missed, except ``mbt_ing``. ``mbt_zrf``
+and ``mbt_lim`` still miss it. The macros need
 50 ps of hold at BC, and the 60 ps clock uncertainty applies as well.
 
 By default, clock tree synthesis gives the macros a tree of their own and
 balances it against the register tree (``clk_regs``) with a chain of six to
 eight ``BUFx24`` delay buffers (``delaybuf_<n>_core_clock``) ahead of its
-root. ``mbt_glk``, ``mbt_zrf`` and ``mbt_fit_sums`` (first run) were laid out this way,
+root. ``mbt_glk`` (first two runs), ``mbt_zrf`` and ``mbt_fit_sums`` (first run) were laid out this way,
 and their routed macro clock pins are reached up to 39 ps away from the
 registers that feed them at BC, in either direction.
 
@@ -442,8 +443,9 @@ above. It is the estimate of the macro clock routes, not the tree, that the
 repair cannot see.
 
 ``mbt_chk`` therefore adds ``syn/macro_hold.tcl`` ahead of global routing,
-and passes with it (section 5.3), as does the second run of
-``mbt_fit_sums`` with one tree and the same file.
+and passes with it (section 5.3), as do the second run of
+``mbt_fit_sums`` and the third of ``mbt_glk`` with one tree and the same
+file.
 It gives the macro clock pins a hold uncertainty of 110 ps in place of
 60 ps, so that the repair after global routing aims about 70 ps past zero
 at the macro inputs and 20 ps elsewhere. ``syn/signoff.tcl`` removes the
@@ -455,7 +457,7 @@ constraints of section 3.
 
 Detailed routing sets the peak memory of a layout run, and every run
 below routed with two threads, except the last of ``mbt_fit_solve`` with
-five, the second of ``mbt_fit_sums`` with three and ``mbt_reg`` with four. A unit without macros
+five, the second of ``mbt_fit_sums`` and the third of ``mbt_glk`` with three and ``mbt_reg`` with four. A unit without macros
 needs about 0.27 GB per 1,000 cells (``mbt_mod``, 6.6 GB for 25,589
 cells), and every RAM macro adds 2 to 3.5 GB. The largest peak measured is
 19.5 GB, for ``mbt_chk`` (37,841 cells with its four macros), and
@@ -478,7 +480,8 @@ of section 3. The runs of ``mbt_lim``, ``mbt_chk``, ``mbt_fit_solve`` and
 ``mbt_reg`` were stopped when detailed routing began and resumed there, the
 same flow call with ``NUM_CORES`` set, so that each routed when the machine
 had the memory for it: ``mbt_lim`` and ``mbt_chk`` with two threads,
-``mbt_fit_solve`` finally with five and ``mbt_reg`` with four. Slack is in
+``mbt_fit_solve`` finally with five, ``mbt_reg`` with four and ``mbt_glk``
+with three. Slack is in
 picoseconds. Cells include the buffers inserted by the flow and exclude
 filler and tap cells. Peak is the largest resident memory of one process of
 the run, measured with GNU ``time -v`` around the make call.
@@ -502,7 +505,7 @@ mbt_fit_opp    3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7   
 mbt_mod        25,589  yes     0    847.9     1,676.1   80.3     10.0     6.6      PASS
 mbt_lim        35,106  yes     0    220.2     1,168.2   87.3     -16.5    19.0     FAIL
 mbt_chk        37,841  yes     0    331.0     1,223.0   40.7     11.7     19.5     PASS
-mbt_glk        22,878  yes     0    819.2     1,006.5   79.0     -12.3    8.0      FAIL
+mbt_glk        22,962  yes     0    721.5     1,006.7   72.1     3.9      8.8      PASS
 mbt_reg        57,139  yes     0    207.7     1,206.8   98.7     10.4     15.0     PASS
 =============  ======  ======  ===  ========  ========  =======  =======  =======  =========
 
@@ -547,9 +550,17 @@ violation and met setup at both corners and hold at WC. It ended at
 data and address inputs of the history RAM macro (``u_hist``), whose hold
 time at BC is 50 ps. On the worst of them the macro clock pin is reached
 24.7 ps after the launching register. The repair had inserted 3,747 hold
-buffers after clock tree synthesis and 17 after global routing. The table
-gives the second run. Its peak was measured from detailed routing on, because the run was
-resumed there, and the earlier steps stay under 1.2 GB.
+buffers after clock tree synthesis and 17 after global routing. The third
+run built one clock tree and gave the repair after global routing the hold
+uncertainty of ``macro_hold.tcl`` (section 5.1). It inserted 3,747 hold
+buffers after clock tree synthesis and 118 after global routing, where 25
+endpoints fell short of the larger margin. Its detailed routing was stopped
+once to leave the memory to ``mbt_reg`` and resumed with three threads. It
+routed without a router violation in 29 min and passes at both corners. Its
+worst hold paths at BC (3.9 ps) end on registers of the readback tolerance
+(``rb_tol``), and no macro input is among the five worst. The table gives
+the third run. Its peak was measured from detailed routing on, because the
+run was resumed there, and the earlier steps stay under 1.2 GB.
 
 ``mbt_zrf`` stopped in floorplanning on its first run (IFP-0002), because a
 core sized from 40 % utilization is 154 µm square. The second run, with a

@@ -65,10 +65,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # By default clock tree synthesis gives the RAM macros a tree of their own
 # and balances it against the register tree with a chain of delay buffers.
 # In mbt_glk, mbt_zrf and mbt_fit_sums the routed macro clock pins then
-# missed that balance by up to 39 ps at BC. mbt_lim, mbt_chk and
-# mbt_fit_sums build one tree for macros and registers, so each macro clock
+# missed that balance by up to 39 ps at BC. mbt_lim, mbt_chk, mbt_fit_sums
+# and mbt_glk build one tree for macros and registers, so each macro clock
 # pin is driven from a leaf buffer as the registers are.
-MBT_ONE_CLOCK_TREE = mbt_lim mbt_chk mbt_fit_sums
+MBT_ONE_CLOCK_TREE = mbt_lim mbt_chk mbt_fit_sums mbt_glk
 
 ifneq ($(filter $(MBT_TOP),$(MBT_ONE_CLOCK_TREE)),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
@@ -76,11 +76,11 @@ endif
 
 # With one tree the routed macro clock pins of mbt_lim still arrived up to
 # 36 ps later, against the registers that feed them, than the estimate of
-# the repair after global routing had them. In mbt_chk and mbt_fit_sums
-# that repair takes a hold uncertainty of 110 ps at the macro clock pins in
-# place of the 60 ps of constraints.sdc. signoff.tcl checks the plain
-# constraints.
-MBT_MACRO_HOLD = mbt_chk mbt_fit_sums
+# the repair after global routing had them. In mbt_chk, mbt_fit_sums and
+# mbt_glk that repair takes a hold uncertainty of 110 ps at the macro clock
+# pins in place of the 60 ps of constraints.sdc. signoff.tcl checks the
+# plain constraints.
+MBT_MACRO_HOLD = mbt_chk mbt_fit_sums mbt_glk
 
 ifneq ($(filter $(MBT_TOP),$(MBT_MACRO_HOLD)),)
 export PRE_GLOBAL_ROUTE_TCL       = $(MBT_SYN_DIR)/macro_hold.tcl

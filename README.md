@@ -122,15 +122,16 @@ A test passes when it exits 0 and prints a line starting with PASS. Tests
 listed in `dv/known_issues.txt` are reported separately and do not fail the
 run. Setting `COVERAGE=0` builds the simulators without coverage.
 
-`.ci/run` took 58 minutes 55 seconds from a clean clone with an empty HOME
-and `JOBS=1` (one test, proof or mutant at a time, each Verilator build on
-two threads), on a six-core machine with a layout run beside it. With the
-default of one job per core it took 25 minutes 44 seconds on the same
-machine, measured one commit before the shared heat checker and harness
-include. `make formal` has 68 runs, the latency covers and heat proofs
-included. The run on two cores was not measured again. Both figures are
+`.ci/run` took 27 minutes 21 seconds from a clean clone with an empty HOME
+and the default of one job per core, on a six-core machine with a layout
+run beside it. On two cores, `doc/testplan.rst` 1.1 estimates about 34
+minutes from the CPU time of every build, test, proof and mutant (4,038 s
+in all, measured with `make ci JOBS=2` on a shared machine), which is
 above the half hour the requirements aim at and well inside the 120
-minutes of CI.
+minutes of CI. `make formal` has 152 runs; the 68 steps of the heat
+rounding lemmas are among them. The unit simulators are compiled without
+optimization and the top-level simulators at -O1, because compiling
+takes most of the time of `make test`.
 
 ## Measured results
 
@@ -150,14 +151,14 @@ are cycle counts, taken from simulation or proved.
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Prediction at lookaheads 8 to 256, four ellipses, `OPP_WEIGHT` 1.0 and 0 | 95 % within 0.05 at lookahead 8, others reported | 99.5 % at 8 with weight 1.0; 57.2 % to 65.1 % from 64 views (table in `doc/testplan.rst` 2.1) | `make test`, `top_prediction_long_default` |
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, at most 77 in the minimum build, composed from proved stage latencies | `make formal`, `lat:*` |
-| Line and branch coverage | 90 % | 99.7 % of lines, 98.9 % of branches, 107 of 107 cover points | `make coverage` |
+| Line and branch coverage | 90 % | 99.7 % of lines (5,528 of 5,544), 98.9 % of branches (3,066 of 3,099), 109 of 109 cover points | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing) | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner | no negative slack | +314.6 ps for the full design (217,264 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | case `short` (48 frames) equal to the model's in both builds; in the minimum build also `axial` (1,800 frames) and `errors` (694) | `make gl-top`, with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 8 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_opp`, `mbt_fit_solve`, `mbt_chk`); `mbt_glk`, `mbt_zrf`, `mbt_fit_sums` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 12.3, 13.4, 19.6 and 16.5 ps; `mbt_reg` was not run (known issue) | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_sums`, `mbt_fit_solve`, `mbt_fit_opp`, `mbt_chk`, `mbt_glk`, `mbt_reg`); `mbt_zrf` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 13.4 and 16.5 ps after two runs each (known issue); `mbt_lim` and `mbt_chk` were laid out before the present cooling timer and watchdog cause | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -242,26 +243,27 @@ view and error in the test log.
   M09 (reset value of the angle's lookahead step) could not be proved by
   eqy, whose partitions holding the record registers contain both copies of
   the sine tables.
-- Layout is incomplete. Every layout that finished routes with no router
-  violation and meets setup at both corners. `mbt_ing`, `mbt_log`,
-  `mbt_red`, `mbt_fit_opp`, `mbt_mod` (second run), `mbt_ang` (third run),
-  `mbt_fit_solve` and `mbt_chk` (second run) pass. Four units with RAM macros miss hold at
-  BC on the macro address and data inputs after routing: `mbt_glk` by 12.3 ps and
-  `mbt_zrf` by 13.4 ps after two runs each, `mbt_fit_sums` by 19.6 ps after
-  one, and `mbt_lim` by 16.5 ps after two (the first stopped in placement).
-  The repair before detailed routing misjudges the routed macro clock pins
-  by 22 to 45 ps, with a separate macro clock tree or with one tree for
-  macros and registers alike (`mbt_lim`, where the macro clock arrives
-  60 ps after the registers that feed it). `mbt_chk` passes with the repair
-  after global routing given a hold uncertainty of 110 ps at the macro clock
-  pins (`syn/macro_hold.tcl`, removed again for the sign-off check); the four
-  units that miss have not been run that way. `mbt_reg` was not run.
-  Detailed routing took up to 1.5 hours and 19.5 GB (`mbt_chk`, 37,841 cells, four macros),
-  so only one unit with four macros could be routed at a time on the
-  24 GB machine. The full design (217,264 cells, 17 macros) would need
-  about 100 GB for one layout, so it is laid out unit by unit, and `mbt_fit`
-  (50,627 cells) in its three parts, whose glue and record FIFOs then have
-  no layout. See `doc/implementation.rst` 5.
+- Layout: 11 of the 13 layout targets pass. Every layout routes with no
+  router violation and meets setup at both corners. `mbt_zrf` and
+  `mbt_lim` miss hold at BC on the address and data inputs of their RAM
+  macros, by 13.4 and 16.5 ps, after two runs each. The repair before
+  detailed routing misjudges the routed macro clock pins by 22 to 45 ps.
+  `mbt_chk`, `mbt_fit_sums` and `mbt_glk` pass with one clock tree for
+  macros and registers and the repair after global routing given a hold
+  uncertainty of 110 ps at the macro clock pins (`syn/macro_hold.tcl`,
+  removed again for the sign-off check). `mbt_zrf` and `mbt_lim` have not
+  been routed that way: a third run of `mbt_zrf` was stopped before
+  detailed routing for memory and time, and `mbt_lim` was taken again
+  through global routing only. The layouts of `mbt_lim` and `mbt_chk` were
+  run before the cooling timer of both units and the checker's watchdog
+  cause took their present form (+276 and -109 cells at synthesis) and
+  were not run again. Detailed routing took up to 1.7 hours and 19.5 GB
+  (`mbt_chk`, 37,841 cells, four macros; `mbt_reg`, 57,139 cells, 15.0 GB
+  with four threads), so only one unit with four macros could be routed at
+  a time on the 24 GB machine. The full design (217,264 cells, 17 macros)
+  would need about 100 GB for one layout, so it is laid out unit by unit,
+  and `mbt_fit` (50,627 cells) in its three parts, whose glue and record
+  FIFOs then have no layout. See `doc/implementation.rst` 5.
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
   gl-reset` looks for unknown values. The case `short` ends before the fit
