@@ -122,9 +122,9 @@ A test passes when it exits 0 and prints a line starting with PASS. Tests
 listed in `dv/known_issues.txt` are reported separately and do not fail the
 run. Setting `COVERAGE=0` builds the simulators without coverage.
 
-`.ci/run` took 27 minutes 21 seconds from a clean clone with an empty HOME
-and the default of one job per core, on a six-core machine with a layout
-run beside it. On two cores, `doc/testplan.rst` 1.1 estimates about 34
+`.ci/run` took 12 minutes 8 seconds from a clean clone with an empty HOME
+and the default of one job per core on a six-core machine, and 27 minutes
+21 seconds with a layout run beside it. On two cores, `doc/testplan.rst` 1.1 estimates about 34
 minutes from the CPU time of every build, test, proof and mutant (4,038 s
 in all, measured with `make ci JOBS=2` on a shared machine), which is
 above the half hour the requirements aim at and well inside the 120
