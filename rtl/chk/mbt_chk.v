@@ -417,78 +417,141 @@ module mbt_chk (
   // ==========================================================================
   // Events
   // ==========================================================================
-  reg [MBT_SEQ_W-1:0] mbt_chk_last_seq;
-  reg mbt_chk_clear_pend;
-  reg [MBT_CAUSE_W-1:0] mbt_chk_clear_data;
-  reg mbt_chk_fail_pend;
-  reg [MBT_EVT_DATA_W-1:0] mbt_chk_fail_data;
-  reg [MBT_SEQ_W-1:0] mbt_chk_fail_seq;
-  reg mbt_chk_entry_pend;
-  reg [MBT_CAUSE_W-1:0] mbt_chk_entry_data;
+  localparam EVT_DEPTH = 3;
+  localparam EVT_CNT_W = 2;
+  localparam EVT_SUM_W = 3;
 
-  wire mbt_chk_send_clear = mbt_chk_clear_pend;
-  wire mbt_chk_send_fail = mbt_chk_fail_pend && !mbt_chk_clear_pend;
-  wire mbt_chk_send_entry = mbt_chk_entry_pend && !mbt_chk_clear_pend && !mbt_chk_fail_pend;
+  reg [               MBT_SEQ_W-1:0] mbt_chk_last_seq;
+  reg [               EVT_CNT_W-1:0] mbt_chk_evt_count;
+  reg [EVT_DEPTH*MBT_EVT_CODE_W-1:0] mbt_chk_evt_codes;
+  reg [     EVT_DEPTH*MBT_SEQ_W-1:0] mbt_chk_evt_seqs;
+  reg [EVT_DEPTH*MBT_EVT_DATA_W-1:0] mbt_chk_evt_datas;
 
   wire [MBT_SEQ_W-1:0] mbt_chk_seq_s1 = mbt_chk_rec_s1[MBT_REC_SEQ_LSB+:MBT_SEQ_W];
+  wire [MBT_EVT_DATA_W-1:0] mbt_chk_clear_event =
+      {{(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_clear_bits};
+  wire [MBT_EVT_DATA_W-1:0] mbt_chk_entry_event =
+      {{(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_entry_bits};
+  wire [MBT_EVT_DATA_W-1:0] mbt_chk_fail_event =
+      {{(16 - MBT_CHK_FAIL_W) {1'b0}}, mbt_chk_fail_s5, mbt_chk_cmd_s1};
+
+  // Head leaves, the rest move up one place
+  wire mbt_chk_evt_pop = (mbt_chk_evt_count != {EVT_CNT_W{1'b0}});
+  wire [EVT_CNT_W-1:0] mbt_chk_evt_kept = mbt_chk_evt_count - {{(EVT_CNT_W - 1) {1'b0}}, mbt_chk_evt_pop};
+  wire [EVT_CNT_W-1:0] mbt_chk_evt_last = mbt_chk_evt_count - 1'b1;
+  wire [MBT_EVT_CODE_W-1:0] mbt_chk_evt_tail = (mbt_chk_evt_kept != {EVT_CNT_W{1'b0}}) ?
+      mbt_chk_evt_codes[mbt_chk_evt_last*MBT_EVT_CODE_W+:MBT_EVT_CODE_W] : MBT_EVT_NONE;
+
+  // Raised events in take-effect order: clear, check failure, safe entry.
+  // Only the newest waiting event that stays can take a merge, and a clear
+  // or failure of the same cycle comes between it and a new entry.
+  wire mbt_chk_clear_merge = mbt_chk_clear_valid && (mbt_chk_evt_tail == MBT_EVT_SAFE_CLEAR);
+  wire mbt_chk_clear_push = mbt_chk_clear_valid && !mbt_chk_clear_merge;
+  wire mbt_chk_fail_push = mbt_chk_failed;
+  wire mbt_chk_entry_merge = mbt_chk_entry_valid && !mbt_chk_clear_valid && !mbt_chk_failed &&
+      (mbt_chk_evt_tail == MBT_EVT_SAFE_ENTRY);
+  wire mbt_chk_entry_push = mbt_chk_entry_valid && !mbt_chk_entry_merge;
+
+  wire [EVT_SUM_W-1:0] mbt_chk_fail_slot = {1'b0, mbt_chk_evt_kept} + {2'b00, mbt_chk_clear_push};
+  wire [EVT_SUM_W-1:0] mbt_chk_entry_slot = mbt_chk_fail_slot + {2'b00, mbt_chk_fail_push};
+  wire [EVT_SUM_W-1:0] mbt_chk_evt_need = mbt_chk_entry_slot + {2'b00, mbt_chk_entry_push};
+
+  wire [EVT_SUM_W-1:0] mbt_chk_merge_slot = {1'b0, mbt_chk_evt_kept} - 1'b1;
+
+  wire [EVT_DEPTH*MBT_EVT_CODE_W-1:0] mbt_chk_evt_codes_next;
+  wire [EVT_DEPTH*MBT_SEQ_W-1:0] mbt_chk_evt_seqs_next;
+  wire [EVT_DEPTH*MBT_EVT_DATA_W-1:0] mbt_chk_evt_datas_next;
+
+  genvar g;
+  generate
+    for (g = 0; g < EVT_DEPTH; g = g + 1) begin : g_slot
+      localparam [EVT_SUM_W-1:0] SLOT = g;
+
+      wire [MBT_EVT_CODE_W-1:0] behind_code;
+      wire [MBT_SEQ_W-1:0] behind_seq;
+      wire [MBT_EVT_DATA_W-1:0] behind_data;
+      reg [MBT_EVT_CODE_W-1:0] code;
+      reg [MBT_SEQ_W-1:0] seq;
+      reg [MBT_EVT_DATA_W-1:0] data;
+
+      if (g + 1 < EVT_DEPTH) begin : g_behind
+        assign behind_code = mbt_chk_evt_codes[(g+1)*MBT_EVT_CODE_W+:MBT_EVT_CODE_W];
+        assign behind_seq  = mbt_chk_evt_seqs[(g+1)*MBT_SEQ_W+:MBT_SEQ_W];
+        assign behind_data = mbt_chk_evt_datas[(g+1)*MBT_EVT_DATA_W+:MBT_EVT_DATA_W];
+      end else begin : g_last
+        assign behind_code = MBT_EVT_NONE;
+        assign behind_seq  = {MBT_SEQ_W{1'b0}};
+        assign behind_data = {MBT_EVT_DATA_W{1'b0}};
+      end
+
+      always @(*) begin
+        code = MBT_EVT_NONE;
+        seq  = {MBT_SEQ_W{1'b0}};
+        data = {MBT_EVT_DATA_W{1'b0}};
+        if (SLOT < {1'b0, mbt_chk_evt_kept}) begin
+          code = behind_code;
+          seq  = behind_seq;
+          data = behind_data;
+          if (SLOT == mbt_chk_merge_slot && mbt_chk_clear_merge) begin
+            data = behind_data | mbt_chk_clear_event;
+          end
+          if (SLOT == mbt_chk_merge_slot && mbt_chk_entry_merge) begin
+            data = behind_data | mbt_chk_entry_event;
+          end
+        end else if (SLOT == {1'b0, mbt_chk_evt_kept} && mbt_chk_clear_push) begin
+          code = MBT_EVT_SAFE_CLEAR;
+          data = mbt_chk_clear_event;
+        end else if (SLOT == mbt_chk_fail_slot && mbt_chk_fail_push) begin
+          code = MBT_EVT_CHK_FAIL;
+          seq  = mbt_chk_seq_s1;
+          data = mbt_chk_fail_event;
+        end else if (SLOT == mbt_chk_entry_slot && mbt_chk_entry_push) begin
+          code = MBT_EVT_SAFE_ENTRY;
+          data = mbt_chk_entry_event;
+        end
+      end
+
+      assign mbt_chk_evt_codes_next[g*MBT_EVT_CODE_W+:MBT_EVT_CODE_W] = code;
+      assign mbt_chk_evt_seqs_next[g*MBT_SEQ_W+:MBT_SEQ_W] = seq;
+      assign mbt_chk_evt_datas_next[g*MBT_EVT_DATA_W+:MBT_EVT_DATA_W] = data;
+    end
+  endgenerate
+
+  // Three entries hold the worst burst while clears are three cycles apart,
+  // as the register unit's APB timing guarantees. More could not be stored.
+  wire [EVT_CNT_W-1:0] mbt_chk_evt_count_next = (mbt_chk_evt_need > EVT_DEPTH) ?
+      EVT_DEPTH[EVT_CNT_W-1:0] : mbt_chk_evt_need[EVT_CNT_W-1:0];
+
+  wire [MBT_EVT_CODE_W-1:0] mbt_chk_evt_head_code = mbt_chk_evt_codes[MBT_EVT_CODE_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_chk_last_seq   <= {MBT_SEQ_W{1'b0}};
-      mbt_chk_clear_pend <= 1'b0;
-      mbt_chk_clear_data <= {MBT_CAUSE_W{1'b0}};
-      mbt_chk_fail_pend  <= 1'b0;
-      mbt_chk_fail_data  <= {MBT_EVT_DATA_W{1'b0}};
-      mbt_chk_fail_seq   <= {MBT_SEQ_W{1'b0}};
-      mbt_chk_entry_pend <= 1'b0;
-      mbt_chk_entry_data <= {MBT_CAUSE_W{1'b0}};
-      mbt_chk_evt_valid  <= 1'b0;
-      mbt_chk_evt_code   <= MBT_EVT_NONE;
-      mbt_chk_evt_seq    <= {MBT_SEQ_W{1'b0}};
-      mbt_chk_evt_data   <= {MBT_EVT_DATA_W{1'b0}};
+      mbt_chk_last_seq  <= {MBT_SEQ_W{1'b0}};
+      mbt_chk_evt_count <= {EVT_CNT_W{1'b0}};
+      mbt_chk_evt_codes <= {(EVT_DEPTH * MBT_EVT_CODE_W) {1'b0}};
+      mbt_chk_evt_seqs  <= {(EVT_DEPTH * MBT_SEQ_W) {1'b0}};
+      mbt_chk_evt_datas <= {(EVT_DEPTH * MBT_EVT_DATA_W) {1'b0}};
+      mbt_chk_evt_valid <= 1'b0;
+      mbt_chk_evt_code  <= MBT_EVT_NONE;
+      mbt_chk_evt_seq   <= {MBT_SEQ_W{1'b0}};
+      mbt_chk_evt_data  <= {MBT_EVT_DATA_W{1'b0}};
     end else begin
       if (mbt_chk_verdict_valid) begin
         mbt_chk_last_seq <= mbt_chk_seq_s1;
       end
 
-      // Waiting events, a new one merges into one of its code
-      if (mbt_chk_clear_valid) begin
-        mbt_chk_clear_pend <= 1'b1;
-        mbt_chk_clear_data <= (mbt_chk_clear_pend && !mbt_chk_send_clear) ?
-            (mbt_chk_clear_data | mbt_chk_clear_bits) : mbt_chk_clear_bits;
-      end else if (mbt_chk_send_clear) begin
-        mbt_chk_clear_pend <= 1'b0;
-      end
+      mbt_chk_evt_count <= mbt_chk_evt_count_next;
+      mbt_chk_evt_codes <= mbt_chk_evt_codes_next;
+      mbt_chk_evt_seqs  <= mbt_chk_evt_seqs_next;
+      mbt_chk_evt_datas <= mbt_chk_evt_datas_next;
 
-      if (mbt_chk_failed) begin
-        mbt_chk_fail_pend <= 1'b1;
-        mbt_chk_fail_seq  <= mbt_chk_seq_s1;
-        mbt_chk_fail_data <= {{(16 - MBT_CHK_FAIL_W) {1'b0}}, mbt_chk_fail_s5, mbt_chk_cmd_s1};
-      end else if (mbt_chk_send_fail) begin
-        mbt_chk_fail_pend <= 1'b0;
-      end
-
-      if (mbt_chk_entry_valid) begin
-        mbt_chk_entry_pend <= 1'b1;
-        mbt_chk_entry_data <= (mbt_chk_entry_pend && !mbt_chk_send_entry) ?
-            (mbt_chk_entry_data | mbt_chk_entry_bits) : mbt_chk_entry_bits;
-      end else if (mbt_chk_send_entry) begin
-        mbt_chk_entry_pend <= 1'b0;
-      end
-
-      mbt_chk_evt_valid <= mbt_chk_send_clear || mbt_chk_send_fail || mbt_chk_send_entry;
-      if (mbt_chk_send_clear) begin
-        mbt_chk_evt_code <= MBT_EVT_SAFE_CLEAR;
-        mbt_chk_evt_seq  <= mbt_chk_last_seq;
-        mbt_chk_evt_data <= {{(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_clear_data};
-      end else if (mbt_chk_send_fail) begin
-        mbt_chk_evt_code <= MBT_EVT_CHK_FAIL;
-        mbt_chk_evt_seq  <= mbt_chk_fail_seq;
-        mbt_chk_evt_data <= mbt_chk_fail_data;
-      end else if (mbt_chk_send_entry) begin
-        mbt_chk_evt_code <= MBT_EVT_SAFE_ENTRY;
-        mbt_chk_evt_seq  <= mbt_chk_last_seq;
-        mbt_chk_evt_data <= {{(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_entry_data};
+      // A clear or entry carries the last record out when it leaves
+      mbt_chk_evt_valid <= mbt_chk_evt_pop;
+      if (mbt_chk_evt_pop) begin
+        mbt_chk_evt_code <= mbt_chk_evt_head_code;
+        mbt_chk_evt_seq  <= (mbt_chk_evt_head_code == MBT_EVT_CHK_FAIL) ?
+            mbt_chk_evt_seqs[MBT_SEQ_W-1:0] : mbt_chk_last_seq;
+        mbt_chk_evt_data <= mbt_chk_evt_datas[MBT_EVT_DATA_W-1:0];
       end
     end
   end
