@@ -17,6 +17,10 @@ module mbt_chk_sva (
     mbt_chk_cause,
     mbt_chk_view_timeout,
     mbt_chk_evt_valid,
+    mbt_chk_evt_code,
+    mbt_chk_evt_data,
+    evt_count,
+    evt_lost,
     mbt_glk_cause,
     mbt_reg_safe_clear,
     mbt_reg_enable,
@@ -67,6 +71,10 @@ module mbt_chk_sva (
   input wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
   input wire mbt_chk_view_timeout;
   input wire mbt_chk_evt_valid;
+  input wire [MBT_EVT_CODE_W-1:0] mbt_chk_evt_code;
+  input wire [MBT_EVT_DATA_W-1:0] mbt_chk_evt_data;
+  input wire [1:0] evt_count;
+  input wire evt_lost;
   input wire [MBT_CAUSE_W-1:0] mbt_glk_cause;
   input wire mbt_reg_safe_clear;
   input wire mbt_reg_enable;
@@ -298,6 +306,61 @@ module mbt_chk_sva (
                             (mbt_lim_rec[MBT_REC_MALIM_LSB+:MBT_MA_W] < mbt_reg_cfg_ma_min))
       |-> ##MBT_CHK_CAP_SAFE mbt_chk_safe);
 
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  // Cause bits as the event log shows them, including the event leaving now
+  wire [MBT_CAUSE_W-1:0] evt_bits = mbt_chk_evt_data[MBT_CAUSE_W-1:0];
+  wire evt_entry = mbt_chk_evt_valid && mbt_chk_evt_code == MBT_EVT_SAFE_ENTRY;
+  wire evt_clear = mbt_chk_evt_valid && mbt_chk_evt_code == MBT_EVT_SAFE_CLEAR;
+  wire evt_fail = mbt_chk_evt_valid && mbt_chk_evt_code == MBT_EVT_CHK_FAIL;
+
+  logic [MBT_CAUSE_W-1:0] logged;
+  logic [MBT_CAUSE_W-1:0] logged_now;
+
+  always_comb begin
+    logged_now = logged;
+    if (evt_entry) logged_now = logged | evt_bits;
+    if (evt_clear) logged_now = logged & ~evt_bits;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) logged <= MBT_CAUSE_W'(1) << MBT_CAUSE_RESET;
+    else logged <= logged_now;
+  end
+
+  a_evt_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) !evt_lost);
+
+  a_evt_head_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_evt_valid == ($past(evt_count) != 2'd0));
+
+  a_evt_known_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_evt_valid |-> evt_entry || evt_clear || evt_fail);
+
+  // a clear only of causes whose entry is already in the log
+  a_evt_clear_after_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_clear |-> evt_bits != 0 && (evt_bits & ~logged) == 0 &&
+                    mbt_chk_evt_data[MBT_EVT_DATA_W-1:MBT_CAUSE_W] == 0);
+
+  a_evt_entry_new_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_entry |-> evt_bits != 0 && (evt_bits & logged) == 0 &&
+                    mbt_chk_evt_data[MBT_EVT_DATA_W-1:MBT_CAUSE_W] == 0);
+
+  // the entry of a check failure leaves right after the failure
+  a_evt_cap_entry_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_entry && evt_bits[MBT_CAUSE_CAP] |-> $past(evt_fail));
+
+  // with nothing waiting, the log agrees with the cause set and safe state
+  a_evt_quiet_log_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_count == 2'd0 |-> logged_now == mbt_chk_cause && (logged_now != 0) == mbt_chk_safe);
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
@@ -325,6 +388,13 @@ module mbt_chk_sva (
   c_safe_reduced :
   cover property (@(posedge clk) disable iff (!rst_n)
       mbt_chk_rec_valid && mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE_REDUCED]);
+  c_evt_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_count == 2'd3);
+  c_evt_clear_after_cap_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      evt_clear && evt_bits[MBT_CAUSE_CAP] && $past(evt_entry && evt_bits[MBT_CAUSE_CAP]));
+  c_evt_merged_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_entry && $countones(evt_bits) > 1);
   c_cap_cut_passed :
   cover property (@(posedge clk) disable iff (!rst_n)
       mbt_chk_rec_valid && mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_CAP_CUT] && !mbt_chk_safe);
@@ -346,6 +416,10 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .mbt_chk_cause         (mbt_chk_cause),
     .mbt_chk_view_timeout  (mbt_chk_view_timeout),
     .mbt_chk_evt_valid     (mbt_chk_evt_valid),
+    .mbt_chk_evt_code      (mbt_chk_evt_code),
+    .mbt_chk_evt_data      (mbt_chk_evt_data),
+    .evt_count             (mbt_chk_evt_count),
+    .evt_lost              (mbt_chk_evt_need > EVT_DEPTH),
     .mbt_glk_cause         (mbt_glk_cause),
     .mbt_reg_safe_clear    (mbt_reg_safe_clear),
     .mbt_reg_enable        (mbt_reg_enable),

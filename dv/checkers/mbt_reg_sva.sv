@@ -20,6 +20,7 @@ module mbt_reg_sva #(
     input logic         mbt_reg_cfg_load,
     input logic         mbt_reg_commit_armed,
     input logic         mbt_reg_hist_clear,
+    input logic         mbt_reg_safe_clear,
     input logic         mbt_reg_heat_init,
     input logic         mbt_reg_gtab_req,
     input logic         mbt_reg_ztab_req,
@@ -108,6 +109,11 @@ module mbt_reg_sva #(
   a_hist_clear_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
       mbt_reg_hist_clear |-> mbt_reg_cfg_load || !mbt_reg_enable);
+
+  // the checker's event queue is sized for clears three cycles apart
+  a_safe_clear_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_safe_clear |=> !mbt_reg_safe_clear ##1 !mbt_reg_safe_clear);
 
   a_armed_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) mbt_reg_commit_armed |-> mbt_reg_enable);
@@ -343,6 +349,7 @@ bind mbt_reg mbt_reg_sva #(
     .mbt_reg_cfg_load(mbt_reg_cfg_load),
     .mbt_reg_commit_armed(mbt_reg_commit_armed),
     .mbt_reg_hist_clear(mbt_reg_hist_clear),
+    .mbt_reg_safe_clear(mbt_reg_safe_clear),
     .mbt_reg_heat_init(mbt_reg_heat_init),
     .mbt_reg_gtab_req(mbt_reg_gtab_req),
     .mbt_reg_ztab_req(mbt_reg_ztab_req),

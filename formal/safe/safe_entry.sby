@@ -4,16 +4,19 @@
 
 [tasks]
 entry
+events
 
 [options]
 mode prove
-depth 8
+entry: depth 8
+events: depth 24
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --top safe_entry_formal -I . chk_hist_free.sv chk_bound_free.sv mbt_chk_safe.v mbt_chk.v safe_entry_formal.sv
+entry: read_slang --top safe_entry_formal -I . chk_hist_free.sv chk_bound_free.sv mbt_chk_safe.v mbt_chk.v safe_entry_formal.sv
+events: read_slang --top safe_entry_formal -D EVENT_PROOF -I . chk_hist_free.sv chk_bound_free.sv mbt_chk_safe.v mbt_chk.v safe_entry_formal.sv
 hierarchy -top safe_entry_formal
 setundef -undriven -anyseq
 prep -top safe_entry_formal

@@ -348,4 +348,46 @@ module safe_entry_formal (
     end
   end
 
+`ifdef EVENT_PROOF
+  // ==========================================================================
+  // Event queue
+  // ==========================================================================
+  // Clears come from CMD writes, and an APB register write takes three
+  // cycles. The link drives only its own three cause bits.
+  localparam [MBT_CAUSE_W-1:0] LINK_BITS = (1 << MBT_CAUSE_READBACK) | (1 << MBT_CAUSE_ACK) |
+      (1 << MBT_CAUSE_OVERFLOW);
+
+  reg [1:0] since_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_clear <= 2'd2;
+    end else if (safe_clear) begin
+      since_clear <= 2'd0;
+    end else if (since_clear != 2'd2) begin
+      since_clear <= since_clear + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (safe_clear) assume (since_clear == 2'd2);
+    assume ((glk_cause & ~LINK_BITS) == 0);
+  end
+
+  reg past_waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_waiting <= 1'b0;
+    else past_waiting <= u_chk.mbt_chk_evt_count != 2'd0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (u_chk.mbt_chk_evt_need <= 3'd3);
+      assert (evt_valid == past_waiting);
+    end
+  end
+
+`endif
+
 endmodule
