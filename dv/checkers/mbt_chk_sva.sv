@@ -317,16 +317,30 @@ module mbt_chk_sva (
 
   logic [MBT_CAUSE_W-1:0] logged;
   logic [MBT_CAUSE_W-1:0] logged_now;
+  logic                   last_entry;
+  logic                   last_entry_now;
 
   always_comb begin
     logged_now = logged;
-    if (evt_entry) logged_now = logged | evt_bits;
-    if (evt_clear) logged_now = logged & ~evt_bits;
+    last_entry_now = last_entry;
+    if (evt_entry) begin
+      logged_now = logged | evt_bits;
+      last_entry_now = 1'b1;
+    end
+    if (evt_clear) begin
+      logged_now = logged & ~evt_bits;
+      last_entry_now = 1'b0;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) logged <= MBT_CAUSE_W'(1) << MBT_CAUSE_RESET;
-    else logged <= logged_now;
+    if (!rst_n) begin
+      logged     <= MBT_CAUSE_W'(1) << MBT_CAUSE_RESET;
+      last_entry <= 1'b1;
+    end else begin
+      logged     <= logged_now;
+      last_entry <= last_entry_now;
+    end
   end
 
   a_evt_none_lost :
@@ -360,6 +374,11 @@ module mbt_chk_sva (
   a_evt_quiet_log_agrees :
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_count == 2'd0 |-> logged_now == mbt_chk_cause && (logged_now != 0) == mbt_chk_safe);
+
+  // and its last safe event is an entry exactly while safe state is high
+  a_evt_quiet_last_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_count == 2'd0 |-> last_entry_now == mbt_chk_safe);
 
   // --------------------------------------------------------------------------
   // Coverage

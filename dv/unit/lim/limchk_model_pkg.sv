@@ -206,6 +206,7 @@ package limchk_model_pkg;
     int unsigned           out_fin;
     int unsigned           out_flags_set;
     evt_t                  evt_q                                               [   $];
+    evt_t                  evt_wait                                            [   $];
     evt_t                  lim_evt_q                                           [   $];
 
     // statistics
@@ -253,7 +254,16 @@ package limchk_model_pkg;
       out_lim_valid = 0;
       out_chk_valid = 0;
       evt_q.delete();
+      evt_wait.delete();
       lim_evt_q.delete();
+    endfunction
+
+    // Checker events wait in take-effect order and leave one per cycle. A new
+    // clear or entry merges only into the newest waiting event of its code.
+    function void raise(evt_t e);
+      if (e.code != EVT_CHK_FAIL && evt_wait.size() != 0 && evt_wait[$].code == e.code)
+        evt_wait[$].data |= e.data;
+      else evt_wait.push_back(e);
     endfunction
 
     function active_t load_active();
@@ -405,12 +415,13 @@ package limchk_model_pkg;
       kept      = in.safe_clear ? 8'h0 : cause;
       entry     = detected & ~kept;
       safe_next = in.safe_clear ? (detected != 0) : (safe || (detected != 0));
-      if (in.safe_clear && cause != 0) evt_q.push_back('{EVT_SAFE_CLEAR, 0, cause});
+      if (evt_wait.size() != 0) evt_q.push_back(evt_wait.pop_front());
+      if (in.safe_clear && cause != 0) raise('{EVT_SAFE_CLEAR, 0, cause});
       if (cap_fail) begin
-        evt_q.push_back('{EVT_CHK_FAIL, chk_q[0].seq, (chk_q[0].fails << 16) | chk_q[0].malim});
+        raise('{EVT_CHK_FAIL, chk_q[0].seq, (chk_q[0].fails << 16) | chk_q[0].malim});
         n_fail++;
       end
-      if (entry != 0) evt_q.push_back('{EVT_SAFE_ENTRY, 0, entry});
+      if (entry != 0) raise('{EVT_SAFE_ENTRY, 0, entry});
 
       // ---------------- checker output
       if (chk_q.size() > 0 && chk_q[0].age == 5) begin

@@ -473,6 +473,26 @@ task automatic test_safe();
   repeat (3) send(6000);
   clear_safe();
   repeat (3) send(6000);
+
+  // DR-18: a failure decided in cycle t, a clear and an ACK cause in t + 1
+  ramp_to(5000);
+  inject = 1'b1;
+  drive_begin();
+  inj_valid = 1'b1;
+  inj_rec = '0;
+  inj_rec[SEQ_LSB+:16] = 16'(seq);
+  inj_rec[MALIM_LSB+:16] = 16'(cfg.ma_max + 1);
+  seq++;
+  tick(5);
+  drive_begin();
+  safe_clear = 1'b1;
+  glk_cause  = 8'h1 << 4;
+  tick(spacing);
+  inject = 1'b0;
+  if (!chk_safe || chk_cause != (8'h1 << 4))
+    fail($sformatf("safe %0d cause %h after a clear next to a failure", chk_safe, chk_cause));
+  clear_safe();
+  repeat (3) send(6000);
 endtask
 
 // ==========================================================================
