@@ -316,3 +316,49 @@ was written. The following table keeps the findings.
        11.13.2.
      - ``top_stats_edges`` (facts between a partial close and the next
        enable)
+
+3 Safe-state events
+===================
+
+The event log of the safe state was reviewed against the safe-state line
+after the checker's unit test of a clear next to a check failure failed. The
+following table keeps the findings. Events of the checker now wait in a
+three-entry queue in the order in which they take effect (section 10.9.7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - EVT-1
+     - A clear in the cycle after a check failure is decided (record entry
+       + 6), while the safe entry of that failure still waits behind
+       ``MBT_EVT_CHK_FAIL``. The clear had a waiting slot of its own that
+       was sent first, so the log read ``CHK_FAIL``, ``SAFE_CLEAR`` (CAP),
+       ``SAFE_ENTRY`` (CAP) and ended with CAP entered while safe state was
+       low.
+     - Event log contradicts the safe-state line
+     - One queue holds every waiting event in take-effect order, so the
+       clear leaves after the entry it clears.
+     - ``chk_safe_clear_after_fail``, ``chk_safe_event_order``,
+       ``top_safe_dr18``, assertions ``a_evt_clear_after_entry`` and
+       ``a_evt_quiet_log_agrees``
+   * - DR-18
+     - A check failure raises ``CHK_FAIL`` and ``SAFE_ENTRY`` (CAP) in cycle
+       t. In t + 1 a clear and an ``ACK`` cause coincide. ``SAFE_ENTRY``
+       (ACK) merged into the still waiting ``SAFE_ENTRY`` (CAP), and the log
+       ended ``CHK_FAIL``, ``SAFE_ENTRY`` (CAP, ACK), ``SAFE_CLEAR`` (CAP)
+       while safe state stayed high.
+     - Event log contradicts the safe-state line
+     - Events raised in one cycle join the queue as clear, check failure,
+       safe entry, and an event merges only into the newest waiting event of
+       its own code. The log now reads ``CHK_FAIL``, ``SAFE_ENTRY`` (CAP),
+       ``SAFE_CLEAR`` (CAP), ``SAFE_ENTRY`` (ACK). The queue never overflows
+       while clears are three cycles apart (``safe:safe_entry:events``).
+     - ``top_safe_dr18``, ``chk_safe_event_order``,
+       ``chk_safe_clear_after_fail``, assertions ``a_evt_entry_new_bits``,
+       ``a_evt_cap_entry_after_fail`` and ``a_evt_none_lost``

@@ -302,6 +302,9 @@ Run                         Property                                      Abstra
                             empties the causes, and a clear in the                                                  ``a_clear_in_timeout_keeps``
                             timeout cycle of an enabled block keeps
                             safe state with the watchdog cause
+``safe:safe_entry:events``  every event the checker raises finds room     as ``entry``, with clears 3 cycles apart  ``mbt_chk_sva``:
+                            in its three-entry queue, and one leaves in   and link causes on the link bits only     ``a_evt_none_lost``,
+                            every cycle in which events wait                                                        ``a_evt_head_leaves``
 ``lat:ing_latency:stream``  I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
                             their token, a sample 5 after the next                                                  ``a_token_latency``,
                             token, the record 1 cycle after TLAST or the                                            ``a_sample_latency``,
@@ -720,7 +723,7 @@ detection of CAP, BACKWARD, READBACK, ACK and
 OVERFLOW, with no cause, another cause or the same
 cause set before, CAP also one cycle before and in
 stage c5
-10.9.4, 10.9.7: clear in the cycle after a check      ``chk_safe_clear_after_fail`` (known issue)
+10.9.4, 10.9.7: clear in the cycle after a check      ``chk_safe_clear_after_fail``
 failure is decided
 10.9.4: two causes in one cycle, alone and with a     ``chk_safe_two_causes``
 clear, three link causes in one pulse, watchdog
@@ -755,7 +758,10 @@ periods
 10.9.6: angle steps at the sign bit, bad views not    ``chk_safe_backward_edges``
 taken as the previous angle, previous angle kept over
 clears and forgotten at enable
-10.9.7: event order and merging                       ``chk_safe``
+10.9.7: event order and merging, a failure decided    ``chk_safe``, assertions ``a_evt_*``
+in cycle t with a clear and an ACK cause in t + 1
+10.9.7: every raised event finds room in the          ``safe:safe_entry:events`` (proof)
+three-entry queue
 10.9.7: clear with a new cause, merging into a        ``chk_safe_events``
 waiting entry, SEQ of every event
 ====================================================  ===========================================

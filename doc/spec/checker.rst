@@ -198,10 +198,9 @@ gantry may have moved while the block was disabled.
 10.9.7 Events
 ~~~~~~~~~~~~~
 
-The following table lists the events of the checker. At most one event
-leaves per cycle. When several are raised together they leave in the order of
-the table, one per cycle, and a later event of the same code merges into one
-still waiting.
+The following table lists the events of the checker. Each takes effect in
+the cycle in which it is raised, which is the cycle of the clear, the verdict
+or the detection.
 
 ======================  ===========================================  ==================
 Event                   Raised when                                  Data
@@ -212,11 +211,63 @@ Event                   Raised when                                  Data
 ======================  ===========================================  ==================
 
 The failed-check vector of ``MBT_EVT_CHK_FAIL`` occupies bits 31:16 and m
-bits 15:0. The sequence field carries SEQ of the record for a check failure,
-and SEQ of the last record that left the checker for the other events. A
-safe entry caused by a check failure leaves within two cycles of the failure
-event, long before the next record, so it carries the SEQ of the failing
-record. The reset cause raises no event.
+bits 15:0. The reset cause raises no event.
+
+Events wait in a queue in the order in which they take effect and leave one
+per cycle, the oldest first. An event raised in cycle t is on
+``mbt_chk_evt_*`` in cycle t + 2 at the earliest. Events raised in one cycle
+join the queue in the order of the table, so a clear goes ahead of a cause
+of the same cycle, which survives it (section 10.9.4), and a check failure
+goes ahead of the safe entry it causes. A new ``MBT_EVT_SAFE_CLEAR`` or
+``MBT_EVT_SAFE_ENTRY`` merges its bits into the newest waiting event when
+that event has the same code and does not leave in that cycle. Otherwise it
+joins the queue behind it. An event never merges into an older event of its
+code past an event of another code, and ``MBT_EVT_CHK_FAIL`` never merges.
+
+With these rules a ``MBT_EVT_SAFE_CLEAR`` is never logged ahead of the
+``MBT_EVT_SAFE_ENTRY`` of a cause it clears, and every ``MBT_EVT_SAFE_ENTRY``
+carries only bits that the log does not show as set. Whenever the queue is
+empty, the cause bits entered and not cleared in the log (with
+``MBT_CAUSE_RESET`` set from reset) equal ``mbt_chk_cause``, so the last
+safe event in the log agrees with ``mbt_chk_safe``.
+
+The following table gives an example. A check failure is decided in cycle t,
+and a clear and a link ``ACK`` cause coincide in cycle t + 1.
+
+=====  ==================================  =============================
+Cycle  Raised                              Leaves on ``mbt_chk_evt_*``
+=====  ==================================  =============================
+t      ``CHK_FAIL``, ``SAFE_ENTRY`` CAP
+t + 1  ``SAFE_CLEAR`` CAP,
+       ``SAFE_ENTRY`` ACK
+t + 2                                      ``CHK_FAIL``
+t + 3                                      ``SAFE_ENTRY`` CAP
+t + 4                                      ``SAFE_CLEAR`` CAP
+t + 5                                      ``SAFE_ENTRY`` ACK
+=====  ==================================  =============================
+
+The log ends with ``ACK`` entered, as the safe state, which stays high.
+
+The sequence field carries SEQ of the failing record for a check failure.
+For the other events it carries SEQ of the last record that has left the
+checker (``mbt_chk_rec_valid``) by the cycle before the event is on
+``mbt_chk_evt_*``. A safe entry caused by a check failure follows its failure
+event in the next cycle, long before the next record, so it carries SEQ of
+the failing record.
+
+The queue holds three events. More than one event joins in a cycle only with a
+clear (``SAFE_CLEAR`` and ``SAFE_ENTRY``) or a check failure (``CHK_FAIL`` and
+``SAFE_ENTRY``), while one leaves in every cycle in which events wait. A clear
+needs a ``CMD`` write and APB register writes are at least three cycles apart
+(section 11.2.1), records are at least ``MBT_CHK_II`` (16) cycles apart, and
+an entry raised while an entry waits at the end of the queue merges into it.
+The longest queue is therefore three events, reached for example by a clear
+with a new cause followed in the next cycle by a check failure. ``make
+formal-safe.safe_entry.events`` proves that every raised event finds room,
+with free records, clears and causes that keep these spacings and link causes
+on the three link bits. No event of the checker is lost or merged in any other
+way. The register unit takes one event per cycle into its checker queue
+(section 11.8).
 
 10.9.8 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -647,8 +647,14 @@ from a queue or slot into the 32-entry event FIFO. The four unit queues are
 served round robin and take precedence over the own events, which are served
 in the order commit done, rotation close, validation refusal, APB refusal.
 With four events in 21 cycles per source, every unit queue is served at least
-every fourth cycle and never overflows. An APB access whose refusal slot is
-still occupied waits in its access phase, and a validation result that
+every fourth cycle and never overflows. The checker keeps to this rate while
+safe-state causes and clears are sparse. A check failure with its safe
+entry followed by a clear and a new cause (the example of section 10.9.7) is
+a burst of four events and fits its empty queue. Clears repeated every few
+cycles, each with
+new causes, can exceed the rate, and an event that then finds the checker's
+queue full is dropped and counted as below. An APB access whose refusal slot
+is still occupied waits in its access phase, and a validation result that
 refuses waits while its slot is occupied, so no own event is lost either.
 Events of one source keep their order in the FIFO. Events of different
 sources can enter it in another order than they were raised. An event raised

@@ -158,7 +158,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | case `short` (48 frames) equal to the model's in both builds; in the minimum build also `axial` (1,800 frames) and `errors` (694) | `make gl-top`, with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_sums`, `mbt_fit_solve`, `mbt_fit_opp`, `mbt_chk`, `mbt_glk`, `mbt_reg`); `mbt_zrf` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 13.4 and 16.5 ps after two runs each (known issue); `mbt_lim` and `mbt_chk` were laid out before the present cooling timer and watchdog cause | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_sums`, `mbt_fit_solve`, `mbt_fit_opp`, `mbt_chk`, `mbt_glk`, `mbt_reg`); `mbt_zrf` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 13.4 and 16.5 ps after two runs each (known issue); `mbt_lim` and `mbt_chk` were laid out before the present cooling timer and watchdog cause, and `mbt_chk` before its event queue | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -298,10 +298,6 @@ view and error in the test log.
     cleared within about six cycles leaves above the fallback, so the first
     frames after a clear are not always held to the up slew from the
     fallback that the interface section on safe state describes.
-  - `chk_safe_clear_after_fail`: a clear in the cycle after a check failure
-    is decided gives the events CHK_FAIL, SAFE_CLEAR and then SAFE_ENTRY
-    (CAP), so the log ends with CAP entered while safe state is low. The
-    specification gives the order only for events raised in one cycle.
   - `chk_safe_random` fails on seeds that reach the first case.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
