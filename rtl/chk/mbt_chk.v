@@ -517,8 +517,9 @@ module mbt_chk (
     end
   endgenerate
 
-  // Three entries hold the worst burst while clears are three cycles apart,
-  // as the register unit's APB timing guarantees. More could not be stored.
+  // Three entries hold the longest backlog because clears come from APB
+  // writes at least three cycles apart and records 16 apart. An event past
+  // the third would be lost, which the event proof of the harness rules out.
   wire [EVT_CNT_W-1:0] mbt_chk_evt_count_next = (mbt_chk_evt_need > EVT_DEPTH) ?
       EVT_DEPTH[EVT_CNT_W-1:0] : mbt_chk_evt_need[EVT_CNT_W-1:0];
 
