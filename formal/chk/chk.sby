@@ -81,4 +81,5 @@ opt_clean
 ../common/heat_proof.svh
 ../common/spec_history.svh
 ../common/heat_terms.svh
+../common/heat_line.svh
 chk_formal.sv

@@ -621,50 +621,43 @@ module chk_formal (
     end
   end
 
-`ifndef HEAT_COEFFICIENTS
+`ifdef FREE_COEFFICIENTS
   // ==========================================================================
-  // Heat cap at K = 300
+  // Free coefficients
   // ==========================================================================
-  // As in lim_caps_formal.sv, the heat test of the cap is formed at the
-  // first register and travels down plain delay lines, and the rounding and
-  // the order of the heat products are assumed on the values of one cycle.
-  localparam LINE_SLOTS = MBT_CHK_LAT - 2;
+  // As in lim_caps_formal.sv, the weaker form of the bound contract is
+  // assumed on the first bound register, and the product facts of
+  // heat_limb.sby on the values of one cycle.
+  reg [31:0] bound_headroom;
 
-  reg  [LINE_SLOTS*16-1:0] cap_line;
-  reg  [LINE_SLOTS*32-1:0] decayed_line;
-  reg  [LINE_SLOTS*32-1:0] limit_line;
-
-  always @(posedge clk) begin
-    cap_line     <= {cap_line[(LINE_SLOTS-1)*16-1:0], cap_d1};
-    decayed_line <= {decayed_line[(LINE_SLOTS-1)*32-1:0], heat_decayed};
-    limit_line   <= {limit_line[(LINE_SLOTS-1)*32-1:0], heat_limit};
-  end
-
-  wire [ 4:0] slot = age - 5'd3;
-  wire [15:0] cap_slot = cap_line[slot*16+:16];
-  wire [31:0] decayed_slot = decayed_line[slot*32+:32];
-  wire [31:0] limit_slot = limit_line[slot*32+:32];
-  wire [15:0] cap_unit = (age == 5'd3) ? cap_d2 : (age == 5'd4) ? cap_d3 : cap_d4;
+  always @(posedge clk) bound_headroom <= u_chk.mbt_chk_headroom_s1;
 
   always @(*) begin
-    if (!first_cycle) begin
-      if (age == 5'd2) begin
-        assume (rounds(cap_d1, fsnap_model, headroom));
-        `HEAT_CHECK(HEAT_ROUND, cap_d1 == 16'd0 || added(cap_d1) + added(fsnap_model) <= {8'd0, headroom})
-        `HEAT_CHECK(HEAT_ROUND, cap_d1 == 16'd0 || {8'd0, heat_decayed} + added(cap_d1) <= {8'd0, heat_limit})
-      end
-      if (age >= 5'd3 && age <= MBT_CHK_LAT) begin
-        if (age <= 5'd5) `HEAT_CHECK(HEAT_ROUND, cap_slot == cap_unit)
-        `HEAT_CHECK(HEAT_ROUND, decayed_slot == heat_decayed)
-        `HEAT_CHECK(HEAT_ROUND, limit_slot == heat_limit)
-        `HEAT_CHECK(HEAT_CAP, cap_slot == 16'd0 || {8'd0, decayed_slot} + added(cap_slot) <= {8'd0, limit_slot})
-      end
-      if (post && fin_valid) begin
-        assume (monotone(fin_ma, cap_slot));
-        assume (monotone(fin_ma, ma_min));
-        assume (monotone(fin_ma, malim_held));
-      end
-    end
+    assume (KV != 8'd0 && KHEAT != 16'd0);
+    assume (cap_d1 == 16'd0 ||
+            HEAT_K * ({48'd0, cap_d1} + {48'd0, fsnap_model}) <= {32'd0, bound_headroom} << SHIFT);
+    assume (chk_limbs(fsnap_model));
+    assume (chk_limbs(malim_held));
+  end
+`endif
+
+`ifndef HEAT_COEFFICIENTS
+  // ==========================================================================
+  // Heat cap at K = 300 and with free coefficients
+  // ==========================================================================
+  // The cap of the unit is held up to the heat cap register, and the final
+  // setpoint may also be the limited setpoint.
+  localparam LINE_LAT = MBT_CHK_LAT;
+  localparam LINE_TIED = 5;
+
+  wire [15:0] cap_unit = (age == 5'd3) ? cap_d2 : (age == 5'd4) ? cap_d3 : cap_d4;
+  wire        line_valid = fin_valid;
+  wire [15:0] line_ma = fin_ma;
+
+  `include "heat_line.svh"
+
+  always @(*) begin
+    if (!first_cycle && post && fin_valid) assume (monotone(fin_ma, malim_held));
   end
 `endif
 `endif

@@ -16,6 +16,7 @@
 // before any optimization, because read_slang ignores the anyseq attribute
 // and an undriven net would otherwise be optimized as undefined.
 // The port names follow the unit, the checker's when HEAT_BOUND_CHK is set.
+// Without BOUND_K the harness states the contract, because K is then free.
 `ifdef HEAT_BOUND_CHK
 `define HEAT_BOUND_HEADROOM mbt_chk_headroom_s1
 `define HEAT_BOUND_RECIP mbt_chk_act_recip
@@ -70,6 +71,7 @@ module `HEAT_BOUND_MODULE (
 
   assign `HEAT_BOUND_OUT = bound_d4;
 
+`ifdef BOUND_K
   // contract on the value as it enters
   wire [63:0] bound_heat = 64'd`BOUND_K * {47'd0, free_bound};
   wire [63:0] headroom_scaled = {32'd0, `HEAT_BOUND_HEADROOM} << mbt_reg_cfg_heat_shift;
@@ -77,5 +79,6 @@ module `HEAT_BOUND_MODULE (
   always @(*) begin
     assume (bound_heat <= headroom_scaled);
   end
+`endif
 
 endmodule

@@ -8,7 +8,9 @@
 
 `ifdef HEAT_PROOF
 `ifndef FIXED_COEFFICIENTS
+`ifndef FREE_COEFFICIENTS
 `define HEAT_COEFFICIENTS
+`endif
 `endif
 `endif
 
@@ -53,9 +55,17 @@ localparam SINCE_MAX = 15;
 
 // The bound contract of heat_bound_free.sv is proved for these values.
 // The heat tasks run at K = 320 unless FIXED_COEFFICIENTS selects the
-// coefficients of the cap proofs.
+// coefficients of the cap proofs. FREE_COEFFICIENTS leaves them undriven,
+// and the script makes them constants of any value.
 
-`ifdef HEAT_COEFFICIENTS
+`ifdef FREE_COEFFICIENTS
+wire [ 7:0] KV;
+wire [15:0] KHEAT;
+wire [ 5:0] SHIFT;
+wire [47:0] RECIP;
+wire [23:0] heat_k_free = {8'd0, KV} * KHEAT;
+wire [63:0] HEAT_K = {40'd0, heat_k_free};
+`elsif HEAT_COEFFICIENTS
 localparam [7:0] KV = 8'd80;
 localparam [15:0] KHEAT = 16'd4;
 localparam [5:0] SHIFT = 6'd8;
@@ -68,7 +78,11 @@ localparam [5:0] SHIFT = 6'd4;
 localparam [47:0] RECIP = 48'd3665038759;  // floor(2^40 / 300)
 localparam [63:0] HEAT_K = 64'd300;
 `endif
+`ifdef FREE_KCOOL
+wire [31:0] KCOOL;
+`else
 localparam [31:0] KCOOL = 32'h0400_0000;
+`endif
 
 wire [MBT_NVIEWS_W-1:0] nviews = NVIEWS;
 
@@ -84,6 +98,9 @@ function automatic [31:0] decay(input [31:0] heat);
 endfunction
 
 `include "heat_terms.svh"
+`ifdef FREE_COEFFICIENTS
+`include "heat_limbs.svh"
+`endif
 
 // heat cap that a bound leaves after the previous final setpoint
 function automatic [15:0] cap_of(input [16:0] bound, input [15:0] previous);

@@ -74,4 +74,5 @@ opt_clean
 ../common/heat_proof.svh
 ../common/spec_history.svh
 ../common/heat_terms.svh
+../common/heat_line.svh
 lim_caps_formal.sv

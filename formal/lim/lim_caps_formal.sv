@@ -457,8 +457,13 @@ module lim_caps_formal (
         `HEAT_CHECK(HEAT_PIPE, heat_model == ((|heat_from_before[40:32]) ? 32'hFFFF_FFFF : heat_from_before[31:0]))
       end
       if (since_fin == 4'd1) begin
+`ifdef FREE_COEFFICIENTS
+        `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_hi_s1 == {4'd0, HEAT_K[23:12]} * fsnap_model)
+        `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_lo_s1 == {4'd0, HEAT_K[11:0]} * fsnap_model)
+`else
         `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_hi_s1 == 28'd0)
         `HEAT_CHECK(HEAT_PIPE, {12'd0, u_lim.u_hist.add_lo_s1} == kheat_fin)
+`endif
       end
       if (since_fin == 4'd2) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_prod_s2 == kheat_fin)
       if (since_fin == 4'd3) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_heat_s3 == added(fsnap_model))
@@ -525,53 +530,39 @@ module lim_caps_formal (
     end
   end
 
-`ifndef HEAT_COEFFICIENTS
+`ifdef FREE_COEFFICIENTS
   // ==========================================================================
-  // Heat cap at K = 300
+  // Free coefficients
   // ==========================================================================
-  // The solver does not carry a heat product of 300 across a register of
-  // the unit, so the heat test of the cap is formed once, at the first
-  // register, and then travels down plain delay lines with the cap, the
-  // decayed heat and the limit it was formed from. The rounding and the
-  // order of the heat products are assumed on the values of one cycle,
-  // from heat_round.sby, and the lines are tied to the unit by equalities.
-  localparam LINE_SLOTS = MBT_LIM_LAT - 2;
+  // The bound abstraction states no contract when K is free. A bound C with
+  // K x C <= headroom x 2^s leaves a cap c with c + f <= C for any f, so the
+  // weaker form below is assumed on the first bound register against the
+  // headroom it was formed from. The product facts of heat_limb.sby are
+  // assumed on the values of one cycle.
+  reg [31:0] bound_headroom;
 
-  reg  [LINE_SLOTS*16-1:0] cap_line;
-  reg  [LINE_SLOTS*32-1:0] decayed_line;
-  reg  [LINE_SLOTS*32-1:0] limit_line;
-
-  always @(posedge clk) begin
-    cap_line     <= {cap_line[(LINE_SLOTS-1)*16-1:0], cap_d1};
-    decayed_line <= {decayed_line[(LINE_SLOTS-1)*32-1:0], heat_decayed};
-    limit_line   <= {limit_line[(LINE_SLOTS-1)*32-1:0], heat_limit};
-  end
-
-  wire [ 4:0] slot = age - 5'd3;
-  wire [15:0] cap_slot = cap_line[slot*16+:16];
-  wire [31:0] decayed_slot = decayed_line[slot*32+:32];
-  wire [31:0] limit_slot = limit_line[slot*32+:32];
-  wire [15:0] cap_unit = (age == 5'd3) ? cap_d2 : (age == 5'd4) ? cap_d3 : (age == 5'd5) ? cap_d4 : cap_s6;
+  always @(posedge clk) bound_headroom <= u_lim.mbt_lim_headroom_s1;
 
   always @(*) begin
-    if (!first_cycle) begin
-      if (age == 5'd2) begin
-        assume (rounds(cap_d1, fsnap_model, headroom));
-        `HEAT_CHECK(HEAT_ROUND, cap_d1 == 16'd0 || added(cap_d1) + added(fsnap_model) <= {8'd0, headroom})
-        `HEAT_CHECK(HEAT_ROUND, cap_d1 == 16'd0 || {8'd0, heat_decayed} + added(cap_d1) <= {8'd0, heat_limit})
-      end
-      if (age >= 5'd3 && age <= MBT_LIM_LAT) begin
-        `HEAT_CHECK(HEAT_ROUND, cap_slot == cap_unit)
-        `HEAT_CHECK(HEAT_ROUND, decayed_slot == heat_decayed)
-        `HEAT_CHECK(HEAT_ROUND, limit_slot == heat_limit)
-        `HEAT_CHECK(HEAT_CAP, cap_slot == 16'd0 || {8'd0, decayed_slot} + added(cap_slot) <= {8'd0, limit_slot})
-      end
-      if (post && lim_valid) begin
-        assume (monotone(malim, cap_slot));
-        assume (monotone(malim, ma_min));
-      end
-    end
+    assume (KV != 8'd0 && KHEAT != 16'd0);
+    assume (cap_d1 == 16'd0 ||
+            HEAT_K * ({48'd0, cap_d1} + {48'd0, fsnap_model}) <= {32'd0, bound_headroom} << SHIFT);
+    assume (lim_limbs(fsnap_model));
   end
+`endif
+
+`ifndef HEAT_COEFFICIENTS
+  // ==========================================================================
+  // Heat cap at K = 300 and with free coefficients
+  // ==========================================================================
+  localparam LINE_LAT = MBT_LIM_LAT;
+  localparam LINE_TIED = MBT_LIM_LAT;
+
+  wire [15:0] cap_unit = (age == 5'd3) ? cap_d2 : (age == 5'd4) ? cap_d3 : (age == 5'd5) ? cap_d4 : cap_s6;
+  wire        line_valid = lim_valid;
+  wire [15:0] line_ma = malim;
+
+  `include "heat_line.svh"
 `endif
 `endif
 
