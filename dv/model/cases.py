@@ -1569,6 +1569,10 @@ from stats_cases import STATS_CASES  # noqa: E402
 
 CASES.update(STATS_CASES)
 
+from safe_cases import SAFE_CASES  # noqa: E402
+
+CASES.update(SAFE_CASES)
+
 
 def main():
     if len(sys.argv) != 4 or sys.argv[1] not in CASES or sys.argv[2] not in ("default", "minimum"):

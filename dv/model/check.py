@@ -104,6 +104,22 @@ def check_cap_fault(config, new):
         fail("no frame of the faulty command, seq %d" % fault["seq"])
 
 
+def check_episodes(config, folder, new):
+    """Frames of the timed safe cases against the model's, listed by the
+    episode (cause and clear offset) they belong to."""
+    expected = {}
+    for line in open(os.path.join(folder, "expected1.txt")):
+        if line.startswith("F "):
+            data = line.split()[1]
+            expected[int(data[2:4] + data[0:2], 16)] = data
+    seen = {f["seq"]: f["hex"] for f in new}
+    for cause, offset, first, last in config["episodes"]:
+        wrong = [seq for seq in range(first, last + 1) if seen.get(seq) != expected.get(seq)]
+        if wrong:
+            fail("cause %s, clear at entry + %d: seq %s differ from the model" % (
+                cause, offset, " ".join(str(seq) for seq in wrong)))
+
+
 def check_prediction(config, new):
     pred = config["prediction"]
     regs = config["regs"]
@@ -186,6 +202,8 @@ def main():
         check_prediction(config, new)
     if "cap_fault" in config:
         check_cap_fault(config, new)
+    if "episodes" in config:
+        check_episodes(config, folder, new)
     if "stats" in config:
         for text in stats.check(folder, config):
             failures.append(text)

@@ -27,6 +27,7 @@ from limits import (HEAT_RECORDS, REF_HEAT_BELOW, Active, History, Static, bound
                     heat_checked, heat_margin, limit, safe_setpoint, validate)
 from modulation import Modulation
 from regs import FEATURE_OF
+from safe_timing import ENTRY_TO_LEAVE, LOOP_TO_LEAVE, SETPOINT_TO_LEAVE, Loads, Timeline
 from packets import (FLG_COMMIT, FLG_CAP_CUT, FLG_CRC_BAD, FLG_FIT_USED, FLG_FRAME_ERR,
                      FLG_OPP_USED, FLG_PRED_ONLY, FLG_REF_ONLY, FLG_ROT_START, FLG_SAFE,
                      FLG_SAFE_REDUCED, encode_frame)
@@ -156,6 +157,7 @@ class Block:
         self.fifo = []
         self.causes = 1 << CAUSE_RESET
         self.last_seq_out = 0
+        self.timeline = None
         self.stats.reset()
 
     # ------------------------------------------------------------------
@@ -295,11 +297,43 @@ class Block:
             self.hist.ref = min(self.hist.ref, self.active.fallback)
 
     # ------------------------------------------------------------------
+    # Safe state placed in cycles
+    # ------------------------------------------------------------------
+    def start_timing(self):
+        """From here on the case places safe entries, clears and records in
+        cycles (``safe_timing``). The block must be enabled."""
+        self.timeline = Timeline(self.safe)
+        self.loads = Loads()
+        self.loads.load(-(1 << 40), self.active.fallback)
+        self.ref_until = -(1 << 40)
+
+    def drop_ref(self, upto):
+        """The slew reference of limiter and checker is the lower of itself
+        and the fallback in every safe cycle up to ``upto``."""
+        low = self.loads.lowest(self.timeline, self.ref_until + 1, upto)
+        if low is not None:
+            self.hist.ref = min(self.hist.ref, low)
+        self.ref_until = max(self.ref_until, upto)
+
+    def link_reduce(self, frame, start):
+        """Setpoint and flags of a timed record's frame that starts in cycle
+        ``start``. The link lowers a record for good in every safe cycle from
+        its arrival to its start."""
+        low = self.loads.lowest(self.timeline, frame.leave, start)
+        if low is None:
+            return frame.setpoint, frame.flags
+        return min(frame.setpoint, low), frame.flags | FLG_SAFE
+
+    # ------------------------------------------------------------------
     # Views
     # ------------------------------------------------------------------
-    def packet(self, beats):
+    def packet(self, beats, at=None):
         """Frame of one packet that starts while ``enabled`` is as given,
-        or None for a skipped packet or a runt."""
+        or None for a skipped packet or a runt. With a timeline, ``at``
+        gives the cycles of the record: ``ing`` where it leaves ingest and
+        ``leave`` where it leaves the checker, and the frame comes back
+        without the link's safe reduction."""
+        timed = self.timeline is not None and at is not None
         self.stats.packet(len(beats), self.enabled)
         if not self.enabled:
             return None
@@ -324,7 +358,12 @@ class Block:
         # backward angle, checker's own comparison
         if good:
             if self.chk_angle is not None and ((head["angle"] - self.chk_angle) & 0xFFFFF) >> 19:
-                self.enter_safe()
+                if timed:
+                    # the case places this entry ahead of the records in flight
+                    if not self.timeline.high(at["ing"] + 1):
+                        raise ValueError("backward angle at seq %d not placed" % seq)
+                else:
+                    self.enter_safe()
                 self.events.append(("backward", seq))
             self.chk_angle = head["angle"]
 
@@ -343,6 +382,8 @@ class Block:
                 self.commit_armed = None
                 self.limit_in_force = armed["regs"]["HEAT_LIMIT"]
                 self.load_commit(armed["regs"])
+                if timed:
+                    self.loads.load(at["leave"] - ENTRY_TO_LEAVE, self.active.fallback)
 
         couch, zfac, _ = self.zref.record(good, head["couch"], self.lookahead)
         ppred, fit_ok, opp_ok = self.fit.record(seq, metric, ang["angle"], good, self.lookahead,
@@ -357,22 +398,37 @@ class Block:
         mareq = self.mod.record(ppred, zfac, ang["pangle"])
 
         st, act, hist = self.static, self.active, self.hist
+        if timed:
+            leave = at["leave"]
+            self.drop_ref(leave - LOOP_TO_LEAVE)
         malim, cut = self.limit(hist, st, act, mareq)
         code = bound_code(hist, st, act, mareq)
         if cut:
             flags |= FLG_CAP_CUT
         failed = check(hist, st, act, malim, cut)
         if failed:
-            self.enter_safe()
+            if timed:
+                self.timeline.rise(leave)
+            else:
+                self.enter_safe()
             self.events.append(("cap", seq, failed, malim))
-        if self.safe:
+        if timed:
+            safe_record = self.timeline.any_high(leave - LOOP_TO_LEAVE, leave)
+            safe_at_fin = self.timeline.high(leave)
+        else:
+            safe_record = safe_at_fin = self.safe
+        if safe_record:
+            if timed:
+                self.drop_ref(leave - SETPOINT_TO_LEAVE)
             final = safe_setpoint(hist, st, act)
             flags |= FLG_SAFE
             if final < act.fallback:
                 flags |= FLG_SAFE_REDUCED
         else:
             final = malim
-        hist.apply(st, act, final, self.safe)
+        hist.apply(st, act, final, safe_at_fin)
+        if timed:
+            self.ref_until = leave
         self.heat_check(seq)
         self.stats.record(seq, flags, code, final, metric, hist.h, hist.h)
         # The close is raised when the closing record reaches the link, so
@@ -381,9 +437,12 @@ class Block:
         for data in self.stats.take_events():
             self.fifo.append((EVT_ROT_CLOSE, None, data))
         self.last_seq_out = seq
-        if self.safe:
+        if self.safe and not timed:
             final = min(final, act.fallback)
-        return Frame(seq, flags, ang["target"], final, ang["view"], metric, ppred, mareq)
+        frame = Frame(seq, flags, ang["target"], final, ang["view"], metric, ppred, mareq)
+        if timed:
+            frame.leave = leave
+        return frame
 
     def load_commit(self, regs):
         self.zref.commit(regs["Z_ORIGIN"], regs["Z_SCALE"])

@@ -18,6 +18,7 @@ package mbt_tb_pkg;
     static int errors = 0;
     static longint marks[MAX_MARKS];
     static longint safe_rises[$];
+    static longint safe_falls[$];
 
     static function void fail(string msg);
       errors++;
@@ -204,6 +205,7 @@ package mbt_tb_pkg;
     longint at;
     logic [15:0] seq;
     int mark;
+    bit zero;
   } ack_t;
 
   class gen_agent;
@@ -221,6 +223,7 @@ package mbt_tb_pkg;
     int action_seq[$];
     int action_delay[$];
     int ack_mark[int];
+    bit ack_zero[int];
     int apply_after = 0;
     real applied[$];
     int acks_on = 1;
@@ -266,6 +269,7 @@ package mbt_tb_pkg;
       ack.at = tb_state::cycle + (delay > 0 ? delay - 1 : 0);
       ack.seq = seq;
       ack.mark = ack_mark.exists(seq) ? ack_mark[seq] : -1;
+      ack.zero = ack_zero.exists(seq);
       pending.push_back(ack);
     endfunction
 
@@ -312,7 +316,7 @@ package mbt_tb_pkg;
         if (ack.mark >= 0) tb_state::set_mark(ack.mark, tb_state::cycle + 1);
         rb.tvalid <= 1;
         rb.tuser <= ack.seq;
-        rb.tdata <= 16'(int'(current * scale + 0.5));
+        rb.tdata <= ack.zero ? 16'h0 : 16'(int'(current * scale + 0.5));
       end
     endtask
 
@@ -327,6 +331,7 @@ package mbt_tb_pkg;
       ack.at = 0;
       ack.seq = seq;
       ack.mark = -1;
+      ack.zero = 0;
       extra.push_back(ack);
     endfunction
   endclass
@@ -407,6 +412,7 @@ package mbt_tb_pkg;
     int fallback = 0;
     int deadline = 0;
     bit rules_only = 0;
+    bit strict = 0;
     bit start_safe;
     int latency_max = -1;
     int latency_min = 1 << 30;
@@ -514,8 +520,8 @@ package mbt_tb_pkg;
       end
       e = expected.pop_front();
       if (first_mark.exists(seq)) tb_state::set_mark(first_mark[seq], first_at);
-      if (start_safe) rules_only = 1;
-      exact = e.mode == "X" && !rules_only;
+      if (start_safe && !strict) rules_only = 1;
+      exact = e.mode == "X" && (strict || !rules_only);
       if (e.mode == "R" && (!flags[FLG_SAFE] || setpoint > 16'(fallback)))
         tb_state::fail($sformatf("frame %s not reduced to the fallback %0d", hex_of(bytes), fallback));
       if (exact) begin

@@ -103,6 +103,7 @@ module tb_top #(
 
   always @(posedge clk) begin
     if (cmd_bus.safe === 1'b1 && safe_q !== 1'b1) tb_state::safe_rises.push_back(tb_state::cycle);
+    if (cmd_bus.safe === 1'b0 && safe_q === 1'b1) tb_state::safe_falls.push_back(tb_state::cycle);
     safe_q <= cmd_bus.safe;
     if (!rst_n) cycles_out_of_reset <= 0;
     else cycles_out_of_reset <= cycles_out_of_reset + 1;
@@ -243,6 +244,42 @@ module tb_top #(
     if (!found) tb_state::fail($sformatf("safe_state did not rise after mark %0d", mark));
   endtask
 
+  // A rise (VALUE 1) or fall (VALUE 0) of safe_state must come in cycle
+  // mark + offset.
+  task automatic check_edge(int mark, int offset, int value);
+    longint at = tb_state::marks[mark] + offset;
+    longint nearest = -1;
+    if (tb_state::marks[mark] < 0) begin
+      tb_state::fail($sformatf("mark %0d never set", mark));
+      return;
+    end
+    if (value != 0) begin
+      foreach (tb_state::safe_rises[i]) begin
+        if (tb_state::safe_rises[i] == at) return;
+        if (nearest < 0 || (tb_state::safe_rises[i] - at) ** 2 < (nearest - at) ** 2)
+          nearest = tb_state::safe_rises[i];
+      end
+    end else begin
+      foreach (tb_state::safe_falls[i]) begin
+        if (tb_state::safe_falls[i] == at) return;
+        if (nearest < 0 || (tb_state::safe_falls[i] - at) ** 2 < (nearest - at) ** 2)
+          nearest = tb_state::safe_falls[i];
+      end
+    end
+    tb_state::fail($sformatf("safe_state %s expected at mark %0d + %0d, nearest at + %0d",
+                             value != 0 ? "rise" : "fall", mark, offset,
+                             nearest - tb_state::marks[mark]));
+  endtask
+
+  // Waits for the cycle mark + offset, which must still lie ahead.
+  task automatic wait_mark_offset(int mark, int offset, string what);
+    while (tb_state::marks[mark] < 0) @(posedge clk);
+    if (tb_state::cycle > tb_state::marks[mark] + offset)
+      tb_state::fail($sformatf("%s at mark %0d + %0d is %0d cycles late", what, mark, offset,
+                               tb_state::cycle - tb_state::marks[mark] - offset));
+    while (tb_state::cycle < tb_state::marks[mark] + offset) @(posedge clk);
+  endtask
+
   task automatic run_script(string path);
     int fd, n, a, b, c, d;
     string line, cmd, text;
@@ -293,6 +330,17 @@ module tb_top #(
         if (want_err >= 0 && err != want_err[0])
           tb_state::fail($sformatf("write %04h <= %08h: PSLVERR %0d, expected %0d", addr, wdata, err,
                                    want_err));
+      end else if (cmd == "apb_write_at") begin
+        // the access starts in the cycle mark + offset, its setup phase follows
+        n = $sscanf(line, "%s %d %d %h %h %d", cmd, a, b, addr, wdata, c);
+        wait_mark_offset(a, b, "write");
+        if (n > 5 && c >= 0) tb_state::set_mark(c, tb_state::cycle);
+        apb.access(1, addr, wdata, rdata, err);
+        if (err) tb_state::fail($sformatf("write %04h <= %08h refused", addr, wdata));
+      end else if (cmd == "gen_hold_at") begin
+        n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
+        wait_mark_offset(a, b, "ready hold");
+        gen.hold_low = c;
       end else if (cmd == "apb_read") begin
         want_err = 0;
         n = $sscanf(line, "%s %h %h %h %d", cmd, addr, value, mask, want_err);
@@ -332,6 +380,11 @@ module tb_top #(
       end else if (cmd == "check_safe_rise_lat") begin
         n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
         check_rise(a, board.latency_min + b, c);
+      end else if (cmd == "check_safe_at") begin
+        n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
+        check_edge(a, b, c);
+      end else if (cmd == "sb_strict") begin
+        board.strict = 1;
       end else if (cmd == "sb_mark_first") begin
         n = $sscanf(line, "%s %d %d", cmd, a, b);
         board.first_mark[a] = b;
@@ -348,6 +401,9 @@ module tb_top #(
       end else if (cmd == "gen_mark_ack") begin
         n = $sscanf(line, "%s %d %d", cmd, a, b);
         gen.ack_mark[a] = b;
+      end else if (cmd == "gen_zero") begin
+        n = $sscanf(line, "%s %d", cmd, a);
+        gen.ack_zero[a] = 1;
       end else if (cmd == "gen_hold") begin
         n = $sscanf(line, "%s %d", cmd, gen.hold_low);
       end else if (cmd == "gen_ready_pct") begin

@@ -13,6 +13,7 @@ TOP_CASES    += stats_axial stats_errors stats_acks stats_caps stats_dr12 stats_
 TOP_BUILDS   := default minimum
 TOP_CASES    += dr11_opposite opposite_random1 opposite_random2 opposite_limits
 TOP_CASES    += halt_disable drain_heat commit_heat commit_heat_pass commit_heat_late commit_heat_keep
+TOP_CASES    += safe_offsets safe_offsets_ready_low
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 
 # The minimum build has no opposite view, so these cases run in the default

@@ -1,0 +1,400 @@
+# ============================================================================
+# safe_cases.py : top-level cases of safe entries, clears and commits
+# ============================================================================
+"""Cases that place safe entries and clears in cycles against the records in
+the limiter, checker and link, and compare every frame byte for byte with
+the model. They are registered in the case table of ``cases.py`` and use its
+``Top`` driver."""
+
+import regs as R
+from model import default_registers
+from packets import FLG_COMMIT, FLG_ROT_START
+from phantom import ANGLE_COUNTS, axis_ratio_phantom
+from safe_timing import LEAVE_AFTER_LAST_SAMPLE
+from scan import Scan
+from tbfiles import Packet
+
+BEATS = 21
+VIEW_PERIOD = 40
+WATCHDOG = VIEW_PERIOD + VIEW_PERIOD // 2
+DEADLINE = 360
+ACK_DELAY = 10
+ACK_SPACING = 50
+FRAME_BYTES = 16
+ANCHOR = 40
+CLEAR_MARK = 41
+CLEAR_WRITE_TO_PULSE = 3
+CAUSE_CAP, CAUSE_WATCHDOG, CAUSE_BACKWARD, CAUSE_READBACK, CAUSE_ACK, CAUSE_OVERFLOW = range(6)
+CAUSE_NAMES = ["CAP", "WATCHDOG", "BACKWARD", "READBACK", "ACK", "OVERFLOW"]
+
+
+def values_with(**over):
+    v = default_registers()
+    v.update(over)
+    return v
+
+
+# ============================================================================
+# Link schedule
+# ============================================================================
+class Link:
+    """Frame starts and last bytes on the command link, cycle by cycle, for
+    records arriving in given cycles, ready held low over given spans and
+    acks that the generator drops."""
+
+    def __init__(self, deadline, holds, drops):
+        self.deadline = deadline
+        self.holds = holds
+        self.drops = dict(drops)
+
+    def ready(self, cycle):
+        return not any(first <= cycle < last for first, last in self.holds)
+
+    def run(self, arrivals):
+        """``arrivals`` maps sequence numbers to the cycle their record
+        reaches the link. Returns the start and last byte of every new frame
+        and every resend."""
+        order = sorted(arrivals.items(), key=lambda item: item[1])
+        cycle = order[0][1]
+        end = order[-1][1] + 4 * self.deadline + 2000
+        queue, pending, expiry = [], [], {}
+        starts, lasts, resend_starts, resend_lasts = {}, {}, {}, {}
+        on_link = None
+        index = 0
+        while cycle < end:
+            free = on_link is None
+            if on_link is not None and cycle > on_link["start"] and self.ready(cycle):
+                on_link["left"] -= 1
+                if on_link["left"] == 0:
+                    seq, kind = on_link["seq"], on_link["kind"]
+                    if kind == "new":
+                        lasts[seq] = cycle
+                    else:
+                        resend_lasts[seq] = cycle
+                    drops = self.drops.get(seq, 0)
+                    if drops > 0:
+                        self.drops[seq] = drops - 1
+                        expiry[seq] = cycle + self.deadline + 1
+                    on_link = None
+                    free = True
+            for seq, at in list(expiry.items()):
+                if at == cycle:
+                    del expiry[seq]
+                    if seq not in resend_starts:
+                        pending.append((cycle + 1, seq))
+            if free:
+                if queue:
+                    seq = queue.pop(0)
+                    starts[seq] = cycle
+                    on_link = {"seq": seq, "kind": "new", "start": cycle, "left": FRAME_BYTES}
+                else:
+                    ready = [p for p in pending if p[0] <= cycle]
+                    if ready:
+                        pending.remove(ready[0])
+                        seq = ready[0][1]
+                        resend_starts[seq] = cycle
+                        on_link = {"seq": seq, "kind": "resend", "start": cycle,
+                                   "left": FRAME_BYTES}
+            while index < len(order) and order[index][1] == cycle:
+                queue.append(order[index][0])
+                assert len(queue) <= 4, "record %d does not fit the queue" % order[index][0]
+                index += 1
+            if index == len(order) and on_link is None and not queue and not pending \
+                    and not expiry:
+                break
+            cycle += 1
+        return {"start": starts, "last": lasts, "resend_start": resend_starts,
+                "resend_last": resend_lasts}
+
+
+# ============================================================================
+# Views placed in cycles
+# ============================================================================
+class Placed:
+    """Packets of one DAS load, placed in cycles counted from the trailer of
+    the first, which carries the anchor mark. Safe entries, clears and ready
+    holds are placed in the same count."""
+
+    def __init__(self, t, scan, first_view):
+        self.t = t
+        self.scan = scan
+        self.view = first_view
+        self.items = []
+        self.leave_after = LEAVE_AFTER_LAST_SAMPLE[t.build_name]
+        self.actions = []
+        self.holds = []
+        self.drops = {}
+        self.done = 0
+        self.first_seq = t.block.seq
+        self.entries = []
+        self.clears = []
+        t.block.start_timing()
+
+    # views
+    def add(self, idle=0, ctrl="N", arg=0):
+        packet = Packet(self.scan.view(self.view), ctrl=ctrl, arg=arg, idle=idle)
+        self.view += 1
+        if self.items:
+            trailer = self.items[-1]["trailer"] + idle + BEATS
+        else:
+            trailer = 0
+            packet.mark = ANCHOR
+        item = {"packet": packet, "trailer": trailer, "ing": trailer + 1,
+                "leave": trailer - 1 + self.leave_after,
+                "seq": (self.first_seq + len(self.items)) & 0xFFFF}
+        self.items.append(item)
+        return item
+
+    def last(self):
+        return self.items[-1]
+
+    # safe state
+    def rise(self, cycle):
+        """Entry of a cause that the model does not see, high from ``cycle``."""
+        self.t.block.timeline.rise(cycle)
+        self.entries.append(cycle)
+
+    def clear(self, cycle):
+        """Software clear whose pulse falls in ``cycle``."""
+        self.t.block.timeline.clear(cycle)
+        self.clears.append(cycle)
+        self.actions.append((cycle - CLEAR_WRITE_TO_PULSE, "clear"))
+
+    def hold(self, first, last):
+        """Command ready low from ``first`` to ``last`` - 1."""
+        self.holds.append((first, last))
+        self.actions.append((first, "hold %d" % (last - first)))
+
+    # model
+    def process(self):
+        """Runs the model over every packet placed so far. Every entry and
+        clear up to the last record must already be placed."""
+        block = self.t.block
+        while self.done < len(self.items):
+            item = self.items[self.done]
+            frame = block.packet(item["packet"].sent_beats(),
+                                 at={"ing": item["ing"], "leave": item["leave"]})
+            assert frame is not None
+            assert frame.seq == item["seq"], "sequence %d, placed as %d" % (frame.seq, item["seq"])
+            item["packet"].seq = frame.seq
+            item["frame"] = frame
+            self.done += 1
+
+    def schedule(self):
+        link = Link(DEADLINE, self.holds, self.drops)
+        return link.run({i["seq"]: i["leave"] for i in self.items})
+
+    def finish(self):
+        """Script, expected frames and the link's reductions."""
+        self.process()
+        block = self.t.block
+        sched = self.schedule()
+        expected = []
+        for item in self.items:
+            frame = item["frame"]
+            start = sched["start"][frame.seq]
+            if start != frame.leave + 1:
+                # a start that depends on a ready edge must not meet a safe change
+                for cycle in range(start - 2, start + 3):
+                    assert block.timeline.high(cycle) == block.timeline.high(start), \
+                        "seq %d starts near a safe change" % frame.seq
+            frame.setpoint, frame.flags = block.link_reduce(frame, start)
+            expected.append((frame.data(), "X"))
+            self.t.frames.append({"seq": frame.seq, "view": frame.view, "metric": frame.metric,
+                                  "ppred": frame.ppred, "setpoint": frame.setpoint,
+                                  "flags": frame.flags, "target": frame.target,
+                                  "mareq": frame.mareq, "heat": block.hist.h})
+        self.t.arrivals += len(expected)
+        self.t.segment += 1
+        fallback = block.active.fallback
+        self.t.case.expect("expected%d.txt" % self.t.segment, expected, fallback, DEADLINE)
+        self.t.case.views("views%d.txt" % self.t.segment, [i["packet"] for i in self.items])
+
+        # timed script steps, in cycle order and at least one access apart
+        previous = None
+        for cycle, what in sorted(self.actions):
+            assert previous is None or cycle >= previous + 4, "timed steps at %d and %d" % (
+                previous, cycle)
+            previous = cycle
+            if what == "clear":
+                self.t.case.cmd("apb_write_at", ANCHOR, cycle, "%04x" % R.REGS["CMD"],
+                                "%08x" % R.CMD_SAFE_CLEAR)
+            else:
+                self.t.case.cmd("gen_hold_at", ANCHOR, cycle, int(what.split()[1]))
+        self.t.case.cmd("wait_das")
+        self.t.case.cmd("wait_frames", self.t.arrivals, 400000)
+
+        # every entry and every clear in its cycle
+        timeline = block.timeline
+        for cycle in sorted(set(self.entries + timeline.model_rises())):
+            if not timeline.high(cycle - 1):
+                self.t.case.cmd("check_safe_at", ANCHOR, cycle, 1)
+        for cycle in self.clears:
+            if timeline.high(cycle):
+                self.t.case.cmd("check_safe_at", ANCHOR, cycle + 1, 0)
+        block.safe = block.timeline.high(1 << 40)
+        block.timeline = None
+        return sched
+
+
+# ============================================================================
+# Episodes of each cause
+# ============================================================================
+def lead_in(placed, count, idle=0):
+    for _ in range(count):
+        placed.add(idle)
+
+
+def episode_backward(placed, offset, phase):
+    lead_in(placed, 4)
+    view = placed.add(phase, ctrl="B", arg=3000)
+    entry = view["ing"] + 1
+    placed.rise(entry)
+    placed.clear(entry + offset)
+    lead_in(placed, 6)
+    return entry
+
+
+def episode_watchdog(placed, offset, phase):
+    lead_in(placed, 4)
+    last = placed.add(phase)
+    entry = last["ing"] + WATCHDOG
+    placed.rise(entry)
+    placed.clear(entry + offset)
+    # The timeout ends a packet in progress as a runt, so the next view
+    # starts after it and restarts the watchdog before it can trip again.
+    placed.add(entry + 1 - last["trailer"])
+    lead_in(placed, 5)
+    return entry
+
+
+def episode_overflow(placed, offset, phase):
+    """The ack of one frame is held back until the frame 16 places later
+    takes its ack table entry, which evicts it."""
+    lead_in(placed, 1)
+    first = placed.add(phase)
+    for _ in range(FRAME_BYTES - 1):
+        placed.add(0)
+    evicting = placed.add(0)
+    start = evicting["leave"] + 1
+    delay = start - (first["leave"] + 1 + FRAME_BYTES) + 12
+    assert delay < DEADLINE
+    placed.t.case.cmd("gen_copy", first["seq"], delay)
+    entry = start + 2
+    placed.rise(entry)
+    placed.clear(entry + offset)
+    lead_in(placed, 6)
+    return entry
+
+
+def episode_ack(placed, offset, phase):
+    """Both copies of one frame lose their ack. Records come 50 cycles apart
+    until the resend's deadline, so that no frame 16 places later takes the
+    entry first, and none reaches the link while the resend starts or is on
+    it."""
+    lead_in(placed, 2)
+    lost = placed.add(phase)
+    placed.drops[lost["seq"]] = 2
+    placed.t.case.cmd("gen_drop", lost["seq"], 2)
+    resend = lost["leave"] + 1 + FRAME_BYTES + DEADLINE + 2
+    entry = resend + FRAME_BYTES + DEADLINE + 3
+    placed.rise(entry)
+    while placed.last()["leave"] < entry - 40:
+        leave = placed.last()["leave"] + ACK_SPACING
+        if resend - FRAME_BYTES <= leave < resend + FRAME_BYTES:
+            leave = resend + FRAME_BYTES
+        placed.add(leave - placed.last()["leave"] - BEATS)
+    lead_in(placed, 2)
+    placed.clear(entry + offset)
+    lead_in(placed, 5)
+    evicting = placed.items[placed.items.index(lost) + FRAME_BYTES]
+    assert evicting["leave"] + 1 >= entry, "seq %d takes the entry of the lost frame" % (
+        evicting["seq"])
+    return entry
+
+
+def episode_readback(placed, offset, phase):
+    """Two acks in a row read zero, with RB_COUNT at 2."""
+    lead_in(placed, 3)
+    first = placed.add(phase)
+    second = placed.add(0)
+    placed.t.case.cmd("gen_zero", first["seq"])
+    placed.t.case.cmd("gen_zero", second["seq"])
+    taken = second["leave"] + 1 + FRAME_BYTES + ACK_DELAY
+    entry = taken + 5
+    placed.rise(entry)
+    lead_in(placed, 1)
+    placed.clear(entry + offset)
+    lead_in(placed, 5)
+    return entry
+
+
+EPISODES = {
+    CAUSE_BACKWARD: episode_backward,
+    CAUSE_WATCHDOG: episode_watchdog,
+    CAUSE_OVERFLOW: episode_overflow,
+    CAUSE_ACK: episode_ack,
+    CAUSE_READBACK: episode_readback,
+}
+
+# A clear in the watchdog's detection cycle leaves the block in safe state,
+# so its clears start one cycle after the entry.
+OFFSETS = {CAUSE_WATCHDOG: range(1, 33)}
+
+
+def offsets_values():
+    return values_with(NVIEWS=600, MA_REF=4800, GAMMA=0x2000, P_REF=0x3000, FALLBACK=1600,
+                       SLEW_UP=640, SLEW_DOWN=960, VIEW_PERIOD=VIEW_PERIOD,
+                       ACK_DEADLINE=DEADLINE, RB_TOL=32, RB_COUNT=2, LOOP_LATENCY=0)
+
+
+def begin_offsets(t, scan):
+    t.start(offsets_values(), scan)
+    t.case.cmd("sb_strict")
+    t.case.cmd("gen_delay", ACK_DELAY)
+    t.case.cmd("gen_lag", 1)
+
+
+def run_offsets(t, causes, ready_low):
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.8), seed=71)
+    begin_offsets(t, scan)
+    placed = Placed(t, scan, 0)
+    lead_in(placed, 6)
+    episodes = []
+    for cause in causes:
+        for offset in OFFSETS.get(cause, range(0, 32)):
+            phase = (offset * 5) % 11
+            first = len(placed.items)
+            entry = EPISODES[cause](placed, offset, phase)
+            episodes.append([CAUSE_NAMES[cause], offset, placed.items[first]["seq"],
+                             placed.last()["seq"]])
+            if ready_low:
+                # Ready falls two cycles before the entry, after every cycle
+                # that decides the entry, and rises twelve after the clear.
+                placed.hold(entry - 2, entry + offset + 12)
+            placed.process()
+    lead_in(placed, 4)
+    sched = placed.finish()
+    t.config["resends"] = sorted(sched["resend_start"])
+    t.config["episodes"] = episodes
+    t.finish()
+
+
+def case_safe_offsets(t):
+    causes = [CAUSE_WATCHDOG, CAUSE_BACKWARD, CAUSE_ACK, CAUSE_OVERFLOW]
+    if t.build["READBACK_ON"]:
+        causes.append(CAUSE_READBACK)
+    run_offsets(t, causes, ready_low=False)
+
+
+def case_safe_offsets_ready_low(t):
+    causes = [CAUSE_WATCHDOG, CAUSE_BACKWARD, CAUSE_ACK, CAUSE_OVERFLOW]
+    if t.build["READBACK_ON"]:
+        causes.append(CAUSE_READBACK)
+    run_offsets(t, causes, ready_low=True)
+
+
+SAFE_CASES = {
+    "safe_offsets": case_safe_offsets,
+    "safe_offsets_ready_low": case_safe_offsets_ready_low,
+}
