@@ -32,7 +32,10 @@ module mbt_chk_sva (
     mbt_chk_act_limit,
     mbt_chk_act_budget,
     mbt_chk_act_fallback,
-    mbt_chk_ref_s1,
+    mbt_chk_ref,
+    mbt_chk_ref_d1,
+    mbt_chk_ref_d3,
+    mbt_reg_cfg_load,
     mbt_chk_sum,
     mbt_chk_heat,
     cap_fail,
@@ -82,7 +85,10 @@ module mbt_chk_sva (
   input wire [MBT_HEAT_W-1:0] mbt_chk_act_limit;
   input wire [MBT_BUDGET_W-1:0] mbt_chk_act_budget;
   input wire [MBT_MA_W-1:0] mbt_chk_act_fallback;
-  input wire [MBT_MA_W-1:0] mbt_chk_ref_s1;
+  input wire [MBT_MA_W-1:0] mbt_chk_ref;
+  input wire [MBT_MA_W-1:0] mbt_chk_ref_d1;
+  input wire [MBT_MA_W-1:0] mbt_chk_ref_d3;
+  input wire mbt_reg_cfg_load;
   input wire [MBT_BUDGET_W-1:0] mbt_chk_sum;
   input wire [MBT_HEAT_W-1:0] mbt_chk_heat;
   input wire cap_fail;
@@ -149,9 +155,10 @@ module mbt_chk_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       mbt_chk_fin_valid |-> 32'(mbt_reg_cfg_kv) * 32'(fin) <= mbt_chk_act_power);
 
+  // against the reference read in the limiter's loop stage
   a_slew_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_chk_fin_valid |-> 17'(fin) <= 17'(mbt_chk_ref_s1) + 17'(mbt_chk_act_up));
+      mbt_chk_fin_valid |-> 17'(fin) <= 17'($past(mbt_chk_ref_d3, MBT_CHK_LAT)) + 17'(mbt_chk_act_up));
 
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -277,8 +284,55 @@ module mbt_chk_sva (
 
   a_safe_output :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_chk_rec_valid |-> mbt_chk_safe == mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE] &&
-      (!mbt_chk_safe || fin <= mbt_chk_act_fallback || fin == mbt_reg_cfg_ma_min));
+      mbt_chk_rec_valid && mbt_chk_safe |-> mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE]);
+
+  a_safe_record_setpoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_rec_valid && mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE] |->
+      fin <= mbt_chk_act_fallback || fin == mbt_reg_cfg_ma_min);
+
+  // Safe state from the record's loop stage, MBT_CHK_REF_DELAY cycles before
+  // it entered, up to the cycle in which it leaves
+  localparam SEEN_SPAN = MBT_CHK_REF_DELAY + MBT_CHK_LAT;
+  logic [SEEN_SPAN-1:0] safe_hist;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) safe_hist <= {SEEN_SPAN{1'b1}};
+    else safe_hist <= {safe_hist[SEEN_SPAN-2:0], mbt_chk_safe};
+  end
+  wire saw_safe = mbt_chk_safe || (|safe_hist);
+
+  a_saw_safe_leaves_safe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_rec_valid && saw_safe |-> mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE] &&
+      (fin <= mbt_chk_act_fallback || fin == mbt_reg_cfg_ma_min));
+
+  a_unseen_not_safe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_rec_valid && !saw_safe && !$past(mbt_lim_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE], MBT_CHK_LAT)
+      |-> !mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE]);
+
+  // the reference read in a safe cycle is at or below the fallback of that cycle
+  a_ref_lowered_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_safe |=> mbt_chk_ref_d1 == (($past(mbt_chk_ref) < $past(mbt_chk_act_fallback)) ?
+                                          $past(mbt_chk_ref) : $past(mbt_chk_act_fallback)));
+
+  // Final setpoint against the previous one, from the first after a history
+  // clear or a register load
+  logic            prev_known;
+  logic [MBT_MA_W-1:0] prev_fin;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prev_known <= 1'b0;
+    else if (mbt_reg_hist_clear || mbt_reg_cfg_load) prev_known <= 1'b0;
+    else if (mbt_chk_fin_valid) begin
+      prev_known <= 1'b1;
+      prev_fin   <= fin;
+    end
+  end
+
+  a_final_slew :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_chk_fin_valid && prev_known |-> 17'(fin) <= 17'(prev_fin) + 17'(mbt_chk_act_up));
 
   a_no_timeout_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -361,7 +415,10 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .mbt_chk_act_limit     (mbt_chk_act_limit),
     .mbt_chk_act_budget    (mbt_chk_act_budget),
     .mbt_chk_act_fallback  (mbt_chk_act_fallback),
-    .mbt_chk_ref_s1        (mbt_chk_ref_s1),
+    .mbt_chk_ref           (mbt_chk_ref),
+    .mbt_chk_ref_d1        (mbt_chk_ref_d1),
+    .mbt_chk_ref_d3        (mbt_chk_ref_d3),
+    .mbt_reg_cfg_load      (mbt_reg_cfg_load),
     .mbt_chk_sum           (mbt_chk_sum),
     .mbt_chk_heat          (mbt_chk_heat),
     .cap_fail              (u_safe.cap_fail),

@@ -25,6 +25,9 @@ module mbt_lim_sva (
     mbt_lim_act_limit,
     mbt_lim_act_budget,
     mbt_lim_ref,
+    mbt_lim_ref_read,
+    mbt_lim_act_fallback,
+    mbt_chk_safe,
     mbt_lim_sum,
     mbt_lim_heat,
     mbt_lim_outstanding,
@@ -66,6 +69,9 @@ module mbt_lim_sva (
   input wire [MBT_HEAT_W-1:0] mbt_lim_act_limit;
   input wire [MBT_BUDGET_W-1:0] mbt_lim_act_budget;
   input wire [MBT_MA_W-1:0] mbt_lim_ref;
+  input wire [MBT_MA_W-1:0] mbt_lim_ref_read;
+  input wire [MBT_MA_W-1:0] mbt_lim_act_fallback;
+  input wire mbt_chk_safe;
   input wire [MBT_BUDGET_W-1:0] mbt_lim_sum;
   input wire [MBT_HEAT_W-1:0] mbt_lim_heat;
   input wire [MBT_LIM_OUTST_W-1:0] mbt_lim_outstanding;
@@ -82,8 +88,11 @@ module mbt_lim_sva (
   wire                       floor = (malim == mbt_reg_cfg_ma_min);
   wire [MBT_FLG_BOUND_W-1:0] code =
       mbt_lim_rec[MBT_REC_FLAGS_LSB+MBT_FLG_BOUND_LSB+:MBT_FLG_BOUND_W];
-  wire [               16:0] slew_top = {1'b0, mbt_lim_ref} + {1'b0, mbt_lim_act_up};
-  wire [               16:0] slew_low = {1'b0, mbt_lim_ref} - {1'b0, mbt_lim_act_down};
+  wire [       MBT_MA_W-1:0] ref_safe =
+      (mbt_lim_ref < mbt_lim_act_fallback) ? mbt_lim_ref : mbt_lim_act_fallback;
+  wire [       MBT_MA_W-1:0] ref_read = mbt_chk_safe ? ref_safe : mbt_lim_ref;
+  wire [               16:0] slew_top = {1'b0, ref_read} + {1'b0, mbt_lim_act_up};
+  wire [               16:0] slew_low = {1'b0, ref_read} - {1'b0, mbt_lim_act_down};
 
   // exact anode heat after the view
   wire [               63:0] heat_k = 64'(mbt_reg_cfg_kv) * 64'(mbt_reg_cfg_heat_kheat);
@@ -133,6 +142,10 @@ module mbt_lim_sva (
   a_power :
   assert property (@(posedge clk) disable iff (!rst_n)
       mbt_lim_rec_valid |-> floor || malim <= mbt_lim_act_pcap);
+
+  // the loop stage reads min(ref, fallback) in every cycle of safe state
+  a_ref_lowered_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) mbt_lim_ref_read == ref_read);
 
   a_slew_up :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,6 +276,9 @@ bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
     .mbt_lim_act_limit     (mbt_lim_act_limit),
     .mbt_lim_act_budget    (mbt_lim_act_budget),
     .mbt_lim_ref           (mbt_lim_ref),
+    .mbt_lim_ref_read      (mbt_lim_ref_read),
+    .mbt_lim_act_fallback  (mbt_lim_act_fallback),
+    .mbt_chk_safe          (mbt_chk_safe),
     .mbt_lim_sum           (mbt_lim_sum),
     .mbt_lim_heat          (mbt_lim_heat),
     .mbt_lim_outstanding   (mbt_lim_outstanding),

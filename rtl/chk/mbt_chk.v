@@ -186,20 +186,47 @@ module mbt_chk (
       .fin_snap       (mbt_chk_fsnap)
   );
 
-  // Slew reference as the limiter saw it in its loop stage
+  // Slew reference as the limiter read it in its loop stage, lowered to the
+  // fallback in a safe cycle, and whether safe state was high since then
+  wire [MBT_MA_W-1:0] mbt_chk_ref_read = (mbt_chk_safe && (mbt_chk_act_fallback < mbt_chk_ref)) ?
+      mbt_chk_act_fallback : mbt_chk_ref;
+
   reg [MBT_MA_W-1:0] mbt_chk_ref_d1;
   reg [MBT_MA_W-1:0] mbt_chk_ref_d2;
   reg [MBT_MA_W-1:0] mbt_chk_ref_d3;
+  reg                mbt_chk_seen_d1;
+  reg                mbt_chk_seen_d2;
+  reg                mbt_chk_seen_d3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_chk_ref_d1 <= {MBT_MA_W{1'b0}};
-      mbt_chk_ref_d2 <= {MBT_MA_W{1'b0}};
-      mbt_chk_ref_d3 <= {MBT_MA_W{1'b0}};
+      mbt_chk_ref_d1  <= {MBT_MA_W{1'b0}};
+      mbt_chk_ref_d2  <= {MBT_MA_W{1'b0}};
+      mbt_chk_ref_d3  <= {MBT_MA_W{1'b0}};
+      mbt_chk_seen_d1 <= 1'b1;
+      mbt_chk_seen_d2 <= 1'b1;
+      mbt_chk_seen_d3 <= 1'b1;
     end else begin
-      mbt_chk_ref_d1 <= mbt_chk_ref;
-      mbt_chk_ref_d2 <= mbt_chk_ref_d1;
-      mbt_chk_ref_d3 <= mbt_chk_ref_d2;
+      mbt_chk_ref_d1  <= mbt_chk_ref_read;
+      mbt_chk_ref_d2  <= mbt_chk_ref_d1;
+      mbt_chk_ref_d3  <= mbt_chk_ref_d2;
+      mbt_chk_seen_d1 <= mbt_chk_safe;
+      mbt_chk_seen_d2 <= mbt_chk_seen_d1 || mbt_chk_safe;
+      mbt_chk_seen_d3 <= mbt_chk_seen_d2 || mbt_chk_safe;
+    end
+  end
+
+  // Safe state seen by the record in the checker, up to the cycle before
+  // its verdict. A clear does not reset it.
+  reg mbt_chk_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_chk_seen <= 1'b1;
+    end else if (mbt_lim_rec_valid) begin
+      mbt_chk_seen <= mbt_chk_seen_d3 || mbt_chk_safe;
+    end else begin
+      mbt_chk_seen <= mbt_chk_seen || mbt_chk_safe;
     end
   end
 
@@ -214,7 +241,6 @@ module mbt_chk (
   reg [LAT-2:0] mbt_chk_valid_s;
   reg [MBT_REC_W-1:0] mbt_chk_rec_s1;
   reg [MBT_MA_W-1:0] mbt_chk_cmd_s1;
-  reg [MBT_MA_W-1:0] mbt_chk_ref_s1;
   reg [MBT_MA_W:0] mbt_chk_rise_s1;
   reg [MBT_MA_W:0] mbt_chk_fall_s1;
   reg [MBT_HEAT_W-1:0] mbt_chk_headroom_s1;
@@ -223,7 +249,6 @@ module mbt_chk (
     if (!rst_n) begin
       mbt_chk_valid_s     <= {(LAT - 1) {1'b0}};
       mbt_chk_cmd_s1      <= {MBT_MA_W{1'b0}};
-      mbt_chk_ref_s1      <= {MBT_MA_W{1'b0}};
       mbt_chk_rise_s1     <= {(MBT_MA_W + 1) {1'b0}};
       mbt_chk_fall_s1     <= {(MBT_MA_W + 1) {1'b0}};
       mbt_chk_headroom_s1 <= {MBT_HEAT_W{1'b0}};
@@ -231,7 +256,6 @@ module mbt_chk (
       mbt_chk_valid_s <= {mbt_chk_valid_s[LAT-3:0], mbt_lim_rec_valid};
       if (mbt_lim_rec_valid) begin
         mbt_chk_cmd_s1      <= mbt_chk_cmd;
-        mbt_chk_ref_s1      <= mbt_chk_ref_d3;
         mbt_chk_rise_s1     <= {1'b0, mbt_chk_cmd} - {1'b0, mbt_chk_ref_d3};
         mbt_chk_fall_s1     <= {1'b0, mbt_chk_ref_d3} - {1'b0, mbt_chk_cmd};
         mbt_chk_headroom_s1 <= mbt_chk_headroom;
@@ -301,7 +325,10 @@ module mbt_chk (
   // ==========================================================================
   // c3: heat after the command, safe setpoint without the heat bound
   // ==========================================================================
-  wire [MBT_MA_W:0] mbt_chk_safe_rise = {1'b0, mbt_chk_ref_s1} + {1'b0, mbt_chk_act_up};
+  // The slew term takes the reference as it stands now, lowered by every safe
+  // cycle since the loop stage. A later lowering with the same fallback
+  // cannot change min(fallback, ref + up), so c3 is late enough.
+  wire [MBT_MA_W:0] mbt_chk_safe_rise = {1'b0, mbt_chk_ref} + {1'b0, mbt_chk_act_up};
   wire [MBT_MA_W-1:0] mbt_chk_safe_slew = mbt_chk_safe_rise[MBT_MA_W] ? MA_FULL :
       mbt_chk_safe_rise[MBT_MA_W-1:0];
   wire [MBT_BUDGET_W-1:0] mbt_chk_budget_room =
@@ -390,7 +417,9 @@ module mbt_chk (
       .clear_bits             (mbt_chk_clear_bits)
   );
 
-  wire [MBT_MA_W-1:0] mbt_chk_final = mbt_chk_safe_next ? mbt_chk_safe_ma : mbt_chk_cmd_s1;
+  // A record that saw safe state at any time from its loop stage leaves safe
+  wire mbt_chk_rec_safe = mbt_chk_safe_next || mbt_chk_safe || mbt_chk_seen;
+  wire [MBT_MA_W-1:0] mbt_chk_final = mbt_chk_rec_safe ? mbt_chk_safe_ma : mbt_chk_cmd_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,10 +434,10 @@ module mbt_chk (
         mbt_chk_fin_ma <= mbt_chk_final;
         mbt_chk_rec <= mbt_chk_rec_s1;
         mbt_chk_rec[MBT_REC_MAFIN_LSB+:MBT_MA_W] <= mbt_chk_final;
-        mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE] <= mbt_chk_safe_next ||
+        mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE] <= mbt_chk_rec_safe ||
             mbt_chk_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE];
         mbt_chk_rec[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE_REDUCED] <=
-            (mbt_chk_safe_next && (mbt_chk_safe_ma < mbt_chk_act_fallback)) ||
+            (mbt_chk_rec_safe && (mbt_chk_safe_ma < mbt_chk_act_fallback)) ||
             mbt_chk_rec_s1[MBT_REC_FLAGS_LSB+MBT_FLG_SAFE_REDUCED];
       end
     end

@@ -117,17 +117,19 @@ module mbt_lim (
     end
   end
 
-  // The fallback only lowers the slew reference in safe state. It is loaded
-  // as the commit record leaves, in the cycle the checker loads its copy, so
-  // that both slew references stay equal.
+  // The fallback is loaded as the commit record leaves, in the cycle in which
+  // the checker and the link load theirs, so that the slew references of
+  // limiter and checker stay equal.
   wire mbt_lim_fallback_load = mbt_reg_cfg_load ||
       (mbt_lim_rec_valid && mbt_lim_rec[MBT_REC_FLAGS_LSB+MBT_FLG_COMMIT]);
+  wire [MBT_MA_W-1:0] mbt_lim_fallback_next =
+      mbt_lim_fallback_load ? mbt_reg_shd_fallback : mbt_lim_act_fallback;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mbt_lim_act_fallback <= {MBT_MA_W{1'b0}};
-    end else if (mbt_lim_fallback_load) begin
-      mbt_lim_act_fallback <= mbt_reg_shd_fallback;
+    end else begin
+      mbt_lim_act_fallback <= mbt_lim_fallback_next;
     end
   end
 
@@ -146,6 +148,7 @@ module mbt_lim (
   // History
   // ==========================================================================
   wire [    MBT_MA_W-1:0] mbt_lim_ref;
+  wire [    MBT_MA_W-1:0] mbt_lim_ref_low;
   wire [MBT_BUDGET_W-1:0] mbt_lim_sum;
   wire [  MBT_HEAT_W-1:0] mbt_lim_decayed2;
   wire [  MBT_HEAT_W-1:0] mbt_lim_snap;
@@ -169,11 +172,13 @@ module mbt_lim (
       .cfg_heat_init  (mbt_reg_cfg_heat_init),
       .heat_k         (mbt_lim_heat_k),
       .fallback       (mbt_lim_act_fallback),
+      .fallback_next  (mbt_lim_fallback_next),
       .safe           (mbt_chk_safe),
       .rec_seen       (mbt_mod_rec_valid),
       .fin_valid      (mbt_chk_fin_valid),
       .fin_ma         (mbt_chk_fin_ma),
       .slew_ref       (mbt_lim_ref),
+      .slew_ref_low   (mbt_lim_ref_low),
       .window_sum     (mbt_lim_sum),
       .heat           (mbt_lim_heat),
       .heat_decayed2  (mbt_lim_decayed2),
@@ -251,7 +256,8 @@ module mbt_lim (
       (mbt_lim_bound_s5 > {1'b0, mbt_lim_fsnap}) ? mbt_lim_bound_s5 - {1'b0, mbt_lim_fsnap} : {MBT_LIM_BOUND_W{1'b0}};
   wire [MBT_BUDGET_W-1:0] mbt_lim_budget_rest =
       (mbt_lim_act_budget > mbt_lim_sum) ? mbt_lim_act_budget - mbt_lim_sum : {MBT_BUDGET_W{1'b0}};
-  wire [MBT_MA_W:0] mbt_lim_slew_top = {1'b0, mbt_lim_ref} + {1'b0, mbt_lim_act_up};
+  wire [MBT_MA_W-1:0] mbt_lim_ref_read = mbt_chk_safe ? mbt_lim_ref_low : mbt_lim_ref;
+  wire [MBT_MA_W:0] mbt_lim_slew_top = {1'b0, mbt_lim_ref_read} + {1'b0, mbt_lim_act_up};
 
   reg [MBT_MA_W-1:0] mbt_lim_heat_cap_s6;
   reg [MBT_MA_W-1:0] mbt_lim_budget_cap_s6;
@@ -270,7 +276,7 @@ module mbt_lim (
       mbt_lim_budget_cap_s6 <= (|mbt_lim_budget_rest[MBT_BUDGET_W-1:MBT_MA_W]) ? MA_FULL :
           mbt_lim_budget_rest[MBT_MA_W-1:0];
       mbt_lim_hi_s6 <= mbt_lim_slew_top[MBT_MA_W] ? MA_FULL : mbt_lim_slew_top[MBT_MA_W-1:0];
-      mbt_lim_lo_s6 <= (mbt_lim_ref > mbt_lim_act_down) ? mbt_lim_ref - mbt_lim_act_down :
+      mbt_lim_lo_s6 <= (mbt_lim_ref_read > mbt_lim_act_down) ? mbt_lim_ref_read - mbt_lim_act_down :
           {MBT_MA_W{1'b0}};
     end
   end

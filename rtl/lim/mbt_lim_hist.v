@@ -17,11 +17,13 @@ module mbt_lim_hist (
     cfg_heat_init,
     heat_k,
     fallback,
+    fallback_next,
     safe,
     rec_seen,
     fin_valid,
     fin_ma,
     slew_ref,
+    slew_ref_low,
     window_sum,
     heat,
     heat_decayed2,
@@ -52,11 +54,13 @@ module mbt_lim_hist (
   input wire [MBT_HEAT_W-1:0] cfg_heat_init;
   input wire [MBT_LIM_K_W-1:0] heat_k;
   input wire [MBT_MA_W-1:0] fallback;
+  input wire [MBT_MA_W-1:0] fallback_next;
   input wire safe;
   input wire rec_seen;
   input wire fin_valid;
   input wire [MBT_MA_W-1:0] fin_ma;
   output reg [MBT_MA_W-1:0] slew_ref;
+  output reg [MBT_MA_W-1:0] slew_ref_low;
   output reg [MBT_BUDGET_W-1:0] window_sum;
   output reg [MBT_HEAT_W-1:0] heat;
   output reg [MBT_HEAT_W-1:0] heat_decayed2;
@@ -69,15 +73,29 @@ module mbt_lim_hist (
   wire [MBT_MA_W-1:0] fin_capped = (fin_ma < fallback) ? fin_ma : fallback;
   wire [MBT_MA_W-1:0] ref_capped = (slew_ref < fallback) ? slew_ref : fallback;
 
+  reg  [MBT_MA_W-1:0] ref_next;
+
+  always @(*) begin
+    if (hist_clear) begin
+      ref_next = cfg_ma_min;
+    end else if (fin_valid) begin
+      ref_next = safe ? fin_capped : fin_ma;
+    end else if (safe) begin
+      ref_next = ref_capped;
+    end else begin
+      ref_next = slew_ref;
+    end
+  end
+
+  // The loop stage reads min(ref, fallback) in a safe cycle. It is kept
+  // ready in a register so that the loop stage adds only a select on safe.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slew_ref <= {MBT_MA_W{1'b0}};
-    end else if (hist_clear) begin
-      slew_ref <= cfg_ma_min;
-    end else if (fin_valid) begin
-      slew_ref <= safe ? fin_capped : fin_ma;
-    end else if (safe) begin
-      slew_ref <= ref_capped;
+      slew_ref     <= {MBT_MA_W{1'b0}};
+      slew_ref_low <= {MBT_MA_W{1'b0}};
+    end else begin
+      slew_ref     <= ref_next;
+      slew_ref_low <= (ref_next < fallback_next) ? ref_next : fallback_next;
     end
   end
 

@@ -77,6 +77,8 @@ package limchk_model_pkg;
     int unsigned flags;
     int unsigned malim;
     int unsigned ref_used;
+    int unsigned ref_formed;
+    bit          seen;
     int unsigned fails;
     int unsigned sp;
     int          age;
@@ -175,6 +177,7 @@ package limchk_model_pkg;
     int                    heat_pending;  // cycles to the heat update, -1 idle
     int unsigned           heat_fin;
     int unsigned           ref_d                                               [   3];
+    bit                    seen_d                                              [   3];
 
     // cooling steps
     int unsigned           period_count;
@@ -234,6 +237,7 @@ package limchk_model_pkg;
       heat_pending = -1;
       heat_fin     = 0;
       ref_d        = '{0, 0, 0};
+      seen_d       = '{1, 1, 1};
       period_count = 0;
       tick_due     = 0;
       in_flight    = 0;
@@ -270,13 +274,13 @@ package limchk_model_pkg;
     endfunction
 
     // Limiter result for a record in its loop stage
-    function void limit(ref lim_rec_t r);
+    function void limit(ref lim_rec_t r, input int unsigned ref_read);
       int unsigned c, hcap, bcap, hi, lo, v, u, w, m;
       c    = bound(act_lim.limit, snap, act_lim.recip, cfg.shift);
       hcap = sat16(sub0(c, fsnap));
       bcap = sat16(sub0(act_lim.budget, sum));
-      hi   = sat16(longint'(ref_lim) + act_lim.up);
-      lo   = sub0(ref_lim, act_lim.down);
+      hi   = sat16(longint'(ref_read) + act_lim.up);
+      lo   = sub0(ref_read, act_lim.down);
       v    = (r.req < lo) ? lo : r.req;
       v    = (v > hi) ? hi : v;
       u    = min_u(min_u(cfg.ma_max, act_lim.pcap_ma), min_u(hcap, bcap));
@@ -323,7 +327,7 @@ package limchk_model_pkg;
       r.fails = f;
       c    = bound(act_chk.limit, snap, act_chk.recip, cfg.shift);
       hcap = sat16(sub0(c, fsnap));
-      part = min_u(act_chk.fallback, sat16(longint'(r.ref_used) + act_chk.up));
+      part = min_u(act_chk.fallback, sat16(longint'(r.ref_formed) + act_chk.up));
       part = min_u(part, sat16(sub0(act_chk.budget, sum)));
       part = min_u(part, hcap);
       r.sp = (part < cfg.ma_min) ? cfg.ma_min : part;
@@ -344,6 +348,7 @@ package limchk_model_pkg;
       int unsigned fb_now;
 
       fb_now        = act_chk.fallback;
+      ref_now       = safe ? min_u(ref_lim, fb_now) : ref_lim;
 
       out_lim_valid = 0;
       out_chk_valid = 0;
@@ -352,7 +357,7 @@ package limchk_model_pkg;
 
       // ---------------- limiter pipeline
       foreach (lim_q[i]) lim_q[i].age++;
-      if (lim_q.size() > 0 && lim_q[0].age == 5) limit(lim_q[0]);
+      if (lim_q.size() > 0 && lim_q[0].age == 5) limit(lim_q[0], ref_now);
       if (lim_q.size() > 0 && lim_q[0].age == 7) begin
         out_lim_valid = 1;
         out_lim = lim_q.pop_front();
@@ -370,11 +375,18 @@ package limchk_model_pkg;
         cr.flags    = in.inject ? in.inj_flags : lim_now.flags;
         cr.malim    = in.inject ? in.inj_malim : lim_now.malim;
         cr.ref_used = ref_d[2];
+        cr.ref_formed = 0;
+        cr.seen     = seen_d[2];
         cr.age      = -1;
         if (cr.flags[FLG_COMMIT]) act_chk = load_active();
         chk_q.push_back(cr);
       end
-      foreach (chk_q[i]) chk_q[i].age++;
+      foreach (chk_q[i]) begin
+        chk_q[i].age++;
+        chk_q[i].seen |= safe;
+        // the safe setpoint takes the reference of stage c3
+        if (chk_q[i].age == 3) chk_q[i].ref_formed = ref_chk;
+      end
 
       // ---------------- checker verdict
       cap_fail = 0;
@@ -417,7 +429,8 @@ package limchk_model_pkg;
         cr = chk_q.pop_front();
         out_chk_valid = 1;
         out_chk = cr;
-        if (safe_next) begin
+        // safe state seen at any time from the loop stage on
+        if (safe_next || cr.seen) begin
           out_fin = cr.sp;
           out_chk.flags[FLG_SAFE] = 1;
           if (cr.sp < act_chk.fallback) begin
@@ -453,7 +466,9 @@ package limchk_model_pkg;
       else if (quiet != 0) quiet--;
 
       // ---------------- history
-      ref_now  = ref_lim;
+      seen_d[2] = seen_d[1] || safe;
+      seen_d[1] = seen_d[0] || safe;
+      seen_d[0] = safe;
       ref_d[2] = ref_d[1];
       ref_d[1] = ref_d[0];
       ref_d[0] = ref_now;
