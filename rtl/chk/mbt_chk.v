@@ -39,6 +39,7 @@ module mbt_chk (
     mbt_chk_fin_valid,
     mbt_chk_fin_ma,
     mbt_chk_safe,
+    mbt_chk_fallback,
     mbt_chk_cause,
     mbt_chk_view_timeout,
     mbt_chk_heat,
@@ -94,6 +95,7 @@ module mbt_chk (
   output reg mbt_chk_fin_valid;
   output reg [MBT_MA_W-1:0] mbt_chk_fin_ma;
   output wire mbt_chk_safe;
+  output wire [MBT_MA_W-1:0] mbt_chk_fallback;
   output wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
   output wire mbt_chk_view_timeout;
   output wire [MBT_HEAT_W-1:0] mbt_chk_heat;
@@ -138,6 +140,8 @@ module mbt_chk (
       mbt_chk_act_recip    <= mbt_reg_drv_heat_recip;
     end
   end
+
+  assign mbt_chk_fallback = mbt_chk_act_fallback;
 
   // ==========================================================================
   // History

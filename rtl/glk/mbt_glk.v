@@ -10,10 +10,10 @@ module mbt_glk #(
     mbt_reg_cfg_load,
     mbt_reg_cfg_ack_deadline,
     mbt_reg_cfg_loop_latency,
-    mbt_reg_shd_fallback,
     mbt_reg_shd_rb_tol,
     mbt_reg_shd_rb_count,
     mbt_chk_safe,
+    mbt_chk_fallback,
     mbt_chk_rec_valid,
     mbt_chk_rec,
     mbt_cmd_tvalid,
@@ -49,10 +49,10 @@ module mbt_glk #(
   input wire mbt_reg_cfg_load;
   input wire [MBT_DEADLINE_W-1:0] mbt_reg_cfg_ack_deadline;
   input wire [MBT_LOOP_LAT_W-1:0] mbt_reg_cfg_loop_latency;
-  input wire [MBT_MA_W-1:0] mbt_reg_shd_fallback;
   input wire [MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   input wire [MBT_GLK_RB_CNT_W-1:0] mbt_reg_shd_rb_count;
   input wire mbt_chk_safe;
+  input wire [MBT_MA_W-1:0] mbt_chk_fallback;
   input wire mbt_chk_rec_valid;
   // Only SEQ, TARGET, FLAGS and MAFIN are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -93,24 +93,22 @@ module mbt_glk #(
   // ==========================================================================
   // Active copies
   // ==========================================================================
-  reg  [        MBT_MA_W-1:0] fallback;
+  // The fallback is the checker's active copy, so that limiter, checker and
+  // link switch to a new fallback in the same cycle.
+  wire [        MBT_MA_W-1:0] fallback = mbt_chk_fallback;
   reg  [        MBT_MA_W-1:0] rb_tol;
   reg  [MBT_GLK_RB_CNT_W-1:0] rb_count;
   wire                        commit_in;
   wire                        load_now;
-  wire [        MBT_MA_W-1:0] fallback_in;
 
-  assign commit_in   = mbt_chk_rec_valid && rec_flags[MBT_FLG_COMMIT];
-  assign load_now    = mbt_reg_cfg_load || commit_in;
-  assign fallback_in = load_now ? mbt_reg_shd_fallback : fallback;
+  assign commit_in = mbt_chk_rec_valid && rec_flags[MBT_FLG_COMMIT];
+  assign load_now  = mbt_reg_cfg_load || commit_in;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fallback <= {MBT_MA_W{1'b0}};
       rb_tol   <= {MBT_MA_W{1'b0}};
       rb_count <= {MBT_GLK_RB_CNT_W{1'b0}};
     end else if (load_now) begin
-      fallback <= mbt_reg_shd_fallback;
       rb_tol   <= mbt_reg_shd_rb_tol;
       rb_count <= mbt_reg_shd_rb_count;
     end
@@ -125,7 +123,7 @@ module mbt_glk #(
   wire [ MBT_FLAGS_W-1:0] flags_in;
   wire                    ref_ok_in;
 
-  assign sp_in = (mbt_chk_safe && (rec_sp > fallback_in)) ? fallback_in : rec_sp;
+  assign sp_in = (mbt_chk_safe && (rec_sp > fallback)) ? fallback : rec_sp;
   assign flags_in = (rec_flags & MBT_FLG_SENT_MASK & ~RESEND_MASK) | (mbt_chk_safe ? SAFE_MASK : {MBT_FLAGS_W{1'b0}});
   assign ref_ok_in = (rx_count >= {1'b0, mbt_reg_cfg_loop_latency});
 

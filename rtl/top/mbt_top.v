@@ -192,6 +192,7 @@ module mbt_top #(
 
   // safe state
   wire                   mbt_chk_safe;
+  wire [   MBT_MA_W-1:0] mbt_chk_fallback;
   wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
   wire                   mbt_chk_view_timeout;
   wire [MBT_CAUSE_W-1:0] mbt_glk_cause;
@@ -561,6 +562,7 @@ module mbt_top #(
       .mbt_chk_fin_valid      (mbt_chk_fin_valid),
       .mbt_chk_fin_ma         (mbt_chk_fin_ma),
       .mbt_chk_safe           (mbt_chk_safe),
+      .mbt_chk_fallback       (mbt_chk_fallback),
       .mbt_chk_cause          (mbt_chk_cause),
       .mbt_chk_view_timeout   (mbt_chk_view_timeout),
       .mbt_chk_heat           (mbt_chk_heat),
@@ -578,10 +580,10 @@ module mbt_top #(
       .mbt_reg_cfg_load        (mbt_reg_cfg_load),
       .mbt_reg_cfg_ack_deadline(mbt_reg_cfg_ack_deadline),
       .mbt_reg_cfg_loop_latency(mbt_reg_cfg_loop_latency),
-      .mbt_reg_shd_fallback    (mbt_reg_shd_fallback),
       .mbt_reg_shd_rb_tol      (mbt_reg_shd_rb_tol),
       .mbt_reg_shd_rb_count    (mbt_reg_shd_rb_count),
       .mbt_chk_safe            (mbt_chk_safe),
+      .mbt_chk_fallback        (mbt_chk_fallback),
       .mbt_chk_rec_valid       (mbt_chk_rec_valid),
       .mbt_chk_rec             (mbt_chk_rec),
       .mbt_cmd_tvalid          (mbt_cmd_tvalid),

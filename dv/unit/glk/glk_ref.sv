@@ -10,7 +10,7 @@ module glk_ref #(
     input  logic        cfg_load,
     input  logic [15:0] cfg_deadline,
     input  logic [ 8:0] cfg_latency,
-    input  logic [15:0] shd_fallback,
+    input  logic [15:0] chk_fallback,
     input  logic [15:0] shd_tol,
     input  logic [ 7:0] shd_count,
     input  logic        safe,
@@ -173,6 +173,7 @@ module glk_ref #(
       bit tready_vis;
 
       cycle++;
+      fallback = chk_fallback;
       tready_vis = exp_rb_tready;
       pre = tab;
       give_up = 0;
@@ -304,7 +305,7 @@ module glk_ref #(
 
       // ---- record arrival ------------------------------------------------
       commit_in = rec_valid && rec_flags[FLG_COMMIT];
-      fb_in = (cfg_load || commit_in) ? shd_fallback : fallback;
+      fb_in = fallback;
       drop = 0;
       if (rec_valid) begin
         rec_t r;
@@ -330,7 +331,6 @@ module glk_ref #(
       else if (rec_valid && rx_count < 512) rx_count++;
       exp_commit_done = commit_in;
       if (cfg_load || commit_in) begin
-        fallback = shd_fallback;
         tol = shd_tol;
         count = shd_count;
         if (cfg_load) bad_run = 0;

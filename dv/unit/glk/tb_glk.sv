@@ -40,6 +40,18 @@ module tb_glk;
   logic [ 15:0] rb_data = 0;
   logic [ 15:0] rb_user = 0;
 
+  // Active fallback of the checker. The checker loads it when the commit
+  // record enters the checker, so it holds the new value by the time the
+  // record reaches the link.
+  logic [ 15:0] chk_fallback_q = 16'd0;
+  wire          rec_commit = rec_valid && rec[REC_FLAGS+FLG_COMMIT];
+  wire  [ 15:0] chk_fallback = rec_commit ? shd_fallback : chk_fallback_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_fallback_q <= 16'd0;
+    else if (cfg_load || rec_commit) chk_fallback_q <= shd_fallback;
+  end
+
   wire          tvalid;
   wire  [  7:0] tdata;
   wire          tlast;
@@ -62,10 +74,10 @@ module tb_glk;
       .mbt_reg_cfg_load        (cfg_load),
       .mbt_reg_cfg_ack_deadline(cfg_deadline),
       .mbt_reg_cfg_loop_latency(cfg_latency),
-      .mbt_reg_shd_fallback    (shd_fallback),
       .mbt_reg_shd_rb_tol      (shd_tol),
       .mbt_reg_shd_rb_count    (shd_count),
       .mbt_chk_safe            (safe),
+      .mbt_chk_fallback        (chk_fallback),
       .mbt_chk_rec_valid       (rec_valid),
       .mbt_chk_rec             (rec),
       .mbt_cmd_tvalid          (tvalid),
@@ -97,7 +109,7 @@ module tb_glk;
       .cfg_load       (cfg_load),
       .cfg_deadline   (cfg_deadline),
       .cfg_latency    (cfg_latency),
-      .shd_fallback   (shd_fallback),
+      .chk_fallback   (chk_fallback),
       .shd_tol        (shd_tol),
       .shd_count      (shd_count),
       .safe           (safe),
