@@ -233,6 +233,11 @@ below min
 fallback with ``SAFE``
 6: slew reference drops to the fallback on entry,     ``chk_safe``, ``glk_safe``
 first frames after a clear rise within the slew
+6: consecutive new frames within the up slew across   ``a_cmd_slew_up`` (section 3.3) in every
+every safe entry and clear, frames started in safe    top-level test, ``top_safe_offsets``,
+state at most the fallback in force                   ``top_safe_offsets_ready_low``,
+                                                      ``top_safe_dr17``,
+                                                      ``top_safe_dr17_ready_low``
 6: other errors logged without safe state             ``top_errors``, ``glk_unknown``,
                                                       ``glk_late``, ``reg_apb``
 7: static and table writes only when disabled and     ``reg_apb``, ``top_disable_drain``
@@ -483,6 +488,124 @@ The following assumptions remain outside these proofs.
   most max and decay(H) <= H. The cap runs of limiter and checker prove the
   first, and ``lat:heat_latency:heat`` proves that the add uses the decay
   of the present H, but decay(H) <= H itself is not proved here.
+
+3.3 Command link slew and fallback
+----------------------------------
+
+The bound checker ``mbt_cmd_slew_sva`` is bound to ``mbt_top`` and runs in
+every top-level test. It decodes every frame on the command stream and
+checks the two rules below, which hold at the ports whatever cycle a safe
+entry or a clear falls in.
+
+A new frame is a frame with ``RESEND`` clear. Its setpoint may exceed the
+setpoint of the previous new frame by at most the up slew in force for its
+own record, when its sequence number follows that of the previous new frame
+and no history clear came between the two records. The first new frame of
+the first record limited after a history clear may carry at most min plus
+the up slew, because the clear sets the slew reference to min. The up slew
+in force for a record is ``SLEW_UP`` of the set that limiter and checker
+apply to it, which is the set loaded by the latest enable or carried by the
+latest record with ``COMMIT`` up to and including the record itself. A
+resend is not compared. A gap in the sequence numbers, which only a record
+dropped on queue overflow leaves, restarts the comparison, so the step over
+a dropped record is not checked.
+
+Every frame that starts in a cycle in which ``mbt_safe_state`` is high, new
+or resent, must have ``SAFE`` set and a setpoint at most the fallback in
+force in that cycle. A frame starts in the cycle before its first byte is
+offered. The fallback in force is ``FALLBACK`` of the set loaded by the
+latest enable or by the latest record with ``COMMIT`` to enter the checker,
+which is the cycle in which limiter, checker and link load it. A frame that
+starts in the cycle of such a load may carry the value before or after it.
+
+The following table lists the assertions and cover points of the checker.
+
+=========================  ====================================================
+Name                       Checks or counts
+=========================  ====================================================
+``a_cmd_slew_up``          up slew between consecutive new frames, and min plus
+                           up slew for the first frame after a history clear
+``a_cmd_safe_fallback``    ``SAFE`` and the fallback of a frame started in safe
+                           state
+``a_cmd_tagged``           every new frame belongs to a record seen entering
+                           the checker
+``c_cmd_step_follows``     new frames compared with the one before
+``c_cmd_epoch_first``      first frames after a history clear
+``c_cmd_safe_start``       frames started in safe state
+``c_cmd_safe_resend``      resends started in safe state
+=========================  ====================================================
+
+3.4 Safe state placed in cycles
+-------------------------------
+
+Whether a record leaves the checker as a safe record, and which fallback its
+frame gets, depends on the cycles of the safe entries and clears around it.
+The safe-state cases therefore place every view, entry and clear in cycles,
+counted from the trailer of the first view of the case. A view of 21 beats
+whose last sample is taken in cycle t leaves the checker in t + 87 in the
+default build and t + 83 in the minimum build (specification, registers
+section 11.5.1), was in the limiter's stage s5 nine cycles earlier, and
+starts its frame in the cycle after it leaves on an idle link. A clear
+written to ``CMD`` in an access whose setup phase is cycle c pulses
+``mbt_reg_safe_clear`` in c + 2. The model (``dv/model/safe_timing.py``)
+then decides every record from the cycles in which safe state is high:
+
+* the slew reference read in s5 is the lower of the reference and the
+  fallback when safe state is high in that cycle or was high in a cycle
+  since the reference was written,
+* a record is a safe record when safe state is high in any cycle from s5
+  to the cycle in which it leaves the checker,
+* the safe setpoint takes the reference as it stands in stage c5, lowered by
+  every safe cycle up to then,
+* the link lowers a record for good in every safe cycle from its arrival to
+  its start, with the fallback of that cycle, which a record with
+  ``COMMIT`` changes in the cycle it enters the checker.
+
+The testbench checks that every entry and every clear falls in the cycle the
+case placed it in, and compares every frame byte for byte, including the
+frames that start in safe state. The entry cycles follow from the
+specification: a watchdog timeout in the cycle its count passes the bound,
+a backward angle one cycle after the record leaves ingest, an ack table
+overflow two cycles after the evicting frame starts, an ack missing after
+the resend D + 3 cycles after the resend's last byte, a readback trip five
+cycles after the readback beat that completes the count, and a check
+failure in the cycle the failing record leaves the checker.
+
+The following table lists the cases.
+
+================================  ==================================================
+Test                              Stimulus
+================================  ==================================================
+``top_safe_offsets``              for each cause, 32 safe entries, each followed by
+                                  a clear at an offset of 0 to 31 cycles (1 to 32 for
+                                  the watchdog, whose timeout cycle keeps the block
+                                  in safe state), with the records in flight 21
+                                  cycles apart around the entry and the clear and
+                                  the phase of the entry varied. Causes are
+                                  WATCHDOG, BACKWARD, ACK, OVERFLOW and, in the
+                                  default build, READBACK on the design, and CAP on
+                                  the limiter fault copy of ``top_cap_fault``, whose
+                                  command climbs by the up slew past max after every
+                                  clear
+``top_safe_offsets_ready_low``    the same with ``mbt_cmd_tready`` low from two
+                                  cycles before each entry to twelve cycles after
+                                  its clear, so records wait in the queue across
+                                  the clear
+``top_safe_dr17``                 up slew 640, fallback 1,600, a record P leaving
+                                  at 4,000 waits behind a resend, the next record C
+                                  starts a rotation and carries a commit raising the
+                                  fallback to 3,000, a backward angle enters safe
+                                  state in the cycle after C's stage s5, and the
+                                  clear comes four cycles later, before C leaves.
+                                  P must go out at 1,600 and C at 2,240
+``top_safe_dr17_ready_low``       the same with P queued behind a stalled frame
+``top_safe_dr18``                 a check failure decided in stage c5 of the failing
+                                  record (limiter fault copy), then in the next
+                                  cycle a clear and the expiry of a resend deadline.
+                                  The event FIFO must read CHK_FAIL, SAFE_ENTRY
+                                  (CAP), SAFE_CLEAR (CAP), SAFE_ENTRY (ACK), with
+                                  safe state high and ACK the only cause
+================================  ==================================================
 
 4 Unit rules
 ============
@@ -758,6 +881,14 @@ clears and forgotten at enable
 10.9.7: event order and merging                       ``chk_safe``
 10.9.7: clear with a new cause, merging into a        ``chk_safe_events``
 waiting entry, SEQ of every event
+10.8.4, 10.9.2, 10.9.3: safe state in any cycle       ``top_safe_offsets``,
+from s5 to leaving the checker makes a safe record,   ``top_safe_offsets_ready_low``
+clears at every offset after every cause
+10.9.3: slew term of the safe setpoint from the       ``top_safe_dr17``,
+present reference, a commit raising the fallback      ``top_safe_dr17_ready_low``
+next to a safe entry
+10.9.4, 10.9.7: clear and a new cause in the cycle    ``top_safe_dr18``
+after a check failure, events in take-effect order
 ====================================================  ===========================================
 
 4.9 Link
@@ -772,7 +903,10 @@ Rule                                                  Tests
 10.10.2: frame words and CRC                          ``glk_crc``
 10.10.3: queue overflow, drop counted                 ``glk_overflow``, ``top_safe_queue``
 10.10.3: latency 2 idle and at most 17                ``glk_latency``
-10.10.4: safe reduction of queue and ack table        ``glk_safe``
+10.10.4: safe reduction of queue and ack table        ``glk_safe``, ``top_safe_offsets_ready_low``
+10.10.4, 10.10.7: fallback of a queued record loaded  ``top_safe_dr17``,
+with the checker's, in the cycle a commit record      ``top_safe_dr17_ready_low``
+enters the checker
 10.10.5: ack states, deadline cycle, late and         ``glk_deadline``, ``glk_late``,
 unknown acks                                          ``glk_unknown``
 10.10.5: table overflow, evicted frame's ack          ``glk_overflow``, ``top_safe_overflow``

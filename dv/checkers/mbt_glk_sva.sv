@@ -198,6 +198,13 @@ module mbt_glk_sva (
   int age[8];
   bit void_bound[8];
   int since_rec;
+
+  // A record queued behind one whose bound is void waits for it too
+  logic backlog_void;
+  always_comb begin
+    backlog_void = 1'b0;
+    for (int unsigned k = shadow_rd; k != shadow_wr; k++) backlog_void |= void_bound[k%8];
+  end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_rec <= MBT_MIN_BEATS;
@@ -210,7 +217,7 @@ module mbt_glk_sva (
       end
       if (q_push) begin
         age[shadow_wr%8] <= 1;
-        void_bound[shadow_wr%8] <= !mbt_cmd_tready || since_rec < MBT_MIN_BEATS;
+        void_bound[shadow_wr%8] <= !mbt_cmd_tready || since_rec < MBT_MIN_BEATS || backlog_void;
       end
       if (mbt_chk_rec_valid && since_rec < MBT_MIN_BEATS) begin
         foreach (void_bound[i]) void_bound[i] <= 1'b1;

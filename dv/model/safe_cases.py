@@ -48,7 +48,7 @@ class Link:
         self.drops = dict(drops)
 
     def ready(self, cycle):
-        return not any(first <= cycle < last for first, last in self.holds)
+        return not any(first < cycle < last for first, last in self.holds)
 
     def run(self, arrivals):
         """``arrivals`` maps sequence numbers to the cycle their record
@@ -115,8 +115,9 @@ class Placed:
     the first, which carries the anchor mark. Safe entries, clears and ready
     holds are placed in the same count."""
 
-    def __init__(self, t, scan, first_view):
+    def __init__(self, t, scan, first_view, deadline=DEADLINE):
         self.t = t
+        self.deadline = deadline
         self.scan = scan
         self.view = first_view
         self.items = []
@@ -158,12 +159,16 @@ class Placed:
         """Software clear whose pulse falls in ``cycle``."""
         self.t.block.timeline.clear(cycle)
         self.clears.append(cycle)
-        self.actions.append((cycle - CLEAR_WRITE_TO_PULSE, "clear"))
+        self.actions.append(cycle - CLEAR_WRITE_TO_PULSE)
+
+    def watchdog_entry(self):
+        """Cycle of the next timeout when no view comes after the last one
+        placed. A clear restarts the watchdog too."""
+        return max([self.last()["ing"]] + self.clears) + WATCHDOG
 
     def hold(self, first, last):
         """Command ready low from ``first`` to ``last`` - 1."""
         self.holds.append((first, last))
-        self.actions.append((first, "hold %d" % (last - first)))
 
     # model
     def process(self):
@@ -181,7 +186,7 @@ class Placed:
             self.done += 1
 
     def schedule(self):
-        link = Link(DEADLINE, self.holds, self.drops)
+        link = Link(self.deadline, self.holds, self.drops)
         return link.run({i["seq"]: i["leave"] for i in self.items})
 
     def finish(self):
@@ -193,7 +198,8 @@ class Placed:
         for item in self.items:
             frame = item["frame"]
             start = sched["start"][frame.seq]
-            if start != frame.leave + 1:
+            if start != frame.leave + 1 and any(
+                    abs(start - edge) <= 2 for hold in self.holds for edge in hold):
                 # a start that depends on a ready edge must not meet a safe change
                 for cycle in range(start - 2, start + 3):
                     assert block.timeline.high(cycle) == block.timeline.high(start), \
@@ -207,20 +213,19 @@ class Placed:
         self.t.arrivals += len(expected)
         self.t.segment += 1
         fallback = block.active.fallback
-        self.t.case.expect("expected%d.txt" % self.t.segment, expected, fallback, DEADLINE)
+        self.t.case.expect("expected%d.txt" % self.t.segment, expected, fallback, self.deadline)
         self.t.case.views("views%d.txt" % self.t.segment, [i["packet"] for i in self.items])
 
-        # timed script steps, in cycle order and at least one access apart
+        # ready holds, then the clears in cycle order and at least one access apart
+        for first, last in self.holds:
+            self.t.case.cmd("gen_hold_at", ANCHOR, first, last - first)
         previous = None
-        for cycle, what in sorted(self.actions):
-            assert previous is None or cycle >= previous + 4, "timed steps at %d and %d" % (
+        for cycle in sorted(self.actions):
+            assert previous is None or cycle >= previous + 4, "clears at %d and %d" % (
                 previous, cycle)
             previous = cycle
-            if what == "clear":
-                self.t.case.cmd("apb_write_at", ANCHOR, cycle, "%04x" % R.REGS["CMD"],
-                                "%08x" % R.CMD_SAFE_CLEAR)
-            else:
-                self.t.case.cmd("gen_hold_at", ANCHOR, cycle, int(what.split()[1]))
+            self.t.case.cmd("apb_write_at", ANCHOR, cycle, "%04x" % R.REGS["CMD"],
+                            "%08x" % R.CMD_SAFE_CLEAR)
         self.t.case.cmd("wait_das")
         self.t.case.cmd("wait_frames", self.t.arrivals, 400000)
 
@@ -230,7 +235,7 @@ class Placed:
             if not timeline.high(cycle - 1):
                 self.t.case.cmd("check_safe_at", ANCHOR, cycle, 1)
         for cycle in self.clears:
-            if timeline.high(cycle):
+            if timeline.high(cycle) and not timeline.high(cycle + 1):
                 self.t.case.cmd("check_safe_at", ANCHOR, cycle + 1, 0)
         block.safe = block.timeline.high(1 << 40)
         block.timeline = None
@@ -258,7 +263,7 @@ def episode_backward(placed, offset, phase):
 def episode_watchdog(placed, offset, phase):
     lead_in(placed, 4)
     last = placed.add(phase)
-    entry = last["ing"] + WATCHDOG
+    entry = placed.watchdog_entry()
     placed.rise(entry)
     placed.clear(entry + offset)
     # The timeout ends a packet in progress as a runt, so the next view
@@ -374,6 +379,8 @@ def run_offsets(t, causes, ready_low):
                 placed.hold(entry - 2, entry + offset + 12)
             placed.process()
     lead_in(placed, 4)
+    # the stream stops, and the watchdog trips on the last records in flight
+    placed.rise(placed.watchdog_entry())
     sched = placed.finish()
     t.config["resends"] = sorted(sched["resend_start"])
     t.config["episodes"] = episodes
@@ -394,7 +401,240 @@ def case_safe_offsets_ready_low(t):
     run_offsets(t, causes, ready_low=True)
 
 
+# ============================================================================
+# Check failures, with the limiter fault of top_cap_fault
+# ============================================================================
+CAP_MAX = 4000
+
+
+def run_offsets_cap(t, ready_low):
+    """The limiter copy leaves out the max of the active kV, so the command
+    climbs from the safe setpoint by the up slew and the fourth command after
+    every clear fails MAX in the checker. Each failure is answered by a clear
+    at the next offset."""
+    from cases import limiter_without_max
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.8), seed=72)
+    t.block.limit = limiter_without_max
+    values = offsets_values()
+    values["KV0_LIMITS"] = (CAP_MAX << 16) | 320
+    t.start(values, scan)
+    t.case.cmd("sb_strict")
+    t.case.cmd("gen_delay", ACK_DELAY)
+    t.case.cmd("gen_lag", 1)
+    placed = Placed(t, scan, 0)
+    episodes = []
+    offsets = list(range(0, 32))
+    first = 0
+    while offsets:
+        placed.add((len(placed.items) * 3) % 7)
+        placed.process()
+        events = t.block.events
+        if events and events[-1][0] == "cap" and events[-1][1] == placed.last()["seq"]:
+            failing = placed.last()
+            offset = offsets.pop(0)
+            entry = failing["leave"]
+            placed.entries.append(entry)
+            placed.clear(entry + offset)
+            if ready_low:
+                placed.hold(entry - 2, entry + offset + 12)
+            episodes.append(["CAP", offset, placed.items[first]["seq"], failing["seq"] + 2])
+            first = len(placed.items)
+    lead_in(placed, 4)
+    placed.rise(placed.watchdog_entry())
+    placed.process()
+    assert all(e[0] == "cap" for e in t.block.events)
+    placed.finish()
+    t.config["resends"] = []
+    t.config["episodes"] = episodes
+    t.finish()
+
+
+def case_safe_offsets_cap(t):
+    run_offsets_cap(t, ready_low=False)
+
+
+def case_safe_offsets_cap_ready_low(t):
+    run_offsets_cap(t, ready_low=True)
+
+
+# ============================================================================
+# DR-17: a commit raising the fallback next to a safe entry
+# ============================================================================
+DR17_MAX = 4000
+DR17_ROTATION_VIEW = 24
+
+
+def run_dr17(t, ready_low):
+    """Record P leaves the checker at 4,000 in cycle p and waits behind a
+    resend (ready high) or behind a stalled frame (ready low). Record C, the
+    first view of a rotation, carries a commit raising the fallback from
+    1,600 to 3,000 and reads its slew reference in p + 12. A backward angle
+    puts the block in safe state in p + 13, and the clear comes in p + 17,
+    before C leaves."""
+    nviews = 600
+    start = ANGLE_COUNTS - (DR17_ROTATION_VIEW * ANGLE_COUNTS) // nviews + 1
+    scan = Scan(nch=16, nrg=1, nviews=nviews, phantom=axis_ratio_phantom(1.4), seed=73,
+                angle_start=start)
+    deadline = DEADLINE if ready_low else 19
+    values = values_with(NVIEWS=nviews, KV0_LIMITS=(DR17_MAX << 16) | 320, MA_REF=4800, GAMMA=0,
+                         FALLBACK=1600, SLEW_UP=640, SLEW_DOWN=960, VIEW_PERIOD=20000,
+                         ACK_DEADLINE=deadline)
+    t.start(values, scan)
+    t.case.cmd("sb_strict")
+    t.case.cmd("gen_delay", ACK_DELAY)
+
+    # commit armed before the views start, attached to the rotation start
+    t.write("FALLBACK", 3000)
+    t.command(R.CMD_COMMIT)
+    t.case.poll(R.REGS["STATUS"], R.ST_ARMED, R.ST_ARMED | R.ST_VBUSY, 200)
+    assert t.block.arm_commit(0) == 0
+
+    placed = Placed(t, scan, 0, deadline)
+    lead_in(placed, DR17_ROTATION_VIEW - 2)
+    before = placed.add(0)
+    record_p = placed.add(40 - BEATS)
+    record_c = placed.add(0)
+    p = record_p["leave"]
+    placed.add(0)
+    backward = placed.add(p + 11 - placed.last()["trailer"] - BEATS, ctrl="B", arg=3000)
+    assert backward["ing"] == p + 12
+    placed.rise(p + 13)
+    placed.clear(p + 17)
+    if ready_low:
+        placed.hold(p - 30, p + 40)
+    else:
+        # the first copy of the frame before P loses its ack, and its resend
+        # starts two cycles before P reaches the link
+        placed.drops[before["seq"]] = 1
+        t.case.cmd("gen_drop", before["seq"], 1)
+        assert before["leave"] + 1 + FRAME_BYTES + deadline + 2 == p - 2
+    lead_in(placed, 12)
+    sched = placed.finish()
+
+    frames = {f["seq"]: f for f in t.frames}
+    fp, fc = frames[record_p["seq"]], frames[record_c["seq"]]
+    assert fc["flags"] & FLG_COMMIT and fc["flags"] & FLG_ROT_START
+    assert fp["setpoint"] == 1600 and fc["setpoint"] == 2240, (fp["setpoint"], fc["setpoint"])
+    assert sched["start"][record_p["seq"]] >= p + 13
+    t.read("COMMIT_COUNT", 1)
+    t.config["resends"] = sorted(sched["resend_start"])
+    t.config["episodes"] = [["DR-17", 4, 0, placed.last()["seq"]]]
+    t.finish(check_slew=True)
+
+
+def case_safe_dr17(t):
+    run_dr17(t, ready_low=False)
+
+
+def case_safe_dr17_ready_low(t):
+    run_dr17(t, ready_low=True)
+
+
+# ============================================================================
+# DR-18: a clear and a new cause right after a check failure
+# ============================================================================
+def dr18_places(failing):
+    """Ack deadline and the cycles in which records 1 to ``failing`` leave
+    the checker, counted from record 0, such that the resend of record 0
+    starts on an idle link and its deadline expires in the cycle record
+    ``failing`` leaves the checker. The ACK cause is then detected in that
+    cycle, the one after the failure."""
+    for deadline in range(40, 400):
+        resend = FRAME_BYTES + 1 + deadline + 2
+        leaves = [0]
+        for _ in range(failing - 1):
+            leave = leaves[-1] + BEATS
+            if resend - FRAME_BYTES <= leave < resend + FRAME_BYTES:
+                leave = resend + FRAME_BYTES
+            leaves.append(leave)
+        cause = resend + FRAME_BYTES + deadline + 2
+        if BEATS <= cause - leaves[-1] < WATCHDOG - 1 and cause > resend + FRAME_BYTES:
+            return deadline, leaves + [cause]
+    raise ValueError("no deadline places the ACK cause")
+
+
+def case_safe_dr18(t):
+    """The command of record f fails MAX in the checker (limiter fault copy),
+    which decides the failure in stage c5 and raises CHK_FAIL and the safe
+    entry of CAP. In the next cycle, the one in which f leaves, the resend of
+    record 0 expires, so the link detects the ACK cause, and a clear comes
+    in the same cycle. The cause of that cycle wins, so the log must read
+    CHK_FAIL, SAFE_ENTRY(CAP), SAFE_CLEAR(CAP), SAFE_ENTRY(ACK) and safe
+    state stays high with the ACK cause alone."""
+    from cases import limiter_without_max
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.4), seed=74)
+    t.block.limit = limiter_without_max
+    values = values_with(NVIEWS=600, KV0_LIMITS=(CAP_MAX << 16) | 320, MA_REF=4800, GAMMA=0,
+                         FALLBACK=1600, SLEW_UP=640, SLEW_DOWN=960, VIEW_PERIOD=20000)
+
+    # the record that fails, found on a copy of the model
+    probe = Top_probe(t, values, scan)
+    failing = probe
+    deadline, leaves = dr18_places(failing)
+    values["ACK_DEADLINE"] = deadline
+    t.start(values, scan)
+    start_events = list(t.block.fifo)
+    t.case.cmd("sb_strict")
+    t.case.cmd("gen_delay", ACK_DELAY)
+    t.case.cmd("gen_drop", t.block.seq, 2)
+
+    placed = Placed(t, scan, 0, deadline)
+    placed.drops[placed.first_seq] = 2
+    placed.add(0)
+    for previous, leave in zip(leaves, leaves[1:]):
+        placed.add(leave - previous - BEATS)
+    record = placed.last()
+    placed.process()
+    assert [e[0] for e in t.block.events] == ["cap"] and t.block.events[0][1] == record["seq"]
+    _, seq, failed, command = t.block.events[0]
+    cycle = record["leave"]
+    placed.rise(cycle + 1)
+    placed.clear(cycle)
+    sched = placed.finish()
+    assert sched["resend_start"][placed.first_seq] + FRAME_BYTES + deadline + 2 == cycle, (
+        sched["resend_start"], deadline, leaves, [i["leave"] for i in placed.items])
+
+    # safe state stays high with the ACK cause alone
+    t.case.cmd("check_safe", 1)
+    t.read("STATUS", R.ST_SAFE | (1 << (8 + CAUSE_ACK)), R.ST_SAFE | 0xFF00)
+    events = start_events + [
+        (R.EVT_RESEND, placed.first_seq, placed.first_seq),
+        (R.EVT_CHK_FAIL, seq, (failed << 16) | command),
+        (R.EVT_SAFE_ENTRY, seq, 1 << CAUSE_CAP),
+        (R.EVT_SAFE_CLEAR, seq, 1 << CAUSE_CAP),
+        (R.EVT_SAFE_ENTRY, seq, 1 << CAUSE_ACK)]
+    t.read("EVT_STATUS", len(events), 0x3F)
+    for code, event_seq, data in events:
+        t.read("EVT_HEAD", (1 << 31) | (event_seq << 8) | code)
+        t.read("EVT_DATA", data)
+    t.read("EVT_HEAD", 0)
+    t.config["resends"] = [placed.first_seq]
+    t.config["episodes"] = [["DR-18", 0, 0, record["seq"]]]
+    t.finish()
+
+
+def Top_probe(t, values, scan):
+    """Index of the first record whose command fails, on a copy of the
+    block started with ``values``."""
+    import copy
+    block = copy.deepcopy(t.block)
+    for name, value in values.items():
+        block.write(name, value)
+    assert block.enable() == 0
+    block.safe_clear()
+    for index in range(40):
+        block.packet(scan.view(index))
+        if block.events:
+            return index
+    raise ValueError("no command fails")
+
+
 SAFE_CASES = {
+    "safe_dr18": case_safe_dr18,
+    "safe_dr17": case_safe_dr17,
+    "safe_dr17_ready_low": case_safe_dr17_ready_low,
+    "safe_offsets_cap": case_safe_offsets_cap,
+    "safe_offsets_ready_low_cap": case_safe_offsets_cap_ready_low,
     "safe_offsets": case_safe_offsets,
     "safe_offsets_ready_low": case_safe_offsets_ready_low,
 }

@@ -219,6 +219,9 @@ package mbt_tb_pkg;
     real scale = 1.0;
     int ack_delay = 40;
     int hold_low = 0;
+    int hold_mark[$];
+    int hold_offset[$];
+    int hold_length[$];
     int ready_low_pct = 0;
     int action_seq[$];
     int action_delay[$];
@@ -291,6 +294,17 @@ package mbt_tb_pkg;
             if (count == FRAME_BYTES && cmd.tlast) received();
             count = 0;
           end
+        end
+        // ready holds placed against a mark, in the order given
+        if (hold_mark.size() > 0 && tb_state::marks[hold_mark[0]] >= 0 &&
+            tb_state::cycle >= tb_state::marks[hold_mark[0]] + hold_offset[0]) begin
+          if (tb_state::cycle > tb_state::marks[hold_mark[0]] + hold_offset[0])
+            tb_state::fail($sformatf("ready hold at mark %0d + %0d is late", hold_mark[0],
+                                     hold_offset[0]));
+          hold_low = hold_length[0];
+          void'(hold_mark.pop_front());
+          void'(hold_offset.pop_front());
+          void'(hold_length.pop_front());
         end
         if (hold_low > 0) hold_low--;
         if (hold_low > 0 || (ready_low_pct > 0 && !ready_draw())) begin

@@ -339,8 +339,9 @@ module tb_top #(
         if (err) tb_state::fail($sformatf("write %04h <= %08h refused", addr, wdata));
       end else if (cmd == "gen_hold_at") begin
         n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
-        wait_mark_offset(a, b, "ready hold");
-        gen.hold_low = c;
+        gen.hold_mark.push_back(a);
+        gen.hold_offset.push_back(b);
+        gen.hold_length.push_back(c);
       end else if (cmd == "apb_read") begin
         want_err = 0;
         n = $sscanf(line, "%s %h %h %h %d", cmd, addr, value, mask, want_err);

@@ -13,8 +13,13 @@ TOP_CASES    += stats_axial stats_errors stats_acks stats_caps stats_dr12 stats_
 TOP_BUILDS   := default minimum
 TOP_CASES    += dr11_opposite opposite_random1 opposite_random2 opposite_limits
 TOP_CASES    += halt_disable drain_heat commit_heat commit_heat_pass commit_heat_late commit_heat_keep
-TOP_CASES    += safe_offsets safe_offsets_ready_low
+TOP_CASES    += safe_dr17 safe_dr17_ready_low
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
+
+# These run their check failures on the limiter fault copy, below.
+TOP_SAFE_CASES := safe_offsets safe_offsets_ready_low
+TOP_TESTS      += $(foreach c,$(TOP_SAFE_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
+TOP_TESTS      += $(foreach b,$(TOP_BUILDS),top_safe_dr18_$(b))
 
 # The minimum build has no opposite view, so these cases run in the default
 # build only.
@@ -134,3 +139,40 @@ test-top_cap_fault_$(1): $(TOP_FAULT_DIR)/$(1)/Vtb_top $(TOP_MODEL)
 	     test $$$$sim -eq 0 -a $$$$frames -eq 0; }'
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call TOP_FAULT_RULE,$(b))))
+
+# ----------------------------------------------------------------------------
+# Safe-state cases with check failures
+# ----------------------------------------------------------------------------
+# Every cause but a check failure runs on the design. A check failure needs
+# a command above a cap, which only the limiter fault copy makes, so the
+# CAP episodes of the same case run on that simulator, in a folder and
+# coverage file of their own.
+define TOP_SAFE_RULE
+.PHONY: test-top_$(1)_$(2)
+test-top_$(1)_$(2): $(TOP_DIR)/$(2)/Vtb_top $(TOP_FAULT_DIR)/$(2)/Vtb_top $(TOP_MODEL)
+	@rm -rf $(TOP_DIR)/run/$(1)_$(2) $(TOP_DIR)/run/$(1)_cap_$(2)
+	@mkdir -p $(TOP_DIR)/run/$(1)_$(2) $(TOP_DIR)/run/$(1)_cap_$(2)
+	@$(RUN_TEST) top_$(1)_$(2) $(RESULTS) $(TEST_TIMEOUT) /bin/sh -c \
+	    '$(PYTHON) dv/model/cases.py $(1) $(2) $(TOP_DIR)/run/$(1)_$(2) && \
+	     $(PYTHON) dv/model/cases.py $(1)_cap $(2) $(TOP_DIR)/run/$(1)_cap_$(2) && { \
+	     $(TOP_DIR)/$(2)/Vtb_top +case=$(TOP_DIR)/run/$(1)_$(2) $(VL_RUN); sim=$$$$?; \
+	     $(PYTHON) dv/model/check.py $(TOP_DIR)/run/$(1)_$(2); frames=$$$$?; \
+	     $(TOP_FAULT_DIR)/$(2)/Vtb_top +case=$(TOP_DIR)/run/$(1)_cap_$(2) +verilator+rand+reset+2 \
+	         $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/top_$(1)_cap_$(2).dat); \
+	     cap=$$$$?; \
+	     $(PYTHON) dv/model/check.py $(TOP_DIR)/run/$(1)_cap_$(2); cap_frames=$$$$?; \
+	     test $$$$sim -eq 0 -a $$$$frames -eq 0 -a $$$$cap -eq 0 -a $$$$cap_frames -eq 0; }'
+endef
+$(foreach c,$(TOP_SAFE_CASES),$(foreach b,$(TOP_BUILDS),$(eval $(call TOP_SAFE_RULE,$(c),$(b)))))
+
+define TOP_DR18_RULE
+.PHONY: test-top_safe_dr18_$(1)
+test-top_safe_dr18_$(1): $(TOP_FAULT_DIR)/$(1)/Vtb_top $(TOP_MODEL)
+	@rm -rf $(TOP_DIR)/run/safe_dr18_$(1) && mkdir -p $(TOP_DIR)/run/safe_dr18_$(1)
+	@$(RUN_TEST) top_safe_dr18_$(1) $(RESULTS) $(TEST_TIMEOUT) /bin/sh -c \
+	    '$(PYTHON) dv/model/cases.py safe_dr18 $(1) $(TOP_DIR)/run/safe_dr18_$(1) && { \
+	     $(TOP_FAULT_DIR)/$(1)/Vtb_top +case=$(TOP_DIR)/run/safe_dr18_$(1) $(VL_RUN); sim=$$$$?; \
+	     $(PYTHON) dv/model/check.py $(TOP_DIR)/run/safe_dr18_$(1); frames=$$$$?; \
+	     test $$$$sim -eq 0 -a $$$$frames -eq 0; }'
+endef
+$(foreach b,$(TOP_BUILDS),$(eval $(call TOP_DR18_RULE,$(b))))
