@@ -555,11 +555,11 @@ then decides every record from the cycles in which safe state is high:
   since the reference was written,
 * a record is a safe record when safe state is high in any cycle from s5
   to the cycle in which it leaves the checker,
-* the safe setpoint takes the reference as it stands in stage c5, lowered by
+* the safe setpoint takes the reference as it stands in stage c3, lowered by
   every safe cycle up to then,
 * the link lowers a record for good in every safe cycle from its arrival to
-  its start, with the fallback of that cycle, which a record with
-  ``COMMIT`` changes in the cycle it enters the checker.
+  its start, with the checker's fallback of that cycle, which a record with
+  ``COMMIT`` changes at the edge that ends the cycle it enters the checker.
 
 The testbench checks that every entry and every clear falls in the cycle the
 case placed it in, and compares every frame byte for byte, including the

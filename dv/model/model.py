@@ -383,7 +383,7 @@ class Block:
                 self.limit_in_force = armed["regs"]["HEAT_LIMIT"]
                 self.load_commit(armed["regs"])
                 if timed:
-                    self.loads.load(at["leave"] - ENTRY_TO_LEAVE, self.active.fallback)
+                    self.loads.load(at["leave"] - ENTRY_TO_LEAVE + 1, self.active.fallback)
 
         couch, zfac, _ = self.zref.record(good, head["couch"], self.lookahead)
         ppred, fit_ok, opp_ok = self.fit.record(seq, metric, ang["angle"], good, self.lookahead,

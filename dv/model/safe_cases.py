@@ -22,7 +22,6 @@ ACK_DELAY = 10
 ACK_SPACING = 50
 FRAME_BYTES = 16
 ANCHOR = 40
-CLEAR_MARK = 41
 CLEAR_WRITE_TO_PULSE = 3
 CAUSE_CAP, CAUSE_WATCHDOG, CAUSE_BACKWARD, CAUSE_READBACK, CAUSE_ACK, CAUSE_OVERFLOW = range(6)
 CAUSE_NAMES = ["CAP", "WATCHDOG", "BACKWARD", "READBACK", "ACK", "OVERFLOW"]
@@ -37,6 +36,10 @@ def values_with(**over):
 # ============================================================================
 # Link schedule
 # ============================================================================
+class QueueFull(Exception):
+    pass
+
+
 class Link:
     """Frame starts and last bytes on the command link, cycle by cycle, for
     records arriving in given cycles, ready held low over given spans and
@@ -97,7 +100,8 @@ class Link:
                                    "left": FRAME_BYTES}
             while index < len(order) and order[index][1] == cycle:
                 queue.append(order[index][0])
-                assert len(queue) <= 4, "record %d does not fit the queue" % order[index][0]
+                if len(queue) > 4:
+                    raise QueueFull("record %d does not fit the queue" % order[index][0])
                 index += 1
             if index == len(order) and on_link is None and not queue and not pending \
                     and not expiry:
@@ -122,7 +126,7 @@ class Placed:
         self.view = first_view
         self.items = []
         self.leave_after = LEAVE_AFTER_LAST_SAMPLE[t.build_name]
-        self.actions = []
+        self.clear_writes = []
         self.holds = []
         self.drops = {}
         self.done = 0
@@ -159,7 +163,7 @@ class Placed:
         """Software clear whose pulse falls in ``cycle``."""
         self.t.block.timeline.clear(cycle)
         self.clears.append(cycle)
-        self.actions.append(cycle - CLEAR_WRITE_TO_PULSE)
+        self.clear_writes.append(cycle - CLEAR_WRITE_TO_PULSE)
 
     def watchdog_entry(self):
         """Cycle of the next timeout when no view comes after the last one
@@ -167,8 +171,25 @@ class Placed:
         return max([self.last()["ing"]] + self.clears) + WATCHDOG
 
     def hold(self, first, last):
-        """Command ready low from ``first`` to ``last`` - 1."""
+        """Command ready low in the cycles after ``first`` and before
+        ``last``."""
         self.holds.append((first, last))
+
+    def hold_fitting(self, earliest, latest, last):
+        """The earliest ready hold from ``earliest`` to ``latest`` that ends
+        in ``last`` and never lets the queue overflow, tried on the link
+        schedule of the records around it. The caller places the views that
+        follow first, because they count too."""
+        nearby = {i["seq"]: i["leave"] for i in self.items
+                  if earliest - DRAIN * 3 < i["leave"] < last + DRAIN * 3}
+        for first in range(earliest, latest + 1):
+            try:
+                Link(self.deadline, self.holds + [(first, last)], {}).run(nearby)
+            except QueueFull:
+                continue
+            self.hold(first, last)
+            return
+        raise ValueError("no ready hold before %d fits the queue" % latest)
 
     # model
     def process(self):
@@ -220,7 +241,7 @@ class Placed:
         for first, last in self.holds:
             self.t.case.cmd("gen_hold_at", ANCHOR, first, last - first)
         previous = None
-        for cycle in sorted(self.actions):
+        for cycle in sorted(self.clear_writes):
             assert previous is None or cycle >= previous + 4, "clears at %d and %d" % (
                 previous, cycle)
             previous = cycle
@@ -342,6 +363,17 @@ EPISODES = {
     CAUSE_READBACK: episode_readback,
 }
 
+# Ready falls this many cycles before the entry, so that records which left
+# the checker before it wait in the queue across the entry and the clear. An
+# overflow needs the evicting frame to start and a readback trip needs the
+# frame before to finish, so ready falls after those cycles.
+HOLD_LEAD = {CAUSE_WATCHDOG: 30, CAUSE_BACKWARD: 30, CAUSE_ACK: 30, CAUSE_CAP: 45,
+             CAUSE_READBACK: 13, CAUSE_OVERFLOW: 2}
+HOLD_TAIL = 8
+
+# cycles after a hold in which the queue can still hold its backlog
+DRAIN = 40
+
 # A clear in the watchdog's detection cycle leaves the block in safe state,
 # so its clears start one cycle after the entry.
 OFFSETS = {CAUSE_WATCHDOG: range(1, 33)}
@@ -374,9 +406,9 @@ def run_offsets(t, causes, ready_low):
             episodes.append([CAUSE_NAMES[cause], offset, placed.items[first]["seq"],
                              placed.last()["seq"]])
             if ready_low:
-                # Ready falls two cycles before the entry, after every cycle
-                # that decides the entry, and rises twelve after the clear.
-                placed.hold(entry - 2, entry + offset + 12)
+                placed.hold_fitting(entry - HOLD_LEAD[cause], entry - 2, entry + offset + HOLD_TAIL)
+                # slower views, so the link works off its backlog
+                lead_in(placed, 4, idle=15)
             placed.process()
     lead_in(placed, 4)
     # the stream stops, and the watchdog trips on the last records in flight
@@ -425,18 +457,23 @@ def run_offsets_cap(t, ready_low):
     episodes = []
     offsets = list(range(0, 32))
     first = 0
-    while offsets:
-        placed.add((len(placed.items) * 3) % 7)
+    holds = []
+    while offsets or holds:
+        placed.add((len(placed.items) * 3) % 7 + (12 if ready_low else 0))
         placed.process()
+
+        # a hold is placed once every record that can arrive during it is
+        while holds and placed.last()["leave"] > holds[0][2] + DRAIN:
+            placed.hold_fitting(*holds.pop(0))
         events = t.block.events
-        if events and events[-1][0] == "cap" and events[-1][1] == placed.last()["seq"]:
+        if offsets and events and events[-1][0] == "cap" and events[-1][1] == placed.last()["seq"]:
             failing = placed.last()
             offset = offsets.pop(0)
             entry = failing["leave"]
             placed.entries.append(entry)
             placed.clear(entry + offset)
             if ready_low:
-                placed.hold(entry - 2, entry + offset + 12)
+                holds.append((entry - HOLD_LEAD[CAUSE_CAP], entry - 2, entry + offset + HOLD_TAIL))
             episodes.append(["CAP", offset, placed.items[first]["seq"], failing["seq"] + 2])
             first = len(placed.items)
     lead_in(placed, 4)

@@ -6,15 +6,17 @@ every safe entry, every clear and every record in cycles, and the model reads
 the outcome from this timeline.
 
 Cycles are counted as the testbench counts them at the ports. A record that
-leaves the checker in cycle r was in the limiter's loop stage s5 in r - 9
-and entered the checker in r - 6. Its frame starts in r + 1 on an idle link.
+leaves the checker in cycle r was in the limiter's loop stage s5 in r - 9,
+entered the checker in r - 6 and was in stage c3 in r - 3. Its frame starts
+in r + 1 on an idle link. A COMMIT record's fallback is loaded at the edge
+that ends its entry cycle.
 """
 
 LOOP_TO_LEAVE = 9
 ENTRY_TO_LEAVE = 6
 
-# the safe setpoint takes the checker's reference of stage c5
-SETPOINT_TO_LEAVE = 1
+# the safe setpoint takes the checker's reference of stage c3
+SETPOINT_TO_LEAVE = 3
 
 # last sample beat to the record leaving the checker (registers 11.5.1)
 LEAVE_AFTER_LAST_SAMPLE = {"default": 87, "minimum": 83}
