@@ -571,6 +571,12 @@ the resend D + 3 cycles after the resend's last byte, a readback trip five
 cycles after the readback beat that completes the count, and a check
 failure in the cycle the failing record leaves the checker.
 
+A stall leaves a backlog in the link queue that delays every record behind
+it, also after ready has risen again. The simulation assertion
+``a_latency`` of ``mbt_glk_sva`` therefore drops the bound of 17 cycles for
+a record queued behind one whose bound is void, as it does for a record
+that arrives while ready is low.
+
 The following table lists the cases.
 
 ================================  ==================================================
@@ -581,7 +587,11 @@ Test                              Stimulus
                                   the watchdog, whose timeout cycle keeps the block
                                   in safe state), with the records in flight 21
                                   cycles apart around the entry and the clear and
-                                  the phase of the entry varied. Causes are
+                                  the phase of the entry varied. For clears up to
+                                  8 cycles after a BACKWARD, ACK or READBACK entry
+                                  the entry falls in stage s5 of a record in
+                                  flight, which then leaves after the clear.
+                                  Causes are
                                   WATCHDOG, BACKWARD, ACK, OVERFLOW and, in the
                                   default build, READBACK on the design, and CAP on
                                   the limiter fault copy of ``top_cap_fault``, whose

@@ -271,13 +271,22 @@ def lead_in(placed, count, idle=0):
         placed.add(idle)
 
 
+def in_loop_stage(placed, entry):
+    """True when a record placed so far is in stage s5 in ``entry``."""
+    return any(i["leave"] - 9 == entry for i in placed.items)
+
+
 def episode_backward(placed, offset, phase):
     lead_in(placed, 4)
+    if offset <= HIT_OFFSETS:
+        # the entry falls in stage s5 of the fourth record back
+        phase = placed.leave_after - 75
     view = placed.add(phase, ctrl="B", arg=3000)
     entry = view["ing"] + 1
     placed.rise(entry)
     placed.clear(entry + offset)
     lead_in(placed, 6)
+    assert offset > HIT_OFFSETS or in_loop_stage(placed, entry)
     return entry
 
 
@@ -325,14 +334,20 @@ def episode_ack(placed, offset, phase):
     resend = lost["leave"] + 1 + FRAME_BYTES + DEADLINE + 2
     entry = resend + FRAME_BYTES + DEADLINE + 3
     placed.rise(entry)
-    while placed.last()["leave"] < entry - 40:
+    while placed.last()["leave"] + ACK_SPACING <= entry - 33:
         leave = placed.last()["leave"] + ACK_SPACING
         if resend - FRAME_BYTES <= leave < resend + FRAME_BYTES:
             leave = resend + FRAME_BYTES
         placed.add(leave - placed.last()["leave"] - BEATS)
-    lead_in(placed, 2)
+
+    # two records, the second in stage s5 in the entry cycle or later
+    target = entry + 9 + (0 if offset <= HIT_OFFSETS else phase)
+    gap = target - placed.last()["leave"] - 2 * BEATS
+    placed.add(gap // 2)
+    placed.add(gap - gap // 2)
     placed.clear(entry + offset)
     lead_in(placed, 5)
+    assert offset > HIT_OFFSETS or in_loop_stage(placed, entry)
     evicting = placed.items[placed.items.index(lost) + FRAME_BYTES]
     assert evicting["leave"] + 1 >= entry, "seq %d takes the entry of the lost frame" % (
         evicting["seq"])
@@ -349,9 +364,11 @@ def episode_readback(placed, offset, phase):
     taken = second["leave"] + 1 + FRAME_BYTES + ACK_DELAY
     entry = taken + 5
     placed.rise(entry)
-    lead_in(placed, 1)
+    # the next record is in stage s5 in the entry cycle
+    placed.add(entry + 9 - second["leave"] - BEATS if offset <= HIT_OFFSETS else 0)
     placed.clear(entry + offset)
     lead_in(placed, 5)
+    assert offset > HIT_OFFSETS or in_loop_stage(placed, entry)
     return entry
 
 
@@ -370,6 +387,10 @@ EPISODES = {
 HOLD_LEAD = {CAUSE_WATCHDOG: 30, CAUSE_BACKWARD: 30, CAUSE_ACK: 30, CAUSE_CAP: 45,
              CAUSE_READBACK: 13, CAUSE_OVERFLOW: 2}
 HOLD_TAIL = 8
+
+# Clears up to this offset come before a record whose stage s5 is the entry
+# cycle leaves, so those episodes place such a record where the cause allows.
+HIT_OFFSETS = 8
 
 # cycles after a hold in which the queue can still hold its backlog
 DRAIN = 40
