@@ -316,3 +316,69 @@ was written. The following table keeps the findings.
        11.13.2.
      - ``top_stats_edges`` (facts between a partial close and the next
        enable)
+
+3 Safe state
+============
+
+The safe-state rules were reviewed again after the project's own reference
+of the safe-state rules (``limchk_safe_pkg``) found records in limiter and
+checker that left above the fallback around a safe entry. The case was worked
+with a slew reference of 4,000, a fallback F of 1,600 and an up slew of 640.
+The following table keeps the findings. Safe state is now permanent for every
+record that it touches in limiter and checker, as it already was in the
+link (sections 10.8.4, 10.9.3 and 10.10.7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SAFE-1
+     - A record whose limiter loop stage s5 falls in the first cycle of safe
+       state. The reference register was lowered only at the end of that
+       cycle, so limiter and checker read 4,000. A command of 4,000 passed
+       and, after a clear four cycles before it left, left at 4,000, 2,400
+       above the fallback. With a reference of 2,400 a command of 1,400
+       failed SLEW_DOWN and raised CAP although it is within the down slew
+       of the fallback.
+     - Upward slew broken on the link after a clear, false safe entry
+     - The reference read in a cycle in which ``mbt_chk_safe`` is high is
+       min(ref, F) of that cycle in both units. The limiter keeps that value
+       in a register beside ref, so s5 only selects it, and the checker
+       lowers its copy r as it enters the delay line.
+     - ``chk_safe_setpoint_entry``, ``chk_safe_random``,
+       ``chk_safe_sweep``, assertions ``a_ref_lowered_same_cycle`` of both
+       units
+   * - SAFE-2
+     - A record checked just before a safe entry (s5 one or two cycles
+       before it) and cleared within about six cycles. Its command of 4,000
+       passed against the old reference and, with safe state low again when
+       it left, left at 4,000 above the fallback of the frames before it.
+     - Upward slew broken on the link after a clear
+     - A record for which safe state is high in any cycle from its s5 to
+       the cycle in which it leaves the checker leaves as a safe record
+       (safe setpoint, ``SAFE``, ``SAFE_REDUCED`` where below F), also
+       after a clear. Its final setpoint feeds both histories as any other.
+     - ``chk_safe_random``, ``chk_safe_sweep``, assertions
+       ``a_saw_safe_leaves_safe`` and ``a_final_slew``
+   * - DR-17
+     - Record P leaves the checker at 4,000 in cycle p and waits behind a
+       resend. Record C, the first view of a rotation, carries a commit
+       raising F to 3,000, reads its reference (4,000) at p + 12, and safe
+       state rises at p + 13. P went out at p + 16 as min(4,000, 1,600) =
+       1,600 because the link still held the old fallback, and C left as a
+       safe record at min(3,000, 4,000 + 640) = 3,000, a step of 1,400 on
+       the link.
+     - Upward slew broken on the link
+     - The slew term of the safe setpoint is the checker's reference in
+       stage c3, which has dropped with every safe cycle, so P goes out at
+       1,600 and C at 2,240. The link takes the checker's active fallback,
+       so limiter, checker and link switch to a new fallback in the same
+       cycle. Without that, a safe entry after C entered the checker would
+       lower P with 1,600 in the link while the checker lowered its
+       reference with 3,000.
+     - ``top_safe_dr17``, ``top_safe_dr17_ready_low``, ``glk_commit``

@@ -192,8 +192,9 @@ Bit    Name                Set when
 =====  ==================  ========================================================
 0      ``PRED_ONLY``       the view failed its CRC or had a framing error
 1      ``REF_ONLY``        neither the fit nor the opposite view was usable
-2      ``SAFE``            the frame started while the block was in safe state, or
-                           its record was in the link queue when safe state began
+2      ``SAFE``            the frame started while the block was in safe state, its
+                           record was in the link queue when safe state began, or
+                           its record saw safe state in limiter or checker
 3      ``CAP_CUT``         a cap cut the command by more than the down slew allows
 4      ``SAFE_REDUCED``    the safe setpoint is below the fallback current
 5      ``RESEND``          the frame is a resend
@@ -241,12 +242,23 @@ In safe state each record leaves the checker with the safe setpoint, which is
 the fallback current reduced where needed so that the slew, heat and budget
 limits still hold, and never below min. The link lowers every frame that
 starts in safe state, and every record that was queued when safe state began,
-to the lower of its setpoint and the fallback, with ``SAFE`` set. On entry
-the slew reference of limiter and checker drops to the lower of its value and
-the fallback. A clear in the same cycle as a new cause leaves the block in
-safe state with the new cause recorded. After a clear, setpoints follow the
-normal path again, starting from the slew reference, so the first frames
-after a clear rise no faster than the up slew allows.
+to the lower of its setpoint and the fallback, with ``SAFE`` set.
+
+Safe state is permanent for every setpoint that it touches. A record for
+which safe state is high in any cycle from its slew reference read in the
+limiter to the cycle in which it leaves the checker leaves with the safe
+setpoint and ``SAFE`` set, even when a clear comes before it leaves. The slew
+reference read by limiter and checker in a safe cycle is already the lower of
+the reference and the fallback in that cycle, and the slew term of the safe
+setpoint comes from the checker's reference as it stands when the setpoint is
+formed. Limiter, checker and link switch to a new fallback in the same cycle.
+
+A clear in the same cycle as a new cause leaves the block in safe state with
+the new cause recorded. After a clear, setpoints follow the normal path again
+from the slew reference, which is at or below the fallback. The setpoints of
+consecutive new frames on the command link therefore obey the upward slew
+limit across every safe entry, clear and commit, whatever cycle the clear
+falls in.
 
 Other errors are logged and counted without safe state: CRC failure, framing
 error, runt, an ack for no outstanding frame, a late ack, a refused commit or

@@ -167,8 +167,11 @@ are free to change otherwise. A unit that uses them keeps its own active copy,
 loaded on ``mbt_reg_cfg_load`` (the cycle an enable succeeds, with nothing in
 flight) and when a record with ``MBT_FLG_COMMIT`` set enters the unit. The
 record that carries the flag is processed with the new values. The limiter
-loads its copy of the fallback when that record leaves it instead, so that
-limiter and checker change their slew reference rule at the same view.
+loads its copy of the fallback when that record leaves it instead, and the
+link keeps no copy but reads the checker's (``mbt_chk_fallback``). Limiter,
+checker and link therefore switch to a new fallback in the same cycle, which
+keeps the safe setpoints of the checker and the frames lowered in the link
+on one fallback.
 
 Angle sets the commit flag on the first view of a rotation while
 ``mbt_reg_commit_armed`` is high and pulses ``mbt_ang_commit_attached``. The

@@ -47,6 +47,7 @@ Port                          Dir   Width  Description
 ``mbt_chk_fin_valid``         out   1      final setpoint valid, same cycle as the record
 ``mbt_chk_fin_ma``            out   16     final setpoint, equal to MAFIN
 ``mbt_chk_safe``              out   1      safe state, the ``mbt_safe_state`` output
+``mbt_chk_fallback``          out   16     active fallback F, read by the link
 ``mbt_chk_cause``             out   8      causes since the last clear, ``MBT_CAUSE_*``
 ``mbt_chk_view_timeout``      out   1      watchdog expiry, one cycle
 ``mbt_chk_heat``              out   32     anode heat H of the checker
@@ -59,16 +60,21 @@ Port                          Dir   Width  Description
 The active copies (up, down, power cap P_c, L, B, F, R) are loaded like
 those of the limiter, on ``mbt_reg_cfg_load`` and when a record with
 ``FLAGS.COMMIT`` enters the checker, and that record is checked with the new
-values.
+values. The limiter loads its F and the link takes the checker's F
+(``mbt_chk_fallback``) in the same cycle, so all three units switch to a new
+fallback together.
 
 10.9.2 Checks
 ~~~~~~~~~~~~~
 
 For a record with m = MALIM, the checker evaluates the following tests on its
 own history after the final setpoint of the previous view. r is the slew
-reference as it stood in the cycle in which the record was in the limiter's
-loop stage s5, three cycles before it entered the checker, so both units test
-slew against the same reference. Each test that holds sets its bit in the
+reference that the checker reads in the cycle in which the record is in the
+limiter's loop stage s5, three cycles before it enters the checker
+(``MBT_CHK_REF_DELAY``). In a cycle in which ``mbt_chk_safe`` is high this
+read is min(ref, F) of that cycle, as in the limiter (section 10.8.4), so
+both units test slew against the same reference also when s5 falls in the
+first cycle of safe state. Each test that holds sets its bit in the
 failed-check vector, defined in ``mbt_chk_defs.vh``.
 
 =====  ==============  ======================================================
@@ -109,13 +115,28 @@ own copy of k_cool. The results are those of section 10.8.4 bit for bit.
 
 The safe setpoint is formed for every record as
 
-    sp = max(min, min(F, min(r + up, 0xFFFF), min(B ⊖ S, 0xFFFF), h_c))
+    sp = max(min, min(F, min(ref_c3 + up, 0xFFFF), min(B ⊖ S, 0xFFFF), h_c))
 
 with h_c = min(C(Psnap) ⊖ fsnap, 0xFFFF) computed by the formulas of section
-10.8.3 on the checker's own heat state. The fallback is validated against max
-and the power cap, so sp meets every cap and the upward slew limit. It can lie
-below r − down, because safe state cuts the current without regard to the
-downward slew.
+10.8.3 on the checker's own heat state. ref_c3 is the checker's slew
+reference register in stage c3, not r. It has dropped with every safe cycle
+since the record's loop stage, possibly with an older F than the record's
+own, and no final setpoint can change it in between. F itself does not
+change after c0 while the record is in the checker, because a COMMIT record
+loads it as it enters and ``mbt_reg_cfg_load`` comes with nothing in flight.
+A lowering after c3 therefore uses the F that sp takes, and
+min(F, min(ref, F) + up) = min(F, ref + up), so reading ref in c3 gives the
+same sp as reading it when the record leaves. The fallback is validated against max and the power cap,
+so sp meets every cap and the upward slew limit from r and from the previous
+final setpoint. It can lie below r − down, because safe state cuts the
+current without regard to the downward slew.
+
+The slew term must come from the present reference rather than from r
+because a commit can raise F while a record is in flight. With up = 640, a
+reference of 4,000 read in s5 just before safe state, F lowered to 1,600 by
+the safe entry and a COMMIT record raising F to 3,000, a slew term taken
+from r would let the record leave at 3,000 after frames at 1,600, a step of
+1,400. From the present reference (1,600) it leaves at 2,240.
 
 The checker forms C(Psnap) with arithmetic of its own (``mbt_chk_bound``),
 which shares no module and no function with the limiter's caps, so that a
@@ -129,11 +150,23 @@ guarantee of section 10.8.5. The shift s is read in stage c4 and must not
 change while a record is in the checker, which holds because it is a static
 field.
 
-A record leaves with MAFIN = sp and ``FLAGS.SAFE`` set exactly when
-``mbt_chk_safe`` is high in the cycle in which the record leaves, and
-otherwise with MAFIN = m. ``FLAGS.SAFE_REDUCED`` is set in addition when
-sp < F. A record that fails a check always leaves with the safe setpoint,
-because its failure puts the block in safe state in that cycle.
+A record is a safe record when ``mbt_chk_safe`` is high in any cycle from
+the cycle in which it is in the limiter's loop stage s5 to the cycle in which
+it leaves the checker, both included. That window is ten cycles
+(``MBT_CHK_REF_DELAY`` + ``MBT_CHK_LAT`` + 1). A safe record leaves with
+MAFIN = sp and ``FLAGS.SAFE`` set, also when a clear comes before it leaves.
+Every other record leaves with MAFIN = m. ``FLAGS.SAFE_REDUCED`` is set in
+addition when sp < F. A record that fails a check always leaves with the safe
+setpoint, because its failure puts the block in safe state in that cycle.
+The final setpoint of a safe record feeds both histories like any other, so
+the histories of limiter and checker stay equal in every cycle.
+
+The window starts at s5 because the limiter has formed its slew window from
+the reference it read there. A record whose s5 fell before a safe entry and
+that left after a quick clear would otherwise leave at its own command, above
+F and up to one up slew above a reference that the safe entry had already
+lowered. Safe state is therefore permanent for every setpoint it touches, as
+in the link.
 
 10.9.4 Safe state
 ~~~~~~~~~~~~~~~~~
@@ -158,6 +191,13 @@ Cause               Detection cycle                                 Safe in
 cycle t empties it and lowers ``mbt_chk_safe`` from cycle t + 1. A cause
 detected in the same cycle t as a clear wins: the safe state stays high and
 ``mbt_chk_cause`` holds only the causes of cycle t.
+
+A clear ends safe state for records that reach the loop stage s5 after it,
+not for records in flight. Every record that saw safe state from s5 on leaves
+as a safe record (section 10.9.3), and the slew reference that limiter and
+checker read in any safe cycle is already min(ref, F) of that cycle. The
+first final setpoint after a clear is therefore at most the previous final
+setpoint plus up.
 
 10.9.5 View watchdog
 ~~~~~~~~~~~~~~~~~~~~
@@ -227,13 +267,15 @@ that entered k cycles earlier.
 =======  ===================================================================
 Stage    Work
 =======  ===================================================================
-c0       active copies loaded on COMMIT, kV·m, m − r, L ⊖ Psnap
+c0       active copies loaded on COMMIT, kV·m, m − r, L ⊖ Psnap, safe seen
+         in s5 to c0
 c1       partial products of (kV·m)·kh, S + m, cap and slew tests, limb
          products of (L ⊖ Psnap)·R
 c2       a(m), budget test, row sums of the limb products
-c3       δ(H) + a(m), 80-bit product, min(F, r + up, B ⊖ S)
+c3       δ(H) + a(m), 80-bit product, min(F, ref_c3 + up, B ⊖ S)
 c4       heat test, C(Psnap) scaled up by 2^s
-c5       failed-check vector, h_c, sp, safe state of the next cycle
+c5       failed-check vector, h_c, sp, safe state of the next cycle, safe
+         record
 c6       output register, history update starts
 =======  ===================================================================
 
@@ -246,7 +288,17 @@ Constant                Value  Meaning
 ``MBT_CHK_LAT``         6      input record to output record
 ``MBT_CHK_II``          16     minimum spacing of input records
 ``MBT_CHK_CAP_SAFE``    6      cap failure detection to safe state
+``MBT_CHK_REF_DELAY``   3      limiter loop stage s5 to checker input
 ======================  =====  ==================================================
+
+r is carried from s5 to c0 on a three-register delay line. Its input is
+min(ref, F) when ``mbt_chk_safe`` is high, formed from registers, and a
+parallel line of three single-bit registers records whether safe state was
+high in those cycles. A sticky bit carries that through c1 to c4. The record
+is a safe record in c5 when that bit, ``mbt_chk_safe`` or the safe state of
+the next cycle is set, one three-input OR ahead of the MAFIN select. The slew
+term of sp reads the reference register in c3 in place of r, which adds no
+logic.
 
 Limiter and checker together take 14 cycles from the limiter input to the
 final setpoint, within the 24 cycles budgeted for them.

@@ -127,8 +127,11 @@ all computed from the values before the update:
 
 S is then the sum of the last N − 1 final setpoints, counting each slot not
 written since the last clear as min. In every cycle in which ``mbt_chk_safe``
-is high, ref = min(ref, F), so on entry to safe state the slew reference
-drops to the lower of its value and the fallback.
+is high, the reference that either unit reads is min(ref, F) of that same
+cycle, and the register takes that value at the edge ending the cycle. On
+entry to safe state the slew reference therefore drops to the lower of its
+value and the fallback in the first safe cycle, and a record whose loop stage
+falls in that cycle already sees the lowered value.
 
 A history clear (``mbt_reg_hist_clear``) sets S = (N − 1)·min, p = 0,
 fill = 0 and ref = min, with the static values present in that cycle. It does
@@ -176,8 +179,11 @@ by a cooling step, which keeps the heat bound of the next view valid but
 conservative. ``mbt_lim_heat`` is H.
 
 The limiter uses F only to lower its slew reference. It loads its copy of F
-when a COMMIT record leaves the unit, which is the cycle in which the checker
-loads its own, so the two slew references are equal in every cycle.
+on ``mbt_reg_cfg_load`` and when a COMMIT record leaves the unit, which is
+the cycle in which the checker loads its own and the link, which reads the
+checker's copy, changes too. The two slew references are therefore equal in
+every cycle, and no frame on the link is lowered with a fallback other than
+the one that the safe setpoints of the checker use.
 
 The history survives disable and enable. Reset sets every history register to
 0, and the first enable after reset always brings a history clear and a heat
@@ -191,7 +197,9 @@ setpoint of the previous view has been applied:
 
 1. Heat cap. h = min(C(Psnap) ⊖ fsnap, 0xFFFF).
 2. Budget cap. b = min(B ⊖ S, 0xFFFF).
-3. Slew window. hi = min(ref + up, 0xFFFF) and lo = ref ⊖ down.
+3. Slew window. hi = min(r + up, 0xFFFF) and lo = r ⊖ down, where r is the
+   reference read in s5, min(ref, F) when ``mbt_chk_safe`` is high in that
+   cycle and ref otherwise.
 4. Slew. v = min(max(q, lo), hi).
 5. Upper caps. u = min(max, P_m, h, b).
 6. Floor. MALIM = max(min, min(v, u)).
@@ -243,7 +251,7 @@ s1       partial products of (L ⊖ Psnap)·R
 s2       partial sums
 s3       80-bit product
 s4       shift by 40 − s and saturation, C(Psnap)
-s5       h, b, hi and lo from fsnap, S and ref (loop stage)
+s5       h, b, hi and lo from fsnap, S and r (loop stage)
 s6       v, u and the cap equal to u
 s7       MALIM, CAP_CUT and the bound code
 s8       output register
@@ -251,7 +259,15 @@ s8       output register
 
 Psnap is read in s0. When the final setpoint of the previous view has not yet
 returned by then, the unit reads δ(δ(H)) directly, which is the value that
-Psnap will take. fsnap, S and ref are read in s5.
+Psnap will take. fsnap, S and r are read in s5.
+
+r must be lowered in the cycle it is read, and s5 is on the loop path. The
+history therefore keeps a second register beside ref that holds min(ref, F)
+for the present cycle, formed from the next values of ref and F at the
+write-back. s5 only selects between the two on ``mbt_chk_safe``, a register
+output, which adds one 16-bit 2:1 multiplexer ahead of the slew adder and
+subtractor. The comparison with F sits on the write-back path of ref, in
+series with the existing lowering of the final setpoint, and adds no cycle.
 
 The following table lists the constants of the unit, defined in
 ``mbt_lim_defs.vh``.

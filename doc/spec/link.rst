@@ -36,10 +36,10 @@ Port                          Dir   Width  Description
 ``mbt_reg_cfg_load``          in    1      load active copies, one-cycle pulse
 ``mbt_reg_cfg_ack_deadline``  in    16     ack deadline D in cycles
 ``mbt_reg_cfg_loop_latency``  in    9      loop latency L in frames, 0 to 511
-``mbt_reg_shd_fallback``      in    16     fallback setpoint, Q12.4
 ``mbt_reg_shd_rb_tol``        in    16     readback tolerance, Q12.4
 ``mbt_reg_shd_rb_count``      in    8      out-of-tolerance words to trip, 0 = off
 ``mbt_chk_safe``              in    1      safe state
+``mbt_chk_fallback``          in    16     active fallback of the checker, Q12.4
 ``mbt_chk_rec_valid``         in    1      view record, one-cycle pulse
 ``mbt_chk_rec``               in    296    view record
 ``mbt_cmd_tvalid``            out   1      command stream
@@ -142,7 +142,7 @@ In every cycle in which ``mbt_chk_safe`` is high:
   permanently to min(setpoint, fallback) with ``MBT_FLG_SAFE`` set,
 * every frame held in the ack table is reduced in the same way.
 
-The fallback is the link's active copy (10.10.7). The safe state of a cycle
+The fallback is the checker's active copy (10.10.7). The safe state of a cycle
 is the value of ``mbt_chk_safe`` in that cycle, and a frame starts one cycle
 before its first byte is offered. Because the reduction is
 permanent, a clear of the safe state never releases a setpoint that was
@@ -299,14 +299,24 @@ as above.
 10.10.7 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The link keeps active copies of the fallback, the tolerance and the count.
-They are loaded from the shadow set in the cycle ``mbt_reg_cfg_load`` is high
-and in the arrival cycle of a record with ``MBT_FLG_COMMIT`` set. That record
-is already processed with the new values, including a safe-state reduction.
-D and L are static and read directly. ``mbt_reg_cfg_load`` also restarts
-the readback monitor. The count of consecutive bad words and the count of
-records since the load are cleared, so no record held by the link at that
-point is compared.
+The link keeps active copies of the tolerance and the count. They are loaded
+from the shadow set in the cycle ``mbt_reg_cfg_load`` is high and in the
+arrival cycle of a record with ``MBT_FLG_COMMIT`` set, and that record is
+already compared with the new values. D and L are static and read directly.
+``mbt_reg_cfg_load`` also restarts the readback monitor. The count of
+consecutive bad words and the count of records since the load are cleared,
+so no record held by the link at that point is compared.
+
+The link keeps no copy of the fallback. It uses the checker's active copy
+(``mbt_chk_fallback``), which limiter and checker load at the edge after
+``mbt_reg_cfg_load`` and when the COMMIT record enters the checker, six
+cycles (``MBT_CHK_LAT``) before it reaches the link. All three units thus
+switch to a new fallback in the same cycle, and the COMMIT record is reduced
+with the new fallback when it arrives in safe state. A link that loaded its
+own copy on arrival would lower the frames queued behind a resend with the
+old fallback while the checker already forms safe setpoints with the new
+one, so two consecutive frames could differ by more than the up slew when a
+commit raises the fallback during safe state.
 
 ``mbt_glk_commit_done`` is pulsed in cycle r+1 for a record with
 ``MBT_FLG_COMMIT`` that arrives in cycle r, also when it is dropped on
@@ -417,8 +427,8 @@ k-induction (smtbmc with bitwuzla, depth 4) on the link with
 ``READBACK_ON`` = 0, the full 16-entry table and 4-entry queue. Every input
 is free in every cycle: records with any field contents and consecutive
 sequence numbers from a free start, the command ready, acks, the deadline,
-the safe state, loads and the fallback. The CRC step is replaced by a free
-value, so the CRC bytes are left to simulation. The harness carries a
+the safe state, loads and the checker's fallback. The CRC step is replaced
+by a free value, so the CRC bytes are left to simulation. The harness carries a
 reference model of this section (the queue with its safe reduction, the
 frames sent by table entry, the active fallback and the frame on the link)
 and states as assertions that the link's queue, ack table entries, resend

@@ -284,25 +284,25 @@ view and error in the test log.
   from the design; no test checks the order of the SAFE_CLEAR and
   SAFE_ENTRY events of a clear in the timeout cycle, which the
   specification now gives.
-- Safe state, found by an independent reference of the safe-state rules
-  (`limchk_safe_pkg`, tests `chk_safe_*`), listed in `dv/known_issues.txt`
-  and not yet fixed:
-  - `chk_safe_setpoint_entry`: a record whose limiter loop stage falls in
-    the first cycle of safe state is checked against the slew reference from
-    before safe state. With a reference of 4,000, a fallback of 1,600 and an
-    up slew of 640, a command of 4,000 passes and leaves at 4,000 just after
-    a clear, where the specification (10.8.4, the reference at or below the
-    fallback in every safe cycle) fails it on the up slew. One cycle earlier
-    or later the design agrees (`chk_safe_setpoint`).
-  - Related and as specified: a record checked just before safe state and
-    cleared within about six cycles leaves above the fallback, so the first
-    frames after a clear are not always held to the up slew from the
-    fallback that the interface section on safe state describes.
-  - `chk_safe_clear_after_fail`: a clear in the cycle after a check failure
-    is decided gives the events CHK_FAIL, SAFE_CLEAR and then SAFE_ENTRY
-    (CAP), so the log ends with CAP entered while safe state is low. The
-    specification gives the order only for events raised in one cycle.
-  - `chk_safe_random` fails on seeds that reach the first case.
+- Safe state: the independent reference of the safe-state rules
+  (`limchk_safe_pkg`, tests `chk_safe_*`) found a record whose limiter loop
+  stage fell in the first safe cycle checked against the reference from
+  before safe state, and records checked just before a safe entry leaving
+  above the fallback after a quick clear. Limiter and checker now read
+  min(ref, fallback) in every safe cycle, every record that saw safe state
+  from its loop stage on leaves as a safe record, its safe setpoint takes
+  the checker's present reference, and limiter, checker and link switch to
+  a new fallback in the same cycle (`doc/design_review.rst` 3).
+  `chk_safe_setpoint_entry` passes. `chk_safe_setpoint` and
+  `chk_safe_random` are listed in `dv/known_issues.txt`, because the
+  reference still expects a record cleared before it leaves to leave at its
+  own command.
+- Event order, found by the same reference (`chk_safe_clear_after_fail`,
+  listed in `dv/known_issues.txt`): a clear in the cycle after a check
+  failure is decided gives the events CHK_FAIL, SAFE_CLEAR and then
+  SAFE_ENTRY (CAP), so the log ends with CAP entered while safe state is
+  low. The specification gives the order only for events raised in one
+  cycle.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
