@@ -25,6 +25,9 @@ module mbt_glk_sva (
     start_sp,
     start_flags,
     fallback,
+    mbt_chk_fallback,
+    sp_in,
+    flags_in,
     rec_seq,
     give_up,
     table_overflow,
@@ -59,6 +62,9 @@ module mbt_glk_sva (
   input logic [MBT_MA_W-1:0] start_sp;
   input logic [MBT_FLAGS_W-1:0] start_flags;
   input logic [MBT_MA_W-1:0] fallback;
+  input logic [MBT_MA_W-1:0] mbt_chk_fallback;
+  input logic [MBT_MA_W-1:0] sp_in;
+  input logic [MBT_FLAGS_W-1:0] flags_in;
   input logic [MBT_SEQ_W-1:0] rec_seq;
   input logic give_up;
   input logic table_overflow;
@@ -115,6 +121,12 @@ module mbt_glk_sva (
   a_safe_start :
   assert property ((start_new || start_resend) && mbt_chk_safe |->
                                  start_sp <= fallback && start_flags[MBT_FLG_SAFE]);
+  // the link lowers with the checker's fallback of the same cycle, a record
+  // that enters in safe state included
+  a_fallback_checker :
+  assert property (fallback == mbt_chk_fallback);
+  a_safe_intake :
+  assert property (q_push && mbt_chk_safe |-> sp_in <= mbt_chk_fallback && flags_in[MBT_FLG_SAFE]);
   a_cause_bits :
   assert property ((mbt_glk_cause & ~LINK_CAUSES) == '0);
 

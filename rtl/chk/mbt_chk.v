@@ -198,9 +198,9 @@ module mbt_chk (
   reg [MBT_MA_W-1:0] mbt_chk_ref_d1;
   reg [MBT_MA_W-1:0] mbt_chk_ref_d2;
   reg [MBT_MA_W-1:0] mbt_chk_ref_d3;
-  reg                mbt_chk_seen_d1;
-  reg                mbt_chk_seen_d2;
-  reg                mbt_chk_seen_d3;
+  reg mbt_chk_seen_d1;
+  reg mbt_chk_seen_d2;
+  reg mbt_chk_seen_d3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
