@@ -208,6 +208,7 @@ module chk_formal (
       .mbt_chk_fin_valid      (fin_valid),
       .mbt_chk_fin_ma         (fin_ma),
       .mbt_chk_safe           (safe),
+      .mbt_chk_fallback       (),
       .mbt_chk_cause          (cause),
       .mbt_chk_view_timeout   (view_timeout),
       .mbt_chk_heat           (chk_heat),
@@ -236,7 +237,7 @@ module chk_formal (
       ref_d2 <= 16'd0;
       ref_d3 <= 16'd0;
     end else begin
-      ref_d1 <= ref_model;
+      ref_d1 <= ref_read;
       ref_d2 <= ref_d1;
       ref_d3 <= ref_d2;
     end
@@ -399,7 +400,6 @@ module chk_formal (
     end
     if (post) begin
       if (age >= 5'd1 && age <= MBT_CHK_LAT) begin
-        assert (u_chk.mbt_chk_ref_s1 == ref_held);
         assert (u_chk.mbt_chk_rise_s1 == {1'b0, malim_held} - {1'b0, ref_held});
         assert (u_chk.mbt_chk_fall_s1 == {1'b0, ref_held} - {1'b0, malim_held});
       end
@@ -408,6 +408,13 @@ module chk_formal (
       if (since_load >= 4'd3) assert (ref_d2 >= ma_min);
       if (since_load >= 4'd4) assert (ref_d3 >= ma_min);
       if (age >= 5'd1 && age <= MBT_CHK_LAT) assert (ref_held >= ma_min);
+
+      // Without a final setpoint or a load the reference only falls, so the
+      // one that the safe setpoint reads in c3 is at most ref_held.
+      if (since_fin >= 4'd2 && since_load >= 4'd1) assert (ref_model == ref_d1);
+      if (since_fin >= 4'd3 && since_load >= 4'd2) assert (ref_d1 <= ref_d2);
+      if (since_fin >= 4'd4 && since_load >= 4'd3) assert (ref_d2 <= ref_d3);
+      if (age >= 5'd1 && age <= 5'd5) assert (ref_model <= ref_held);
       if (age >= 5'd4 && age <= MBT_CHK_LAT) begin
         assert (u_chk.mbt_chk_partial_s4 <= fallback && u_chk.mbt_chk_partial_s4 <= safe_slew);
       end

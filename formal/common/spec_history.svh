@@ -23,6 +23,9 @@ integer             j;
 
 wire [15:0] fin_low = (fin_ma < fallback) ? fin_ma : fallback;
 wire [15:0] ref_low = (ref_model < fallback) ? ref_model : fallback;
+
+// reference read in a cycle, lowered to the fallback in a safe cycle
+wire [15:0] ref_read = safe ? ref_low : ref_model;
 wire [40:0] heat_next = {9'd0, decay(heat_model)} + {1'b0, added(fin_ma)};
 
 always @(posedge clk or negedge rst_n) begin

@@ -11,7 +11,7 @@ module glk_frames_formal #(
     tready,
     safe,
     cfg_load,
-    shd_fallback,
+    chk_fallback,
     deadline,
     loop_latency,
     rb_tvalid,
@@ -43,7 +43,7 @@ module glk_frames_formal #(
   input wire tready;
   input wire safe;
   input wire cfg_load;
-  input wire [MBT_MA_W-1:0] shd_fallback;
+  input wire [MBT_MA_W-1:0] chk_fallback;
   input wire [MBT_DEADLINE_W-1:0] deadline;
   input wire [MBT_LOOP_LAT_W-1:0] loop_latency;
   input wire rb_tvalid;
@@ -111,10 +111,10 @@ module glk_frames_formal #(
       .mbt_reg_cfg_load        (cfg_load),
       .mbt_reg_cfg_ack_deadline(deadline),
       .mbt_reg_cfg_loop_latency(loop_latency),
-      .mbt_reg_shd_fallback    (shd_fallback),
       .mbt_reg_shd_rb_tol      (16'd16),
       .mbt_reg_shd_rb_count    (8'd2),
       .mbt_chk_safe            (safe),
+      .mbt_chk_fallback        (chk_fallback),
       .mbt_chk_rec_valid       (rec_valid),
       .mbt_chk_rec             (rec),
       .mbt_cmd_tvalid          (cmd_tvalid),
@@ -146,9 +146,8 @@ module glk_frames_formal #(
   // ==========================================================================
   // Reference model of the queue, the frames sent and the link
   // ==========================================================================
-  reg  [MBT_MA_W-1:0] m_fallback;
-  wire                m_load = cfg_load || (rec_valid && rec_flags[MBT_FLG_COMMIT]);
-  wire [MBT_MA_W-1:0] m_fallback_in = m_load ? shd_fallback : m_fallback;
+  // The active fallback is the checker's, free in every cycle
+  wire [MBT_MA_W-1:0] m_fallback = chk_fallback;
 
   // queue
   reg  [   MBT_SEQ_W-1:0] m_q_seq     [0:QD-1];
@@ -188,7 +187,7 @@ module glk_frames_formal #(
       (safe ? SAFE_MASK : 16'd0);
 
   // a record as it enters the queue
-  wire [    MBT_MA_W-1:0] in_sp = (safe && rec_sp > m_fallback_in) ? m_fallback_in : rec_sp;
+  wire [    MBT_MA_W-1:0] in_sp = (safe && rec_sp > m_fallback) ? m_fallback : rec_sp;
   wire [ MBT_FLAGS_W-1:0] in_flags = (rec_flags & MBT_FLG_SENT_MASK & ~RESEND_MASK) |
       (safe ? SAFE_MASK : 16'd0);
 
@@ -198,7 +197,6 @@ module glk_frames_formal #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_fallback  <= {MBT_MA_W{1'b0}};
       m_rd        <= 2'd0;
       m_wr        <= 2'd0;
       m_count     <= 3'd0;
@@ -221,7 +219,6 @@ module glk_frames_formal #(
         m_sent_sp[i]     <= {MBT_MA_W{1'b0}};
       end
     end else begin
-      m_fallback  <= m_fallback_in;
       m_drop_last <= m_drop;
 
       // queue, lowered in place while safe

@@ -177,6 +177,7 @@ module heat_latency_formal #(
       .mbt_chk_fin_valid      (chk_fin_valid),
       .mbt_chk_fin_ma         (chk_fin_ma),
       .mbt_chk_safe           (chk_safe),
+      .mbt_chk_fallback       (),
       .mbt_chk_cause          (chk_cause),
       .mbt_chk_view_timeout   (chk_timeout),
       .mbt_chk_heat           (chk_heat),

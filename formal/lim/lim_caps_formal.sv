@@ -217,7 +217,7 @@ module lim_caps_formal (
   reg [15:0] ref_d3;
 
   always @(posedge clk) begin
-    ref_d1 <= ref_model;
+    ref_d1 <= ref_read;
     ref_d2 <= ref_d1;
     ref_d3 <= ref_d2;
   end
@@ -327,6 +327,7 @@ module lim_caps_formal (
   always @(*) begin
     if (post) begin
       assert (u_lim.u_hist.slew_ref == ref_model);
+      assert (u_lim.u_hist.slew_ref_low == ref_low);
       assert (ref_model >= ma_min);
       if (since_load >= 4'd2) assert (ref_d1 >= ma_min);
       if (since_load >= 4'd3) assert (ref_d2 >= ma_min);

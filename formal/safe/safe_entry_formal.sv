@@ -171,6 +171,7 @@ module safe_entry_formal (
       .mbt_chk_fin_valid      (fin_valid),
       .mbt_chk_fin_ma         (fin_ma),
       .mbt_chk_safe           (safe),
+      .mbt_chk_fallback       (),
       .mbt_chk_cause          (cause),
       .mbt_chk_view_timeout   (view_timeout),
       .mbt_chk_heat           (chk_heat),
