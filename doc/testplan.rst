@@ -594,24 +594,32 @@ Test                              Stimulus
                                   8 cycles after a BACKWARD, ACK or READBACK entry
                                   the entry falls in stage s5 of a record in
                                   flight, which then leaves after the clear.
-                                  Causes are
-                                  WATCHDOG, BACKWARD, ACK, OVERFLOW and, in the
-                                  default build, READBACK on the design, and CAP on
-                                  the limiter fault copy of ``top_cap_fault``, whose
-                                  command climbs by the up slew past max after every
-                                  clear
-``top_safe_offsets_ready_low``    the same with ``mbt_cmd_tready`` low from two
-                                  cycles before each entry to twelve cycles after
-                                  its clear, so records wait in the queue across
-                                  the clear
+                                  The causes are WATCHDOG, BACKWARD, ACK, OVERFLOW
+                                  and, in the default build, READBACK on the
+                                  design, and CAP on the limiter fault copy of
+                                  ``top_cap_fault``, whose command climbs by the up
+                                  slew past max after every clear
+``top_safe_offsets_ready_low``    the same with ``mbt_cmd_tready`` low from up to
+                                  45 cycles before each entry to 8 cycles after its
+                                  clear, so that records which left the checker
+                                  before the entry wait in the queue across the
+                                  entry and the clear. Ready falls after the cycles
+                                  that decide the entry (2 cycles before an
+                                  OVERFLOW entry, 13 before a READBACK entry)
 ``top_safe_dr17``                 up slew 640, fallback 1,600, a record P leaving
                                   at 4,000 waits behind a resend, the next record C
                                   starts a rotation and carries a commit raising the
                                   fallback to 3,000, a backward angle enters safe
                                   state in the cycle after C's stage s5, and the
                                   clear comes four cycles later, before C leaves.
-                                  P must go out at 1,600 and C at 2,240
-``top_safe_dr17_ready_low``       the same with P queued behind a stalled frame
+                                  P must go out at 1,600 and C at 2,240. One
+                                  rotation later a commit lowers the fallback to
+                                  1,600 and the frame of the record before that
+                                  rotation start (4,000) starts in the first safe
+                                  cycle, one cycle after the commit record entered
+                                  the checker. It must go out at 1,600
+``top_safe_dr17_ready_low``       the same with P and the second record queued
+                                  behind a stalled frame
 ``top_safe_dr18``                 a check failure decided in stage c5 of the failing
                                   record (limiter fault copy), then in the next
                                   cycle a clear and the expiry of a resend deadline.

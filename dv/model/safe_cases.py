@@ -10,7 +10,7 @@ import regs as R
 from model import default_registers
 from packets import FLG_COMMIT, FLG_ROT_START
 from phantom import ANGLE_COUNTS, axis_ratio_phantom
-from safe_timing import LEAVE_AFTER_LAST_SAMPLE
+from safe_timing import ENTRY_TO_LEAVE, LEAVE_AFTER_LAST_SAMPLE
 from scan import Scan
 from tbfiles import Packet
 
@@ -126,7 +126,7 @@ class Placed:
         self.view = first_view
         self.items = []
         self.leave_after = LEAVE_AFTER_LAST_SAMPLE[t.build_name]
-        self.clear_writes = []
+        self.writes = []
         self.holds = []
         self.drops = {}
         self.done = 0
@@ -163,7 +163,11 @@ class Placed:
         """Software clear whose pulse falls in ``cycle``."""
         self.t.block.timeline.clear(cycle)
         self.clears.append(cycle)
-        self.clear_writes.append(cycle - CLEAR_WRITE_TO_PULSE)
+        self.write_at(cycle - CLEAR_WRITE_TO_PULSE, "CMD", R.CMD_SAFE_CLEAR)
+
+    def write_at(self, cycle, name, value):
+        """Register write whose access starts in ``cycle``."""
+        self.writes.append((cycle, R.REGS[name], value))
 
     def watchdog_entry(self):
         """Cycle of the next timeout when no view comes after the last one
@@ -237,16 +241,15 @@ class Placed:
         self.t.case.expect("expected%d.txt" % self.t.segment, expected, fallback, self.deadline)
         self.t.case.views("views%d.txt" % self.t.segment, [i["packet"] for i in self.items])
 
-        # ready holds, then the clears in cycle order and at least one access apart
+        # ready holds, then the writes in cycle order and at least one access apart
         for first, last in self.holds:
             self.t.case.cmd("gen_hold_at", ANCHOR, first, last - first)
         previous = None
-        for cycle in sorted(self.clear_writes):
-            assert previous is None or cycle >= previous + 4, "clears at %d and %d" % (
+        for cycle, address, value in sorted(self.writes):
+            assert previous is None or cycle >= previous + 4, "writes at %d and %d" % (
                 previous, cycle)
             previous = cycle
-            self.t.case.cmd("apb_write_at", ANCHOR, cycle, "%04x" % R.REGS["CMD"],
-                            "%08x" % R.CMD_SAFE_CLEAR)
+            self.t.case.cmd("apb_write_at", ANCHOR, cycle, "%04x" % address, "%08x" % value)
         self.t.case.cmd("wait_das")
         self.t.case.cmd("wait_frames", self.t.arrivals, 400000)
 
@@ -528,7 +531,8 @@ def run_dr17(t, ready_low):
     first view of a rotation, carries a commit raising the fallback from
     1,600 to 3,000 and reads its slew reference in p + 12. A backward angle
     puts the block in safe state in p + 13, and the clear comes in p + 17,
-    before C leaves."""
+    before C leaves. One rotation later a commit lowers the fallback again
+    next to a safe entry."""
     nviews = 600
     start = ANGLE_COUNTS - (DR17_ROTATION_VIEW * ANGLE_COUNTS) // nviews + 1
     scan = Scan(nch=16, nrg=1, nviews=nviews, phantom=axis_ratio_phantom(1.4), seed=73,
@@ -567,6 +571,35 @@ def run_dr17(t, ready_low):
         t.case.cmd("gen_drop", before["seq"], 1)
         assert before["leave"] + 1 + FRAME_BYTES + deadline + 2 == p - 2
     lead_in(placed, 12)
+
+    # A second commit lowers the fallback back to 1,600 at the next rotation
+    # start C2. P2 leaves at 4,000 and its frame starts in the first safe
+    # cycle, one cycle after C2 entered the checker, so the link must lower
+    # it with the new fallback although C2 has not reached the link yet.
+    placed.process()
+    armed_at = placed.last()["leave"] + 40
+    placed.write_at(armed_at, "FALLBACK", 1600)
+    placed.write_at(armed_at + 4, "CMD", R.CMD_COMMIT)
+    t.block.write("FALLBACK", 1600)
+    assert t.block.arm_commit(0) == 0
+    lead_in(placed, DR17_ROTATION_VIEW + nviews - 2 - placed.view)
+    before2 = placed.add(0)
+    record_p2 = placed.add(38 - BEATS)
+    record_c2 = placed.add(0)
+    p2 = record_p2["leave"]
+    assert armed_at + 4 + 200 < p2
+    placed.add(0)
+    backward2 = placed.add(p2 + 14 - placed.last()["trailer"] - BEATS, ctrl="B", arg=3000)
+    assert backward2["ing"] + 1 == record_c2["leave"] - ENTRY_TO_LEAVE + 1
+    placed.rise(p2 + 16)
+    placed.clear(p2 + 40)
+    if ready_low:
+        placed.hold(p2 - 30, p2 + 60)
+    else:
+        placed.drops[before2["seq"]] = 1
+        t.case.cmd("gen_drop", before2["seq"], 1)
+        assert before2["leave"] + 1 + FRAME_BYTES + deadline + 2 == p2
+    lead_in(placed, 12)
     sched = placed.finish()
 
     frames = {f["seq"]: f for f in t.frames}
@@ -574,7 +607,11 @@ def run_dr17(t, ready_low):
     assert fc["flags"] & FLG_COMMIT and fc["flags"] & FLG_ROT_START
     assert fp["setpoint"] == 1600 and fc["setpoint"] == 2240, (fp["setpoint"], fc["setpoint"])
     assert sched["start"][record_p["seq"]] >= p + 13
-    t.read("COMMIT_COUNT", 1)
+    fp2, fc2 = frames[record_p2["seq"]], frames[record_c2["seq"]]
+    assert fc2["flags"] & FLG_COMMIT and fc2["flags"] & FLG_ROT_START
+    assert fp2["setpoint"] == 1600 and fc2["setpoint"] == 1600, (fp2["setpoint"], fc2["setpoint"])
+    assert ready_low or sched["start"][record_p2["seq"]] == p2 + 16
+    t.read("COMMIT_COUNT", 2)
     t.config["resends"] = sorted(sched["resend_start"])
     t.config["episodes"] = [["DR-17", 4, 0, placed.last()["seq"]]]
     t.finish(check_slew=True)
