@@ -1653,6 +1653,9 @@ CP-GLK-22  ``mbt_glk_acktab_cov.c_given_up``                resend deadline expi
 CP-GLK-23  ``mbt_glk_acktab_cov.c_table_overflow``          ack table overflow
 CP-GLK-24  ``mbt_glk_acktab_cov.c_ack_late``                ack after the frame was given up
 CP-GLK-25  ``mbt_glk_acktab_cov.c_ack_unknown``             ack that matches no entry
+CP-GLK-26  ``mbt_cmd_slew_sva.c_cmd_step_follows``          new frame compared with the new frame before it
+CP-GLK-27  ``mbt_cmd_slew_sva.c_cmd_epoch_first``           first new frame after a history clear
+CP-GLK-28  ``mbt_cmd_slew_sva.c_cmd_safe_start``            frame started in safe state
 =========  ===============================================  ==================================================
 
 Registers:
