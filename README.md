@@ -292,7 +292,7 @@ view and error in the test log.
   min(ref, fallback) in every safe cycle, every record that saw safe state
   from its loop stage on leaves as a safe record, its safe setpoint takes
   the checker's present reference, and limiter, checker and link switch to
-  a new fallback in the same cycle (`doc/design_review.rst` 3).
+  a new fallback in the same cycle (`doc/design_review.rst` 4).
   `chk_safe_setpoint_entry` passes. `chk_safe_setpoint` and
   `chk_safe_random` are listed in `dv/known_issues.txt`, because the
   reference still expects a record cleared before it leaves to leave at its
