@@ -897,8 +897,8 @@ clears, enables with a new view period and busy
 periods
 10.9.6: backward angle, bad views skipped             ``chk_safe``, ``top_safe_backward``
 10.9.6: angle steps at the sign bit, bad views not    ``chk_safe_backward_edges``
-taken as the previous angle, previous angle kept over
-clears and forgotten at enable
+taken as the previous angle, previous angle kept
+over clears and forgotten at enable
 10.9.7: event order and merging, a failure decided    ``chk_safe``, assertions ``a_evt_*``
 in cycle t with a clear and an ACK cause in t + 1
 10.9.7: every raised event finds room in the          ``safe:safe_entry:events`` (proof)
