@@ -38,6 +38,8 @@ package limchk_safe_pkg;
   // Pipeline timing
   localparam int DECIDE_STAGE = 5;
   localparam int REF_LEAD = 3;
+  localparam int LIM_LAT = 8;
+  localparam int CHK_LAT = 6;
   localparam int ANGLE_W = 20;
 
   // --------------------------------------------------------------------------
@@ -58,6 +60,10 @@ package limchk_safe_pkg;
     bit [15:0]       rec_malim;
     bit [15:0]       rec_seq;
     bit [15:0]       rec_flags;
+    bit              mod_valid;
+    bit [15:0]       mod_req;
+    bit [15:0]       mod_seq;
+    bit [15:0]       mod_flags;
     int unsigned     view_period;
     int unsigned     kv;
     int unsigned     ma_min;
@@ -76,7 +82,17 @@ package limchk_safe_pkg;
     int unsigned     slew_ref;
     bit [15:0]       failed;
     bit              at_entry;
+    bit              touched;
   } record_t;
+
+  typedef struct {
+    longint unsigned entry;
+    bit [15:0]       req;
+    bit [15:0]       seq;
+    bit [15:0]       flags;
+    bit [15:0]       malim;
+    int unsigned     slew_ref;
+  } lim_record_t;
 
   typedef struct {
     bit [7:0]        code;
@@ -96,12 +112,20 @@ package limchk_safe_pkg;
     int unsigned     fallback;
   } active_t;
 
+  typedef struct {
+    int unsigned     up;
+    int unsigned     down;
+    int unsigned     power_ma;
+    int unsigned     fallback;
+  } lim_active_t;
+
   // ==========================================================================
   // Cycle model
   // ==========================================================================
   // Values named by output ports hold the state of the cycle after the last
   // call to step(). The tests keep the heat and budget terms out of reach,
-  // so the safe setpoint reduces to the fallback and the slew window.
+  // so the safe setpoint reduces to the fallback and the slew window, and
+  // the limiter's setpoint to the slew window, max and the power cap.
   class limchk_safe;
 
     longint unsigned now = 0;
@@ -125,6 +149,13 @@ package limchk_safe_pkg;
     bit              safe_past[REF_LEAD+1];
     active_t         act;
 
+    // Limiter slew reference, active copies and records
+    int unsigned     lim_ref;
+    lim_active_t     lim_act;
+    lim_record_t     lim_flight[$];
+    bit              lim_out_valid;
+    lim_record_t     lim_out;
+
     // Records between checker input and output
     record_t         in_flight[$];
     bit              out_valid;
@@ -132,8 +163,10 @@ package limchk_safe_pkg;
     bit [15:0]       out_flags;
     bit [15:0]       out_seq;
 
-    // Events raised and not yet left, and the event of the next cycle
+    // Events raised and not yet left, and the event of the next cycle. Every
+    // event raised is also kept in raised_log, unmerged, for the order check.
     event_t          waiting[$];
+    event_t          raised_log[$];
     bit              evt_valid;
     event_t          evt;
     bit [15:0]       seq_left;
@@ -148,6 +181,7 @@ package limchk_safe_pkg;
     int unsigned     n_reduced;
     bit [7:0]        cause_history;
     int unsigned     n_at_entry;
+    int unsigned     n_kept_safe;
     string           notes[$];
 
     function new();
@@ -164,6 +198,11 @@ package limchk_safe_pkg;
       angle_known    = 1'b0;
       angle_last     = '0;
       slew_ref       = 0;
+      lim_ref        = 0;
+      lim_act        = '{default: 0};
+      lim_flight.delete();
+      lim_out_valid  = 1'b0;
+      lim_out        = '{default: 0};
       foreach (ref_past[k]) ref_past[k] = 0;
       foreach (safe_past[k]) safe_past[k] = 1'b1;
       act            = '{default: 0};
@@ -173,6 +212,7 @@ package limchk_safe_pkg;
       out_flags      = '0;
       out_seq        = '0;
       waiting.delete();
+      raised_log.delete();
       evt_valid      = 1'b0;
       evt            = '{default: 0};
       seq_left       = '0;
@@ -192,8 +232,10 @@ package limchk_safe_pkg;
       return failed;
     endfunction
 
-    function int unsigned safe_setpoint(record_t rec, safe_in_t in);
-      int unsigned window = rec.slew_ref + act.up;
+    // The slew term is the checker's reference in the cycle in which the
+    // setpoint is formed, not the one the record was checked against.
+    function int unsigned safe_setpoint(int unsigned reference, safe_in_t in);
+      int unsigned window = reference + act.up;
       int unsigned sp = act.fallback;
       if (window > 32'hFFFF) window = 32'hFFFF;
       if (window < sp) sp = window;
@@ -201,16 +243,25 @@ package limchk_safe_pkg;
       return sp;
     endfunction
 
-    // Adds an event raised in this cycle, merging into a waiting one
+    // Limited setpoint of a request against the limiter's reference
+    function bit [15:0] limited(int unsigned req, int unsigned reference, safe_in_t in);
+      int unsigned hi = reference + lim_act.up;
+      int unsigned lo = (reference > lim_act.down) ? reference - lim_act.down : 0;
+      int unsigned v = req;
+      int unsigned u = in.ma_max;
+      if (hi > 32'hFFFF) hi = 32'hFFFF;
+      if (v < lo) v = lo;
+      if (v > hi) v = hi;
+      if (lim_act.power_ma < u) u = lim_act.power_ma;
+      if (u < v) v = u;
+      if (v < in.ma_min) v = in.ma_min;
+      return 16'(v);
+    endfunction
+
+    // Adds an event raised in this cycle. It merges only into the newest
+    // waiting event, and only when that has the same code.
     function void raise(bit [7:0] code, bit [31:0] data, bit [15:0] seq, bit seq_known);
       event_t e;
-      foreach (waiting[k]) begin
-        if (waiting[k].code == code && code != EVT_CHK_FAIL) begin
-          waiting[k].data |= data;
-          n_merged++;
-          return;
-        end
-      end
       e.code      = code;
       e.data      = data;
       e.seq       = seq;
@@ -218,6 +269,12 @@ package limchk_safe_pkg;
       e.seq_known = seq_known;
       e.raised    = now;
       e.leaves    = 0;
+      raised_log.push_back(e);
+      if (waiting.size() != 0 && waiting[$].code == code && code != EVT_CHK_FAIL) begin
+        waiting[$].data |= data;
+        n_merged++;
+        return;
+      end
       waiting.push_back(e);
     endfunction
 
@@ -234,6 +291,9 @@ package limchk_safe_pkg;
       record_t         decided;
       bit              has_decided = 1'b0;
       bit              safe_before = safe;
+      int unsigned     fallback_before = act.fallback;
+      int unsigned     lim_fallback_before = lim_act.fallback;
+      int unsigned     sp_ref;
 
       // active copies
       if (in.cfg_load || (in.rec_valid && in.rec_flags[FLG_COMMIT])) begin
@@ -242,6 +302,36 @@ package limchk_safe_pkg;
         act.power_cap = in.power_cap;
         act.fallback  = in.fallback;
       end
+
+      // limiter copies, slew and caps at its input, fallback at its output
+      if (in.cfg_load || (in.mod_valid && in.mod_flags[FLG_COMMIT])) begin
+        longint unsigned power_ma = (in.kv == 0) ? 0 : in.power_cap / in.kv;
+        lim_act.up       = in.slew_up;
+        lim_act.down     = in.slew_down;
+        lim_act.power_ma = (power_ma > 32'hFFFF) ? 32'hFFFF : int'(power_ma);
+      end
+      if (in.cfg_load || (lim_out_valid && lim_out.flags[FLG_COMMIT])) lim_act.fallback = in.fallback;
+
+      // limiter input and loop stage s5
+      if (in.mod_valid) begin
+        lim_record_t lim_rec;
+        lim_rec.entry = cycle;
+        lim_rec.req   = in.mod_req;
+        lim_rec.seq   = in.mod_seq;
+        lim_rec.flags = in.mod_flags;
+        lim_rec.malim = '0;
+        lim_rec.slew_ref = 0;
+        lim_flight.push_back(lim_rec);
+      end
+      foreach (lim_flight[k]) begin
+        if (lim_flight[k].entry + DECIDE_STAGE == cycle) begin
+          lim_flight[k].slew_ref = lim_ref;
+          lim_flight[k].malim = limited(lim_flight[k].req, lim_ref, in);
+        end
+      end
+
+      // safe state in any cycle from stage s5 on makes a safe record
+      foreach (in_flight[k]) in_flight[k].touched |= safe_before;
 
       // record entry, with the reference of its limiter loop stage
       if (in.rec_valid) begin
@@ -253,6 +343,8 @@ package limchk_safe_pkg;
         rec.slew_ref = ref_past[REF_LEAD-1];
         rec.failed   = '0;
         rec.at_entry = safe_past[REF_LEAD-1] && !safe_past[REF_LEAD];
+        rec.touched  = safe_before;
+        for (int k = 0; k < REF_LEAD; k++) rec.touched |= safe_past[k];
         in_flight.push_back(rec);
       end
 
@@ -314,27 +406,44 @@ package limchk_safe_pkg;
       safe = cause != 0;
 
       // slew reference, at or below the fallback in every safe cycle
+      sp_ref = slew_ref;
       for (int k = REF_LEAD - 1; k > 0; k--) ref_past[k] = ref_past[k-1];
       ref_past[0] = slew_ref;
       for (int k = REF_LEAD; k > 0; k--) safe_past[k] = safe_past[k-1];
       safe_past[0] = safe_before;
       if (in.hist_clear) slew_ref = in.ma_min;
       else if (out_valid) slew_ref = out_mafin;
-      if (!in.hist_clear && out_valid && safe_before && slew_ref > act.fallback)
-        slew_ref = act.fallback;
+      if (!in.hist_clear && out_valid && safe_before && slew_ref > fallback_before)
+        slew_ref = fallback_before;
       if (safe && slew_ref > act.fallback) slew_ref = act.fallback;
 
-      // record leaving in the next cycle
+      if (in.hist_clear) lim_ref = in.ma_min;
+      else if (out_valid) lim_ref = out_mafin;
+      if (!in.hist_clear && out_valid && safe_before && lim_ref > lim_fallback_before)
+        lim_ref = lim_fallback_before;
+      if (safe && lim_ref > lim_act.fallback) lim_ref = lim_act.fallback;
+
+      // record leaving in the next cycle, safe when safe state was high in
+      // any cycle from its stage s5 to that one
       out_valid = has_decided;
       if (has_decided) begin
-        int unsigned sp = safe_setpoint(decided, in);
+        int unsigned sp = safe_setpoint(sp_ref, in);
+        bit          safe_record = decided.touched || safe;
         out_seq = decided.seq;
         out_flags = decided.flags;
-        out_flags[FLG_SAFE] = safe;
-        out_flags[FLG_SAFE_REDUCED] = safe && sp < act.fallback;
-        out_mafin = safe ? 16'(sp) : decided.malim;
-        if (safe) n_safe_records++;
-        if (safe && sp < act.fallback) n_reduced++;
+        out_flags[FLG_SAFE] = safe_record;
+        out_flags[FLG_SAFE_REDUCED] = safe_record && sp < act.fallback;
+        out_mafin = safe_record ? 16'(sp) : decided.malim;
+        if (safe_record) n_safe_records++;
+        if (safe_record && sp < act.fallback) n_reduced++;
+        if (safe_record && !safe) n_kept_safe++;
+      end
+
+      // limiter record leaving in the next cycle
+      lim_out_valid = 1'b0;
+      if (lim_flight.size() != 0 && lim_flight[0].entry + LIM_LAT - 1 == cycle) begin
+        lim_out = lim_flight.pop_front();
+        lim_out_valid = 1'b1;
       end
 
       // one event leaves in the next cycle

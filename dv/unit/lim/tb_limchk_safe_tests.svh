@@ -36,6 +36,10 @@ function automatic limchk_safe_pkg::safe_in_t safe_inputs();
   in.rec_malim   = chk_in_rec[MALIM_LSB+:16];
   in.rec_seq     = chk_in_rec[SEQ_LSB+:16];
   in.rec_flags   = chk_in_rec[FLAGS_LSB+:16];
+  in.mod_valid   = mod_valid;
+  in.mod_req     = mod_rec[MAREQ_LSB+:16];
+  in.mod_seq     = mod_rec[SEQ_LSB+:16];
+  in.mod_flags   = mod_rec[FLAGS_LSB+:16];
   in.view_period = cfg.view_period;
   in.kv          = cfg.kv;
   in.ma_min      = cfg.ma_min;
@@ -80,6 +84,113 @@ always @(negedge clk) begin
              safe_ref.safe, chk_cause, safe_ref.cause);
 end
 
+// ==========================================================================
+// Event order rule
+// ==========================================================================
+// Each event that leaves must be one event raised by the reference, or
+// several of the same code raised one after the other with no other event
+// between them, all raised before it leaves. Latency and the cycles in which
+// a merge may happen are left to the design, except that two events of the
+// same code must merge when the older has waited SAFE_MERGE_MARGIN cycles
+// beyond the raise of the newer.
+localparam int SAFE_MERGE_MARGIN = 3;
+localparam int SAFE_ORDER_WAIT = 24;
+bit safe_exact_events = 1'b1;
+int unsigned safe_order_errors = 0;
+int unsigned safe_order_events = 0;
+int unsigned safe_order_merged = 0;
+int unsigned safe_order_quiet = 0;
+int unsigned safe_order_agree = 0;
+bit [7:0] safe_log_entered = '0;
+bit [7:0] safe_log_last = '0;
+limchk_safe_pkg::event_t safe_order_pending[$];
+bit safe_order_disagree = 1'b0;
+
+task automatic safe_order_fail(string what);
+  safe_order_errors++;
+  safe_mismatch({"order: ", what});
+endtask
+
+task automatic safe_order_check();
+  while (safe_ref.raised_log.size() != 0) safe_order_pending.push_back(safe_ref.raised_log.pop_front());
+
+  if (chk_evt_valid && (chk_evt_code == limchk_safe_pkg::EVT_SAFE_ENTRY ||
+                        chk_evt_code == limchk_safe_pkg::EVT_SAFE_CLEAR ||
+                        chk_evt_code == limchk_safe_pkg::EVT_CHK_FAIL)) begin
+    bit [31:0] data = '0;
+    int        parts = 0;
+    safe_order_events++;
+
+    // consume the raised events this one carries
+    while (safe_order_pending.size() != 0 && safe_order_pending[0].code == chk_evt_code &&
+           safe_order_pending[0].raised < safe_ref.now && (data | safe_order_pending[0].data) ==
+           ((data | safe_order_pending[0].data) & chk_evt_data) &&
+           !(parts == 1 && chk_evt_code == limchk_safe_pkg::EVT_CHK_FAIL)) begin
+      data |= safe_order_pending[0].data;
+      void'(safe_order_pending.pop_front());
+      parts++;
+    end
+    if (parts == 0 || data !== chk_evt_data) begin
+      safe_order_fail($sformatf("event %h data %h is not the next raised event%s", chk_evt_code,
+                                chk_evt_data, (safe_order_pending.size() == 0) ? "" :
+                                $sformatf(" (%h data %h raised in cycle %0d)",
+                                          safe_order_pending[0].code, safe_order_pending[0].data,
+                                          safe_order_pending[0].raised)));
+      if (safe_order_pending.size() != 0 && parts == 0) void'(safe_order_pending.pop_front());
+    end
+    if (parts > 1) safe_order_merged++;
+
+    // a same-code event raised long before this one left had to merge
+    if (safe_order_pending.size() != 0 && safe_order_pending[0].code == chk_evt_code &&
+        chk_evt_code != limchk_safe_pkg::EVT_CHK_FAIL &&
+        safe_order_pending[0].raised + SAFE_MERGE_MARGIN < safe_ref.now)
+      safe_order_fail($sformatf("event %h raised in cycle %0d not merged into the waiting one",
+                                chk_evt_code, safe_order_pending[0].raised));
+
+    // a clear only clears causes whose entry was logged before it
+    if (chk_evt_code == limchk_safe_pkg::EVT_SAFE_ENTRY) begin
+      safe_log_entered |= chk_evt_data[7:0];
+      safe_log_last = chk_evt_code;
+    end
+    if (chk_evt_code == limchk_safe_pkg::EVT_SAFE_CLEAR) begin
+      bit [7:0] unlogged = chk_evt_data[7:0] & ~safe_log_entered &
+                           ~(8'h1 << limchk_safe_pkg::CAUSE_RESET);
+      if (unlogged != 0)
+        safe_order_fail($sformatf("clear of causes %h logged before their entry", unlogged));
+      safe_log_entered = '0;
+      safe_log_last = chk_evt_code;
+    end
+  end
+
+  // events raised and not logged
+  if (safe_order_pending.size() != 0 && safe_order_pending[0].raised + SAFE_ORDER_WAIT < safe_ref.now) begin
+    safe_order_fail($sformatf("event %h data %h raised in cycle %0d never left",
+                              safe_order_pending[0].code, safe_order_pending[0].data,
+                              safe_order_pending[0].raised));
+    void'(safe_order_pending.pop_front());
+  end
+
+  // with nothing waiting the last safe event agrees with the safe state
+  if (safe_order_pending.size() == 0 && safe_log_last != 0) begin
+    safe_order_quiet++;
+    if ((safe_log_last == limchk_safe_pkg::EVT_SAFE_ENTRY) !== chk_safe) begin
+      safe_order_errors++;
+      errors++;
+      safe_errors++;
+      if (!safe_order_disagree) begin
+        safe_onsets++;
+        if (safe_onsets <= 40)
+          $display("FAIL cycle %0d: order: log quiet with last safe event %h and safe state %0d",
+                   safe_ref.now, safe_log_last, chk_safe);
+      end
+      safe_order_disagree = 1'b1;
+    end else begin
+      safe_order_agree++;
+      safe_order_disagree = 1'b0;
+    end
+  end
+endtask
+
 bit              safe_state_bad [2];
 longint unsigned safe_state_from[2];
 
@@ -104,6 +215,9 @@ endtask
 always @(negedge clk) begin
   if (safe_ref_on && !rst_n) begin
     safe_expected.delete();
+    safe_order_pending.delete();
+    safe_log_entered = '0;
+    safe_log_last = '0;
     if (!safe_ref_stepped && chk_safe !== 1'b1) safe_mismatch("safe state low during reset");
   end else if (safe_ref_on) begin
     while (safe_ref.notes.size() != 0) $display("NOTE cycle %0d: %s", safe_ref.now, safe_ref.notes.pop_front());
@@ -129,11 +243,24 @@ always @(negedge clk) begin
                                 safe_ref.out_seq, safe_ref.out_flags));
       if (chk_fin_valid !== 1'b1 || chk_fin_ma !== safe_ref.out_mafin)
         safe_mismatch("final setpoint port");
+      if (32'(chk_rec[MAFIN_LSB+:16]) > safe_ref.slew_ref + safe_ref.act.up)
+        safe_mismatch($sformatf("MAFIN %0d of record %0d more than the up slew above the reference %0d",
+                                chk_rec[MAFIN_LSB+:16], safe_ref.out_seq, safe_ref.slew_ref));
     end
 
+    // limiter records, which show the limiter's slew reference
+    if (lim_rec_valid !== safe_ref.lim_out_valid) safe_mismatch("limiter record valid");
+    else if (lim_rec_valid && lim_rec[MALIM_LSB+:16] !== safe_ref.lim_out.malim)
+      safe_mismatch($sformatf("MALIM %0d of limiter record %0d, expected %0d (reference %0d)",
+                              lim_rec[MALIM_LSB+:16], safe_ref.lim_out.seq, safe_ref.lim_out.malim,
+                              safe_ref.lim_out.slew_ref));
+
+    // event order rule, on every test
+    safe_order_check();
+
     // events, in order, data and cycle
-    if (safe_ref.evt_valid) safe_expected.push_back(safe_ref.evt);
-    if (chk_evt_valid) begin
+    if (safe_ref.evt_valid && safe_exact_events) safe_expected.push_back(safe_ref.evt);
+    if (chk_evt_valid && safe_exact_events) begin
       limchk_safe_pkg::event_t e;
       safe_events_seen++;
       if (safe_expected.size() == 0)
@@ -167,6 +294,7 @@ always @(negedge clk) begin
     end
   end else begin
     safe_expected.delete();
+    safe_order_pending.delete();
   end
 end
 
@@ -936,6 +1064,9 @@ task automatic safe_summary();
            safe_ref.cause_history);
   $display("safe reference: %0d records with stage s5 in the first safe cycle", safe_ref.n_at_entry);
   foreach (safe_event_lag[k]) $display("safe reference: %0d events %0d cycles after the earliest", safe_event_lag[k], k);
+  $display("safe reference: %0d records safe after a clear before they left", safe_ref.n_kept_safe);
+  $display("event order: %0d events, %0d merged, %0d differences, %0d quiet cycles agreeing",
+           safe_order_events, safe_order_merged, safe_order_errors, safe_order_agree);
 endtask
 
 function automatic bit is_safe_test(string name);
@@ -943,7 +1074,7 @@ function automatic bit is_safe_test(string name);
     "safe_clear_race", "safe_clear_after_fail", "safe_two_causes", "safe_in_safe",
         "safe_backward_edges",
         "safe_disabled", "safe_setpoint", "safe_setpoint_entry", "safe_events", "safe_reset",
-        "safe_random":
+        "safe_random", "safe_sweep", "safe_event_order", "safe_dr17":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -961,6 +1092,9 @@ task automatic run_safe_test(string name);
     "safe_setpoint":   test_safe_setpoint();
     "safe_events":     test_safe_events();
     "safe_reset":      test_safe_reset();
+    "safe_sweep":      test_safe_sweep();
+    "safe_event_order": test_safe_event_order();
+    "safe_dr17":       test_safe_dr17();
     default:           test_safe_random();
   endcase
   safe_summary();
