@@ -60,7 +60,8 @@ CHK_FAULT_RTL := rtl/common/mbt_ram_sp.v \
                  $(CHK_FAULT_BOUND) $(shell cat rtl/chk/files.f)
 CHK_FAULT_TB := $(CHK_TB_PKG) dv/unit/lim/limchk_rules_pkg.sv dv/unit/lim/limchk_safe_pkg.sv \
                 dv/unit/lim/tb_limchk.sv dv/unit/lim/tb_limchk_tests.svh \
-                dv/unit/lim/tb_limchk_rule_tests.svh dv/unit/lim/tb_limchk_safe_tests.svh
+                dv/unit/lim/tb_limchk_rule_tests.svh dv/unit/lim/tb_limchk_safe_tests.svh \
+                dv/unit/lim/tb_limchk_safe_sweep_tests.svh
 
 TESTS += chk_bound_fault
 
@@ -85,7 +86,7 @@ test-chk_bound_fault: $(CHK_FAULT_BUILD)/Vtb_limchk
 # Safe-state causes, clears and events against the safe-state reference
 # ----------------------------------------------------------------------------
 SAFE_TESTS := clear_race clear_after_fail two_causes in_safe disabled setpoint setpoint_entry
-SAFE_TESTS += backward_edges events reset random
+SAFE_TESTS += backward_edges events reset random sweep event_order dr17
 
 TESTS += $(addprefix chk_safe_,$(SAFE_TESTS))
 

@@ -623,6 +623,7 @@ module tb_limchk;
   `include "tb_limchk_tests.svh"
   `include "tb_limchk_rule_tests.svh"
   `include "tb_limchk_safe_tests.svh"
+  `include "tb_limchk_safe_sweep_tests.svh"
 
   // ==========================================================================
   // Run

@@ -8,7 +8,7 @@ LIMCHK_SVA := dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_lim_sva.sv dv/checkers
 LIMCHK_TB  := dv/unit/lim/limchk_model_pkg.sv dv/unit/lim/limchk_rules_pkg.sv \
               dv/unit/lim/limchk_safe_pkg.sv dv/unit/lim/tb_limchk.sv
 LIMCHK_INC := dv/unit/lim/tb_limchk_tests.svh dv/unit/lim/tb_limchk_rule_tests.svh \
-              dv/unit/lim/tb_limchk_safe_tests.svh
+              dv/unit/lim/tb_limchk_safe_tests.svh dv/unit/lim/tb_limchk_safe_sweep_tests.svh
 LIMCHK_BIN := $(LIM_BUILD)/limchk/Vtb_limchk
 
 TESTS += lim_caps lim_random lim_history
