@@ -648,8 +648,8 @@ references. The unit model covers every rule. A second reference covers the
 view watchdog and the cooling hold (``limchk_rules_pkg``), and the testbench
 compares the watchdog timeout, the watchdog cause and the heat of both units
 with it in every cycle. The tests named for these two rules below take their expectations from
-the second reference alone. ``lim_random`` and ``lim_random_rules`` run the
-same stimulus, and both fail on any difference from the second reference.
+the second reference alone. ``lim_random`` fails on any difference from the
+second reference as well as from the unit model.
 
 A third reference (``limchk_safe_pkg``) covers the safe state, the cause set,
 the events of section 10.9.7, the final setpoint and the checker's slew
@@ -680,7 +680,7 @@ since the last due step, and written with k_cool
 10.8.4: view period written equal to or below the     ``lim_cool_period_equal``,
 count since the last due step, or in the cycle of a   ``lim_cool_period_below``,
 due step                                              ``lim_cool_period_due_cycle``,
-                                                      ``lim_random``, ``lim_random_rules``
+                                                      ``lim_random``
 10.8.4: view period below 5 written while disabled    ``lim_cool_short_period``,
                                                       ``lim_cool_period_one``,
                                                       ``lim_cool_period_zero``

@@ -78,13 +78,3 @@ test-lim_cool_drain_b2b: $(LIMCHK_BIN)
 
 test-lim_cool_random: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_random $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_random
-
-# ----------------------------------------------------------------------------
-# Stimulus of lim_random with the watchdog and cooling reference failing it
-# ----------------------------------------------------------------------------
-# lim_random checks the same rules on the same stimulus, so the two targets
-# run one check under two names.
-TESTS += lim_random_rules
-
-test-lim_random_rules: $(LIMCHK_BIN)
-	$(RUN_TEST) lim_random_rules $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=random
