@@ -337,6 +337,7 @@ task automatic test_safe_event_order();
   longint unsigned next_record = 0;
   longint unsigned next_tap = 0;
   bit views_on = 1'b1;
+  longint unsigned last_clear = 0;
   void'($value$plusargs("seed=%d", seed));
   process::self().srandom(seed);
   $display("seed %0d", seed);
@@ -344,7 +345,7 @@ task automatic test_safe_event_order();
   safe_exact_events = 1'b0;
   safe_settle();
 
-  // the failing case of the review and its neighbours
+  // check failure, then a clear and a new cause in one cycle
   for (int gap = 0; gap <= 4; gap++) begin
     dr18_prefix(gap, 1'b0);
     dr18_prefix(gap, 1'b1);
@@ -358,22 +359,23 @@ task automatic test_safe_event_order();
     kind = $urandom_range(0, 999);
     if (step % 1500 == 0) views_on = $urandom_range(0, 4) != 0;
 
-    // keep the waiting events few, as a real cause rate would
-    if (safe_ref.waiting.size() <= 1) begin
-      if (kind < 40) glk_cause = 8'($urandom_range(1, 7)) << 3;
-      if (kind >= 40 && kind < 100) safe_clear = 1'b1;
-      if (kind >= 100 && kind < 115 && safe_ref.now >= next_tap) begin
-        put_tap(tap_angle - $urandom_range(1, 20'h7FFFF));
-        next_tap = safe_ref.now + 21;
-      end
-      if (kind >= 115 && kind < 145 && safe_ref.now >= next_record) begin
-        int unsigned m = safe_ref.slew_ref;
-        if ($urandom_range(0, 2) == 0) m = failing_malim($urandom_range(0, 3));
-        if (m < cfg.ma_min) m = cfg.ma_min;
-        if (m > cfg.ma_max + 100) m = cfg.ma_max + 100;
-        put_record(m);
-        next_record = safe_ref.now + 16 + $urandom_range(0, 20);
-      end
+    // clears at least three cycles apart, as the register unit sends them
+    if (kind < 80) glk_cause = 8'($urandom_range(1, 7)) << 3;
+    if (kind >= 80 && kind < 300 && safe_ref.now >= last_clear + 3) begin
+      safe_clear = 1'b1;
+      last_clear = safe_ref.now;
+    end
+    if (kind >= 300 && kind < 315 && safe_ref.now >= next_tap) begin
+      put_tap(tap_angle - $urandom_range(1, 20'h7FFFF));
+      next_tap = safe_ref.now + 21;
+    end
+    if (kind >= 315 && kind < 345 && safe_ref.now >= next_record) begin
+      int unsigned m = safe_ref.slew_ref;
+      if ($urandom_range(0, 2) == 0) m = failing_malim($urandom_range(0, 3));
+      if (m < cfg.ma_min) m = cfg.ma_min;
+      if (m > cfg.ma_max + 100) m = cfg.ma_max + 100;
+      put_record(m);
+      next_record = safe_ref.now + 16 + $urandom_range(0, 20);
     end
 
     // good views keep the watchdog quiet, except in spans without them
