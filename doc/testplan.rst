@@ -660,10 +660,21 @@ from their caps, so only the min, max, power and slew checks can fail. The
 reference decides a check failure in stage c5 and lets every event leave in
 the cycle after it is raised, one per cycle in the order raised, with up to
 two cycles of delay accepted, because the specification gives no event
-latency. It reads two rules where the specification leaves a choice. The
-clear in the detection cycle of CAP is taken as a clear in stage c5, the
-cycle in which the failure is decided. The slew reference is at or below the
-fallback in the first cycle of safe state.
+latency. Where the specification leaves a choice, the clear in the detection
+cycle of CAP is taken as a clear in stage c5, the cycle in which the failure
+is decided. The reference also forms MALIM of every record that enters the
+limiter from the limiter's own slew reference and fallback, so that a test
+can drive a limiter record beside each checker record and compare both slew
+references.
+
+Every ``chk_safe_`` test also checks the event order rule on the events that
+leave the checker. Each event must be one event raised by the reference, or a
+merge of events of one code raised one after the other, and a clear must not
+leave ahead of the entry of a cause that it clears. Whenever no raised event
+is waiting, the last safe event must agree with the safe state.
+``chk_safe_event_order`` relies on this check alone for the events, because
+the cycle up to which two events can still merge depends on the event
+latency.
 
 ====================================================  ===========================================
 Rule                                                  Tests
@@ -720,7 +731,7 @@ detection of CAP, BACKWARD, READBACK, ACK and
 OVERFLOW, with no cause, another cause or the same
 cause set before, CAP also one cycle before and in
 stage c5
-10.9.4, 10.9.7: clear in the cycle after a check      ``chk_safe_clear_after_fail`` (known issue)
+10.9.4, 10.9.7: clear in the cycle after a check      ``chk_safe_clear_after_fail``
 failure is decided
 10.9.4: two causes in one cycle, alone and with a     ``chk_safe_two_causes``
 clear, three link causes in one pulse, watchdog
@@ -735,11 +746,27 @@ reset
 10.9.3, 10.8.4: final setpoint and slew reference in  ``chk_safe_setpoint``
 safe state and after the clear, reduced safe
 setpoint, records in flight over a cause and a clear
-10.8.4, 10.9.2: record with stage s5 in the first     ``chk_safe_setpoint_entry`` (known issue)
+10.8.4, 10.9.2: record with stage s5 in the first     ``chk_safe_setpoint_entry``
 cycle of safe state
-10.9.4, 10.9.7: 40,000 cycles of random causes,       ``chk_safe_random`` (known issue)
+10.9.4, 10.9.7: 40,000 cycles of random causes,       ``chk_safe_random``
 clears, records, views, enables and busy periods,
 spans without views in which the watchdog expires
+10.8.4, 10.9.3: safe entry by WATCHDOG, BACKWARD,     ``chk_safe_sweep``
+READBACK, ACK and OVERFLOW, and a clear after each
+of these or CAP, in every cycle from two before a
+record's stage s5 to two after it leaves, entry by
+the record's own failing command, up and down
+commands from references of 3,600 and 800, both
+slew references checked after every case
+10.9.3, 10.10.7: commit raising the fallback from     ``chk_safe_dr17``
+1,600 to 3,000 in flight, safe state rising in every
+cycle from four before the record's stage s5 to one
+after it leaves, no final setpoint more than the up
+slew above the lowered reference
+10.9.4, 10.9.7: check failure with a clear and a new  ``chk_safe_event_order``
+cause 0 to 4 cycles later, then 60,000 cycles of
+random causes and clears at every spacing, clears at
+least three cycles apart, against the order rule
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
 10.9.5: every restart one cycle before the bound, a   ``chk_watchdog_bound``
 view in the timeout cycle, view periods 400, 401, 5,
@@ -753,8 +780,8 @@ clears, enables with a new view period and busy
 periods
 10.9.6: backward angle, bad views skipped             ``chk_safe``, ``top_safe_backward``
 10.9.6: angle steps at the sign bit, bad views not    ``chk_safe_backward_edges``
-taken as the previous angle, previous angle kept over
-clears and forgotten at enable
+taken as the previous angle, previous angle kept
+over clears and forgotten at enable
 10.9.7: event order and merging                       ``chk_safe``
 10.9.7: clear with a new cause, merging into a        ``chk_safe_events``
 waiting entry, SEQ of every event
