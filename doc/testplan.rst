@@ -660,21 +660,24 @@ reference. The ``chk_safe_`` tests with a suffix take their expectations from
 it alone and compare safe state, causes and every record in every cycle.
 Their records enter the checker directly, and heat and budget are kept far
 from their caps, so only the min, max, power and slew checks can fail. The
-reference decides a check failure in stage c5 and lets every event leave in
-the cycle after it is raised, one per cycle in the order raised, with up to
-two cycles of delay accepted, because the specification gives no event
-latency. Where the specification leaves a choice, the clear in the detection
-cycle of CAP is taken as a clear in stage c5, the cycle in which the failure
-is decided. The reference also forms MALIM of every record that enters the
-limiter from the limiter's own slew reference and fallback, so that a test
-can drive a limiter record beside each checker record and compare both slew
-references.
+reference decides a check failure in stage c5 and puts every event on the
+port in the earliest cycle that the specification allows, two cycles after
+it is raised, one per cycle in the order in which the events take effect.
+Up to two cycles of further delay are accepted, because the specification
+gives no latest cycle. Where the specification leaves a choice, the clear in
+the detection cycle of CAP is taken as a clear in stage c5, the cycle in
+which the failure is decided. The reference also forms MALIM of every record
+that enters the limiter from the limiter's own slew reference and fallback,
+so that a test can drive a limiter record beside each checker record and
+compare both slew references.
 
 Every ``chk_safe_`` test also checks the event order rule on the events that
 leave the checker. Each event must be one event raised by the reference, or a
-merge of events of one code raised one after the other, and a clear must not
-leave ahead of the entry of a cause that it clears. Whenever no raised event
-is waiting, the last safe event must agree with the safe state.
+merge of events of one code raised one after the other. An entry must carry
+only causes that the log shows clear, and a clear only causes that it shows
+set, so no clear leaves ahead of the entry of a cause that it clears.
+Whenever no raised event is waiting, the causes that the log shows set must
+equal ``mbt_chk_cause``, so the last safe event agrees with the safe state.
 ``chk_safe_event_order`` relies on this check alone for the events, because
 the cycle up to which two events can still merge depends on the event
 latency.

@@ -446,11 +446,11 @@ package limchk_safe_pkg;
         lim_out_valid = 1'b1;
       end
 
-      // one event leaves in the next cycle
+      // the oldest waiting event leaves the queue, on the port one cycle later
       evt_valid = 1'b0;
       if (waiting.size() != 0) begin
         evt = waiting.pop_front();
-        evt.leaves = cycle + 1;
+        evt.leaves = cycle + 2;
         evt_valid = 1'b1;
       end
       if (out_valid) begin

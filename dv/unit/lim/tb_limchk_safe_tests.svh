@@ -12,9 +12,9 @@ int unsigned safe_onsets = 0;
 int unsigned safe_events_seen = 0;
 limchk_safe_pkg::event_t safe_expected[$];
 
-// The specification gives the order of the events but not their latency.
-// The reference lets each leave in the cycle after it is raised, and an event
-// may leave up to this many cycles later.
+// The specification gives the earliest cycle of an event on the port, two
+// after it is raised, but no latest. An event may leave up to this many
+// cycles after the earliest.
 localparam int SAFE_EVENT_LAG = 2;
 localparam int SAFE_HEAT_BOUND = 150_016;
 int unsigned safe_event_lag[SAFE_EVENT_LAG+1];
@@ -92,7 +92,8 @@ end
 // between them, all raised before it leaves. Latency and the cycles in which
 // a merge may happen are left to the design, except that two events of the
 // same code must merge when the older has waited SAFE_MERGE_MARGIN cycles
-// beyond the raise of the newer.
+// beyond the raise of the newer. The causes that the log shows set must
+// equal the cause set whenever no raised event waits.
 localparam int SAFE_MERGE_MARGIN = 3;
 localparam int SAFE_ORDER_WAIT = 24;
 bit safe_exact_events = 1'b1;
@@ -101,8 +102,7 @@ int unsigned safe_order_events = 0;
 int unsigned safe_order_merged = 0;
 int unsigned safe_order_quiet = 0;
 int unsigned safe_order_agree = 0;
-bit [7:0] safe_log_entered = '0;
-bit [7:0] safe_log_last = '0;
+bit [7:0] safe_log_causes = 8'h1 << limchk_safe_pkg::CAUSE_RESET;
 limchk_safe_pkg::event_t safe_order_pending[$];
 bit safe_order_disagree = 1'b0;
 
@@ -147,18 +147,19 @@ task automatic safe_order_check();
       safe_order_fail($sformatf("event %h raised in cycle %0d not merged into the waiting one",
                                 chk_evt_code, safe_order_pending[0].raised));
 
-    // a clear only clears causes whose entry was logged before it
+    // an entry only sets causes the log shows clear, and a clear only
+    // clears causes the log shows set, the reset cause from reset on
     if (chk_evt_code == limchk_safe_pkg::EVT_SAFE_ENTRY) begin
-      safe_log_entered |= chk_evt_data[7:0];
-      safe_log_last = chk_evt_code;
+      if ((chk_evt_data[7:0] & safe_log_causes) != 0)
+        safe_order_fail($sformatf("entry of causes %h already entered",
+                                  chk_evt_data[7:0] & safe_log_causes));
+      safe_log_causes |= chk_evt_data[7:0];
     end
     if (chk_evt_code == limchk_safe_pkg::EVT_SAFE_CLEAR) begin
-      bit [7:0] unlogged = chk_evt_data[7:0] & ~safe_log_entered &
-                           ~(8'h1 << limchk_safe_pkg::CAUSE_RESET);
-      if (unlogged != 0)
-        safe_order_fail($sformatf("clear of causes %h logged before their entry", unlogged));
-      safe_log_entered = '0;
-      safe_log_last = chk_evt_code;
+      if ((chk_evt_data[7:0] & ~safe_log_causes) != 0)
+        safe_order_fail($sformatf("clear of causes %h logged before their entry",
+                                  chk_evt_data[7:0] & ~safe_log_causes));
+      safe_log_causes &= ~chk_evt_data[7:0];
     end
   end
 
@@ -170,18 +171,19 @@ task automatic safe_order_check();
     void'(safe_order_pending.pop_front());
   end
 
-  // with nothing waiting the last safe event agrees with the safe state
-  if (safe_order_pending.size() == 0 && safe_log_last != 0) begin
+  // with nothing waiting the causes the log shows set are the cause set, so
+  // the last safe event agrees with the safe state
+  if (safe_order_pending.size() == 0) begin
     safe_order_quiet++;
-    if ((safe_log_last == limchk_safe_pkg::EVT_SAFE_ENTRY) !== chk_safe) begin
+    if (safe_log_causes !== chk_cause) begin
       safe_order_errors++;
       errors++;
       safe_errors++;
       if (!safe_order_disagree) begin
         safe_onsets++;
         if (safe_onsets <= 40)
-          $display("FAIL cycle %0d: order: log quiet with last safe event %h and safe state %0d",
-                   safe_ref.now, safe_log_last, chk_safe);
+          $display("FAIL cycle %0d: order: log quiet with causes %h set, cause set %h",
+                   safe_ref.now, safe_log_causes, chk_cause);
       end
       safe_order_disagree = 1'b1;
     end else begin
@@ -216,8 +218,7 @@ always @(negedge clk) begin
   if (safe_ref_on && !rst_n) begin
     safe_expected.delete();
     safe_order_pending.delete();
-    safe_log_entered = '0;
-    safe_log_last = '0;
+    safe_log_causes = 8'h1 << limchk_safe_pkg::CAUSE_RESET;
     if (!safe_ref_stepped && chk_safe !== 1'b1) safe_mismatch("safe state low during reset");
   end else if (safe_ref_on) begin
     while (safe_ref.notes.size() != 0) $display("NOTE cycle %0d: %s", safe_ref.now, safe_ref.notes.pop_front());
