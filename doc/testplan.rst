@@ -792,8 +792,8 @@ references. The unit model covers every rule. A second reference covers the
 view watchdog and the cooling hold (``limchk_rules_pkg``), and the testbench
 compares the watchdog timeout, the watchdog cause and the heat of both units
 with it in every cycle. The tests named for these two rules below take their expectations from
-the second reference alone. ``lim_random`` and ``lim_random_rules`` run the
-same stimulus, and both fail on any difference from the second reference.
+the second reference alone. ``lim_random`` fails on any difference from the
+second reference as well as from the unit model.
 
 A third reference (``limchk_safe_pkg``) covers the safe state, the cause set,
 the events of section 10.9.7, the final setpoint and the checker's slew
@@ -801,13 +801,27 @@ reference. The ``chk_safe_`` tests with a suffix take their expectations from
 it alone and compare safe state, causes and every record in every cycle.
 Their records enter the checker directly, and heat and budget are kept far
 from their caps, so only the min, max, power and slew checks can fail. The
-reference decides a check failure in stage c5 and lets every event leave in
-the cycle after it is raised, one per cycle in the order raised, with up to
-two cycles of delay accepted, because the specification gives no event
-latency. It reads two rules where the specification leaves a choice. The
-clear in the detection cycle of CAP is taken as a clear in stage c5, the
-cycle in which the failure is decided. The slew reference is at or below the
-fallback in the first cycle of safe state.
+reference decides a check failure in stage c5 and puts every event on the
+port in the earliest cycle that the specification allows, two cycles after
+it is raised, one per cycle in the order in which the events take effect.
+Up to two cycles of further delay are accepted, because the specification
+gives no latest cycle. Where the specification leaves a choice, the clear in
+the detection cycle of CAP is taken as a clear in stage c5, the cycle in
+which the failure is decided. The reference also forms MALIM of every record
+that enters the limiter from the limiter's own slew reference and fallback,
+so that a test can drive a limiter record beside each checker record and
+compare both slew references.
+
+Every ``chk_safe_`` test also checks the event order rule on the events that
+leave the checker. Each event must be one event raised by the reference, or a
+merge of events of one code raised one after the other. An entry must carry
+only causes that the log shows clear, and a clear only causes that it shows
+set, so no clear leaves ahead of the entry of a cause that it clears.
+Whenever no raised event is waiting, the causes that the log shows set must
+equal ``mbt_chk_cause``, so the last safe event agrees with the safe state.
+``chk_safe_event_order`` relies on this check alone for the events, because
+the cycle up to which two events can still merge depends on the event
+latency.
 
 ====================================================  ===========================================
 Rule                                                  Tests
@@ -824,7 +838,7 @@ since the last due step, and written with k_cool
 10.8.4: view period written equal to or below the     ``lim_cool_period_equal``,
 count since the last due step, or in the cycle of a   ``lim_cool_period_below``,
 due step                                              ``lim_cool_period_due_cycle``,
-                                                      ``lim_random``, ``lim_random_rules``
+                                                      ``lim_random``
 10.8.4: view period below 5 written while disabled    ``lim_cool_short_period``,
                                                       ``lim_cool_period_one``,
                                                       ``lim_cool_period_zero``
@@ -879,11 +893,27 @@ reset
 10.9.3, 10.8.4: final setpoint and slew reference in  ``chk_safe_setpoint``
 safe state and after the clear, reduced safe
 setpoint, records in flight over a cause and a clear
-10.8.4, 10.9.2: record with stage s5 in the first     ``chk_safe_setpoint_entry`` (known issue)
+10.8.4, 10.9.2: record with stage s5 in the first     ``chk_safe_setpoint_entry``
 cycle of safe state
-10.9.4, 10.9.7: 40,000 cycles of random causes,       ``chk_safe_random`` (known issue)
+10.9.4, 10.9.7: 40,000 cycles of random causes,       ``chk_safe_random``
 clears, records, views, enables and busy periods,
 spans without views in which the watchdog expires
+10.8.4, 10.9.3: safe entry by WATCHDOG, BACKWARD,     ``chk_safe_sweep``
+READBACK, ACK and OVERFLOW, and a clear after each
+of these or CAP, in every cycle from two before a
+record's stage s5 to two after it leaves, entry by
+the record's own failing command, up and down
+commands from references of 3,600 and 800, both
+slew references checked after every case
+10.9.3, 10.10.7: commit raising the fallback from     ``chk_safe_dr17``
+1,600 to 3,000 in flight, safe state rising in every
+cycle from four before the record's stage s5 to one
+after it leaves, no final setpoint more than the up
+slew above the lowered reference
+10.9.4, 10.9.7: check failure with a clear and a new  ``chk_safe_event_order``
+cause 0 to 4 cycles later, then 60,000 cycles of
+random causes and clears at every spacing, clears at
+least three cycles apart, against the order rule
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
 10.9.5: every restart one cycle before the bound, a   ``chk_watchdog_bound``
 view in the timeout cycle, view periods 400, 401, 5,

@@ -292,11 +292,17 @@ view and error in the test log.
   min(ref, fallback) in every safe cycle, every record that saw safe state
   from its loop stage on leaves as a safe record, its safe setpoint takes
   the checker's present reference, and limiter, checker and link switch to
-  a new fallback in the same cycle (`doc/design_review.rst` 4).
-  `chk_safe_setpoint_entry` passes. `chk_safe_setpoint` and
-  `chk_safe_random` are listed in `dv/known_issues.txt`, because the
-  reference still expects a record cleared before it leaves to leave at its
-  own command.
+  a new fallback in the same cycle (`doc/design_review.rst` 3).
+  The reference follows these rules, and every `chk_safe_*` test passes,
+  with `chk_safe_sweep` and `chk_safe_dr17` added for them.
+- Event order, found by the same reference (`chk_safe_clear_after_fail`):
+  a clear in the cycle after a check failure was decided gave the events
+  CHK_FAIL, SAFE_CLEAR and then SAFE_ENTRY (CAP), so the log ended with CAP
+  entered while safe state was low. Events now wait in take-effect order and
+  merge only into the newest waiting event of their code
+  (`chk_safe_event_order`). The checker's queue of three events is sized
+  for clears at least three cycles apart, the spacing of APB register
+  writes.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
