@@ -25,6 +25,9 @@ module mbt_glk_sva (
     start_sp,
     start_flags,
     fallback,
+    mbt_chk_fallback,
+    sp_in,
+    flags_in,
     rec_seq,
     give_up,
     table_overflow,
@@ -59,6 +62,9 @@ module mbt_glk_sva (
   input logic [MBT_MA_W-1:0] start_sp;
   input logic [MBT_FLAGS_W-1:0] start_flags;
   input logic [MBT_MA_W-1:0] fallback;
+  input logic [MBT_MA_W-1:0] mbt_chk_fallback;
+  input logic [MBT_MA_W-1:0] sp_in;
+  input logic [MBT_FLAGS_W-1:0] flags_in;
   input logic [MBT_SEQ_W-1:0] rec_seq;
   input logic give_up;
   input logic table_overflow;
@@ -115,6 +121,12 @@ module mbt_glk_sva (
   a_safe_start :
   assert property ((start_new || start_resend) && mbt_chk_safe |->
                                  start_sp <= fallback && start_flags[MBT_FLG_SAFE]);
+  // the link lowers with the checker's fallback of the same cycle, a record
+  // that enters in safe state included
+  a_fallback_checker :
+  assert property (fallback == mbt_chk_fallback);
+  a_safe_intake :
+  assert property (q_push && mbt_chk_safe |-> sp_in <= mbt_chk_fallback && flags_in[MBT_FLG_SAFE]);
   a_cause_bits :
   assert property ((mbt_glk_cause & ~LINK_CAUSES) == '0);
 
@@ -198,6 +210,13 @@ module mbt_glk_sva (
   int age[8];
   bit void_bound[8];
   int since_rec;
+
+  // A record queued behind one whose bound is void waits for it too
+  logic backlog_void;
+  always_comb begin
+    backlog_void = 1'b0;
+    for (int unsigned k = shadow_rd; k != shadow_wr; k++) backlog_void |= void_bound[k%8];
+  end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_rec <= MBT_MIN_BEATS;
@@ -210,7 +229,7 @@ module mbt_glk_sva (
       end
       if (q_push) begin
         age[shadow_wr%8] <= 1;
-        void_bound[shadow_wr%8] <= !mbt_cmd_tready || since_rec < MBT_MIN_BEATS;
+        void_bound[shadow_wr%8] <= !mbt_cmd_tready || since_rec < MBT_MIN_BEATS || backlog_void;
       end
       if (mbt_chk_rec_valid && since_rec < MBT_MIN_BEATS) begin
         foreach (void_bound[i]) void_bound[i] <= 1'b1;

@@ -18,6 +18,7 @@ package mbt_tb_pkg;
     static int errors = 0;
     static longint marks[MAX_MARKS];
     static longint safe_rises[$];
+    static longint safe_falls[$];
 
     static function void fail(string msg);
       errors++;
@@ -204,6 +205,7 @@ package mbt_tb_pkg;
     longint at;
     logic [15:0] seq;
     int mark;
+    bit zero;
   } ack_t;
 
   class gen_agent;
@@ -217,10 +219,14 @@ package mbt_tb_pkg;
     real scale = 1.0;
     int ack_delay = 40;
     int hold_low = 0;
+    int hold_mark[$];
+    int hold_offset[$];
+    int hold_length[$];
     int ready_low_pct = 0;
     int action_seq[$];
     int action_delay[$];
     int ack_mark[int];
+    bit ack_zero[int];
     int apply_after = 0;
     real applied[$];
     int acks_on = 1;
@@ -266,6 +272,7 @@ package mbt_tb_pkg;
       ack.at = tb_state::cycle + (delay > 0 ? delay - 1 : 0);
       ack.seq = seq;
       ack.mark = ack_mark.exists(seq) ? ack_mark[seq] : -1;
+      ack.zero = ack_zero.exists(seq);
       pending.push_back(ack);
     endfunction
 
@@ -287,6 +294,17 @@ package mbt_tb_pkg;
             if (count == FRAME_BYTES && cmd.tlast) received();
             count = 0;
           end
+        end
+        // ready holds placed against a mark, in the order given
+        if (hold_mark.size() > 0 && tb_state::marks[hold_mark[0]] >= 0 &&
+            tb_state::cycle >= tb_state::marks[hold_mark[0]] + hold_offset[0]) begin
+          if (tb_state::cycle > tb_state::marks[hold_mark[0]] + hold_offset[0])
+            tb_state::fail($sformatf("ready hold at mark %0d + %0d is late", hold_mark[0],
+                                     hold_offset[0]));
+          hold_low = hold_length[0];
+          void'(hold_mark.pop_front());
+          void'(hold_offset.pop_front());
+          void'(hold_length.pop_front());
         end
         if (hold_low > 0) hold_low--;
         if (hold_low > 0 || (ready_low_pct > 0 && !ready_draw())) begin
@@ -312,7 +330,7 @@ package mbt_tb_pkg;
         if (ack.mark >= 0) tb_state::set_mark(ack.mark, tb_state::cycle + 1);
         rb.tvalid <= 1;
         rb.tuser <= ack.seq;
-        rb.tdata <= 16'(int'(current * scale + 0.5));
+        rb.tdata <= ack.zero ? 16'h0 : 16'(int'(current * scale + 0.5));
       end
     endtask
 
@@ -327,6 +345,7 @@ package mbt_tb_pkg;
       ack.at = 0;
       ack.seq = seq;
       ack.mark = -1;
+      ack.zero = 0;
       extra.push_back(ack);
     endfunction
   endclass
@@ -407,6 +426,7 @@ package mbt_tb_pkg;
     int fallback = 0;
     int deadline = 0;
     bit rules_only = 0;
+    bit strict = 0;
     bit start_safe;
     int latency_max = -1;
     int latency_min = 1 << 30;
@@ -514,8 +534,8 @@ package mbt_tb_pkg;
       end
       e = expected.pop_front();
       if (first_mark.exists(seq)) tb_state::set_mark(first_mark[seq], first_at);
-      if (start_safe) rules_only = 1;
-      exact = e.mode == "X" && !rules_only;
+      if (start_safe && !strict) rules_only = 1;
+      exact = e.mode == "X" && (strict || !rules_only);
       if (e.mode == "R" && (!flags[FLG_SAFE] || setpoint > 16'(fallback)))
         tb_state::fail($sformatf("frame %s not reduced to the fallback %0d", hex_of(bytes), fallback));
       if (exact) begin

@@ -8,7 +8,7 @@ LIMCHK_SVA := dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_lim_sva.sv dv/checkers
 LIMCHK_TB  := dv/unit/lim/limchk_model_pkg.sv dv/unit/lim/limchk_rules_pkg.sv \
               dv/unit/lim/limchk_safe_pkg.sv dv/unit/lim/tb_limchk.sv
 LIMCHK_INC := dv/unit/lim/tb_limchk_tests.svh dv/unit/lim/tb_limchk_rule_tests.svh \
-              dv/unit/lim/tb_limchk_safe_tests.svh
+              dv/unit/lim/tb_limchk_safe_tests.svh dv/unit/lim/tb_limchk_safe_sweep_tests.svh
 LIMCHK_BIN := $(LIM_BUILD)/limchk/Vtb_limchk
 
 TESTS += lim_caps lim_random lim_history
@@ -78,13 +78,3 @@ test-lim_cool_drain_b2b: $(LIMCHK_BIN)
 
 test-lim_cool_random: $(LIMCHK_BIN)
 	$(RUN_TEST) lim_cool_random $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=cool_random
-
-# ----------------------------------------------------------------------------
-# Stimulus of lim_random with the watchdog and cooling reference failing it
-# ----------------------------------------------------------------------------
-# lim_random checks the same rules on the same stimulus, so the two targets
-# run one check under two names.
-TESTS += lim_random_rules
-
-test-lim_random_rules: $(LIMCHK_BIN)
-	$(RUN_TEST) lim_random_rules $(RESULTS) $(TEST_TIMEOUT) $(LIMCHK_BIN) $(VL_RUN) +test=random
