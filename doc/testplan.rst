@@ -1419,7 +1419,9 @@ the cap, decay(H) + ((K x cap) >> s) <= L, within the cycle. Registers of
 the harness without reset or enable then carry the cap, decay(H) and L
 with the record to the output, so that one cycle later the solver meets the
 same terms again. Equalities tie the carried values to the unit's cap and
-to decay(H) and L. The K = 300 runs have two groups more than the K = 320
+to decay(H) and L. Both harnesses take these lines from one include,
+``heat_line.svh``, and differ only in the latency, the cap registers they
+tie back and the setpoint that leaves. The K = 300 runs have two groups more than the K = 320
 runs, between ``bound`` and ``test``: ``round`` (the heat test of the cap
 at the first register and the equalities) and ``cap`` (the heat test on
 the carried values).
@@ -1500,8 +1502,8 @@ K = 320, measured once with ``make -j 1 formal`` while other jobs ran on
 the machine, so the figures are approximate. ``make formal`` then held 46
 runs, before the cover tasks of section 3.1 were added, and they took 1,205
 seconds in that measurement, 293 of them in the heat runs. It now holds
-152 runs, which took 2,026 seconds of CPU time in ``make ci`` (section
-1.1).
+155 runs. The 152 runs it held in the measurement of section 1.1 took
+2,026 seconds of CPU time in ``make ci``.
 
 ======================================  ===========
 Runs                                    Time (s)
@@ -1512,16 +1514,72 @@ Runs                                    Time (s)
 ``lim:lim_bound:heat_checker``
 ======================================  ===========
 
+The heat groups were also run with kV, k_heat and s free, in
+``lim_heat_free.sby`` and ``chk_heat_free.sby``. The coefficients are
+undriven nets of the harness, which the script turns into constants of any
+value (``setundef -anyconst``), so they are held for the whole run as the
+static registers are. kV and k_heat are at least 1, and k_cool stays at
+2^-6. These runs take the K = 300 route: the rounding and the order come
+from the ``free_<step>`` tasks of ``heat_round.sby``, and the heat test of
+the cap travels on the delay lines. The bound abstraction states no
+contract when K is free. A bound C under the contract leaves a cap c with
+c + f <= C for any f, so the harness assumes K x (c + f) <= headroom x 2^s
+on the first bound register instead, against the headroom that the bound
+was formed from. The limb products of the two units are assumed on the
+values of each cycle (``lim_limbs`` and ``chk_limbs`` of
+``heat_limbs.svh``), and ``heat_limb.sby`` states them on free operands.
+
+The following table lists these runs of the limiter, each an induction of
+depth 1 with bitwuzla and ``--noincr``, two at a time while other jobs ran
+on the machine. The parts of ``pipe`` were run as groups of their own in a
+copy of the harness, each assuming ``count`` and the parts before it.
+
+=================================================  ============  ========
+Run                                                Result        Time (s)
+=================================================  ============  ========
+``lim:lim_heat_free:count``                        proved        3
+``lim:lim_heat_free:state``                        proved        101
+``lim:lim_heat_free:pipe``                         not decided   900
+``lim:lim_heat_free:lemma``                        not decided   900
+part of ``pipe``: the two limb products of the     not decided   300
+first product stage against K and fsnap
+the same with bitwuzla abstracting products from   not decided   300
+8 bits (``--abstraction-bv-size=8``)
+part of ``pipe``: the joined product of the        not decided   300, 300
+second stage, without and with that abstraction
+a harness register holding K x f of the last       not decided   300, 300
+final setpoint against K x fsnap, alone, with
+bitwuzla and with yices
+``lim_limbs`` on free operands                     not decided   300
+(``heat_limb.sby``, task ``lim``)
+=================================================  ============  ========
+
+The runs stall wherever an invariant holds a product of K with a value that
+a register carries from one cycle to the next. With K fixed the product is
+a shift-add network of the value. With K free the solver must show that two
+multipliers whose inputs are equal under the conditions of the step give
+equal outputs, and it did not do so in 300 seconds even for one product of
+24 by 16 bits on its own (the last but one row). Such invariants make up
+``pipe`` (the stages of the heat of the final setpoint) and ``lemma`` (the
+heat of fsnap), and ``cap`` carries the heat test of the cap on the delay
+lines in the same way, so ``bound``, ``round``, ``cap`` and ``test`` were not
+run. The checker runs and ``heat_limb.sby`` task ``chk``, which states
+(kV x f) x k_heat = (kV x k_heat) x f, were not run for the same reason. A
+free k_cool would add a 32 by 32-bit product to the decay pipeline of both
+units and was not tried. ``count`` and ``state`` are in ``make formal``.
+``state`` assumes ``pipe``, so it stands only once ``pipe`` is proved.
+
 The heat proofs leave the following open:
 
 * the heat bound with free heat coefficients (``lim:lim_bound:free``),
-  which is not proved and was not run again with the lemmas, and heat runs of the units with free coefficients,
-  which were not attempted, so the heat invariants of limiter and checker
-  are proved at K = 300 and K = 320 only, while the rounding and order that
-  the K = 300 runs assume hold for every K and s. The free bound rests on
-  K x (H x R) <= H x 2^40 for free K, headroom H and reciprocal R, a
-  product of three free values, which the steps of ``heat_round.sby`` do
-  not cover,
+  which is not proved and was not run again with the lemmas, and the heat
+  runs of the units with free coefficients, of which only ``count`` and
+  ``state`` of the limiter decide (above), so the heat invariants of
+  limiter and checker are proved at K = 300 and K = 320 only, while the
+  rounding and order that the K = 300 runs assume hold for every K and s.
+  The free bound rests on K x (H x R) <= H x 2^40 for free K, headroom H
+  and reciprocal R, a product of three free values, which the steps of
+  ``heat_round.sby`` do not cover,
 * cooling while disabled, commits, a lower heat limit and a second enable,
   which the harnesses do not drive (one reset, enable held high, no
   commit).

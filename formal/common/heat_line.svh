@@ -2,19 +2,13 @@
 // heat_line.svh : heat test of the cap on delay lines
 // ============================================================================
 
-// Included in the heat section of lim_caps_formal.sv and chk_formal.sv when
-// the heat products are not products with the coefficients of the K = 320
-// route. The solver carries no heat product across a register of the unit,
-// so the heat test of the cap is formed once, at the first register, and
-// then travels down plain delay lines with the cap, the decayed heat and the
-// limit it was formed from. The rounding and the order of the heat products
-// are assumed on the values of one cycle, and the lines are tied to the unit
-// by equalities.
-//
-// The including harness declares the unit's latency (LINE_LAT), the last
-// age at which the cap of the unit is still held (LINE_TIED), the cap of the
-// unit by age (cap_unit) and the setpoint that leaves (line_valid,
-// line_ma), besides cap_d1, fsnap_model, headroom and heat_decayed.
+// Included by lim_caps_formal.sv and chk_formal.sv unless the coefficients
+// are those of K = 320. The solver carries no heat product with these
+// coefficients across a register of the unit, so the heat test of the cap
+// is formed once, at the first register, and then travels on plain delay
+// lines with the cap, decay(H) and the limit it was formed from. The
+// including harness gives LINE_LAT, LINE_TIED (the last age at which the
+// unit still holds the cap), cap_unit, line_valid and line_ma.
 
 localparam LINE_SLOTS = LINE_LAT - 2;
 

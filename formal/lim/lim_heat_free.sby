@@ -33,6 +33,7 @@ proc
 flatten
 cutpoint lim_caps_formal/w:u_lim.u_hist.window_sum
 cutpoint lim_caps_formal/w:u_lim.u_hist.slew_ref
+cutpoint lim_caps_formal/w:u_lim.u_hist.slew_ref_low
 cutpoint lim_caps_formal/w:u_lim.u_bound.free_bound
 setundef -undriven -anyconst lim_caps_formal/w:KV lim_caps_formal/w:KHEAT lim_caps_formal/w:SHIFT lim_caps_formal/w:RECIP
 prep -top lim_caps_formal
