@@ -128,7 +128,7 @@ elab:
 # the group list in the harness, and the rounding and order of the heat
 # products in steps, in the order of heat_round_formal.sv.
 FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
-               safe:safe_entry:entry \
+               safe:safe_entry:entry safe:safe_setpoint:setpoint \
                lat:unit_latency:log lat:unit_latency:red lat:unit_latency:ang \
                lat:unit_latency:zrf lat:unit_latency:fit lat:unit_latency:mod \
                lat:unit_latency:lim lat:unit_latency:chk lat:ing_latency:stream \
