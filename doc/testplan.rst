@@ -1338,6 +1338,121 @@ The heat proofs leave the following open:
   which the harnesses do not drive (one reset, enable held high, no
   commit).
 
+4.13 Safe setpoint proof
+------------------------
+
+The safe-state rules of the limiter and checker sections (10.8.4 and
+10.9.3) are proved on both units together, connected as in ``mbt_top``, by
+``safe:safe_setpoint:setpoint`` (``formal/safe/safe_setpoint_formal.sv``).
+The harness keeps three values of the specification:
+
+* the fallback in force F, loaded by ``mbt_reg_cfg_load`` and in the cycle
+  in which a commit record enters the checker,
+* the up slew of a record, taken from its own register set, which for a
+  commit record is the new set,
+* the slew reference R, which is the previous final setpoint, min after a
+  history clear, and min(R, F) after every cycle in which safe state is
+  high. A record reads R already lowered when safe state is high in the
+  cycle of the read.
+
+R is lowered in the same cycles and to the same value as the link lowers
+its queued and outstanding frames (10.10.4), so a bound against R is a bound
+against the frame sent before. The following table lists what the run proves
+for every record that leaves the checker with final setpoint f.
+
+==================  ==========================================================
+Property            Statement
+==================  ==========================================================
+Upward slew         f <= R + up, with R as read in the cycle in which the
+                    record leaves, and f <= f' + up for the previous final
+                    setpoint f' when no history clear came after it
+Safe record         a record for which ``mbt_chk_safe`` is high in any cycle
+                    from its loop stage s5 to the cycle in which it leaves
+                    carries ``FLAGS.SAFE`` and f <= F, also when a clear comes
+                    before it leaves
+Other records       every other record leaves with MAFIN = MALIM and without
+                    ``FLAGS.SAFE``
+==================  ==========================================================
+
+The link's causes (``READBACK``, ``ACK``, ``OVERFLOW``), angle taps with a
+good or bad CRC, skipped view ends, ``mbt_ing_busy``, ``mbt_reg_enable`` and
+the safe-state clear are free in every cycle, so the watchdog, backward
+angle and link causes can rise in any cycle. The heat bound and S of both
+units and the checker's heat after the command are cut into free values, so
+every record can fail any check, and the limiter's state caps take any
+value. Records come at least ``MBT_LIM_II`` cycles apart with a free
+request, ``CAP_CUT`` and ``COMMIT``. The shadow set is free within what the
+register unit validates and is held only while a commit record travels from
+the limiter's input to the checker's input. Loads and history clears come
+only with no record between the limiter's input and its final setpoint,
+because the register unit waits for the drain (11.2.3), and a record waits
+eight cycles after them. Static fields are held and the block is reset once.
+
+The following table gives the run. Its time is the wall time of one run
+while other proofs ran on the machine.
+
+=================================  ============  ===========================  ========  ========
+Run                                Engine        Depth                        Result    Time (s)
+=================================  ============  ===========================  ========  ========
+``safe:safe_setpoint:setpoint``    smtbmc yices  k-induction, depth 30, the   proved    57
+                                                 step closes at 15
+=================================  ============  ===========================  ========  ========
+
+4.13.1 Why the earlier proofs passed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier proofs missed the fault because of their properties, not their
+environment. ``lim:lim_caps:caps`` asserts that the limited setpoint is at
+most ``ref_d3`` plus the up slew, and ``chk:chk:caps`` that the final
+setpoint is at most ``ref_held`` plus the up slew, where both are the
+reference three cycles before the checker's input. That reference came from
+``spec_history.svh``, which lowered it only in the cycle after a safe cycle,
+as the RTL did, so the reference read in the first safe cycle was the
+unlowered one in harness and design alike. No harness related a final
+setpoint to the one before it or to the reference lowered since it was
+read. Nor did any harness assert that a record which saw safe state leaves
+as a safe record. ``chk_formal.sv`` asserts ``FLAGS.SAFE`` only for a record
+that fails a check, and the bounds of the safe setpoint only as pipeline
+invariants, so a record that passes and meets a clear before it leaves
+satisfies every assertion. ``safe:safe_entry:entry`` replaces the slew
+history by a free value and proves only the entry, cause and clear timing.
+
+The environment admitted the failing sequence. The mask
+``(glk_cause & 8'hC7) == 0`` of ``chk_formal.sv`` leaves free exactly the
+three cause bits that the link drives, clears and taps are free in every
+cycle, and the limiter harness takes safe state as a free input. One reset,
+enable held high and records 16 cycles apart do not exclude a record, a
+cause in its stage s5 and a clear before it leaves. Two restrictions hide
+the part of the fault that involves a commit (the fallback raised while a
+record is in flight). Every earlier harness holds the register set, and
+limiter and checker were proved apart, the limiter with a free final
+setpoint and the checker with a free limited setpoint.
+
+4.13.2 Counterexample on the earlier RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the RTL before the fix the run fails in its base case. The shortest
+trace has 25 cycles. The block is reset in cycle 0 and enabled in cycle 1
+(min 12,906, fallback 37,102). The first record enters the limiter in cycle
+10 with a commit (up 32,949, fallback 39,507). In its stage s5, cycle 15,
+safe state is still high from the reset, and a clear in cycle 15 lowers it
+from cycle 16 on. The record leaves in cycle 24 with MAFIN = MALIM = 13,567
+and without ``FLAGS.SAFE``.
+
+The same run with the safe-record property reduced to f <= F finds a trace
+of the same length that leaves above the fallback. With min 19,918 and a
+fallback of 41,708, a commit record requests 49,152 in cycle 10 with an up
+slew of 55,554 and is limited to 49,152. Safe state is high in its stage s5
+and in four later cycles, each ended by a clear, and the commit lowers the
+fallback to 36,651 in cycle 19. The last clear comes in cycle 23, the
+cycle of the verdict, and the record leaves in cycle 24 at 49,152, 12,501
+above the fallback in force, without ``FLAGS.SAFE``. With only the slew
+property, the run fails at cycle 40, where a record limited against a
+reference of 30,207 leaves at 49,651 after a commit lowered the fallback to
+8,640 in a safe cycle and a clear followed, above R + up = 8,640 + 32,559.
+Both reduced runs were made on copies of the harness and are not in
+``make formal``.
+
 5 Requirements without a test
 =============================
 
