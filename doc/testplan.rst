@@ -1398,6 +1398,11 @@ Run                                Engine        Depth                        Re
                                                  step closes at 15
 =================================  ============  ===========================  ========  ========
 
+The bound checker ``mbt_chk_sva`` states the safe-record rules and the slew
+against the previous final setpoint as ``a_saw_safe_leaves_safe``,
+``a_unseen_not_safe`` and ``a_final_slew``, which run in Verilator. The
+bound against the lowered reference R has no concurrent counterpart.
+
 4.13.1 Why the earlier proofs passed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
