@@ -1388,14 +1388,17 @@ only with no record between the limiter's input and its final setpoint,
 because the register unit waits for the drain (11.2.3), and a record waits
 eight cycles after them. Static fields are held and the block is reset once.
 
-The following table gives the run. Its time is the wall time of one run
-while other proofs ran on the machine.
+The following table gives this run and the link run of section 4.13.3.
+Each time is the wall time of one run while other proofs ran on the
+machine.
 
 =================================  ============  ===========================  ========  ========
 Run                                Engine        Depth                        Result    Time (s)
 =================================  ============  ===========================  ========  ========
 ``safe:safe_setpoint:setpoint``    smtbmc yices  k-induction, depth 30, the   proved    57
                                                  step closes at 15
+``glk:glk_frames:lowered``         smtbmc        k-induction, depth 4         proved    60
+                                   bitwuzla
 =================================  ============  ===========================  ========  ========
 
 The bound checker ``mbt_chk_sva`` states the safe-record rules and the slew
@@ -1457,6 +1460,33 @@ reference of 30,207 leaves at 49,651 after a commit lowered the fallback to
 8,640 in a safe cycle and a clear followed, above R + up = 8,640 + 32,559.
 Both reduced runs were made on copies of the harness and are not in
 ``make formal``.
+
+4.13.3 Link
+~~~~~~~~~~~
+
+The link's side of the rule is proved by ``glk:glk_frames:lowered``, a task
+of ``glk_frames.sby`` that runs the harness of ``glk:glk_frames:order``
+with its model and invariants and adds the assertions below. The active
+fallback is the checker's copy (``mbt_chk_fallback``), free in every cycle,
+so a new fallback may be loaded in any cycle, the cycle in which limiter and
+checker load theirs included. ``glk:glk_frames:order`` already proved every
+frame equal to a model that lowers its queue and ack table in place while
+safe state is high, so the rule followed from that model, but no assertion
+stated it. The task keeps for each queue entry and each ack table entry the
+lowest fallback of the safe cycles since the entry was written (all ones
+when there was none) and proves the following:
+
+* every queued and every outstanding setpoint is at or below the bound of
+  its entry in every cycle, so a setpoint lowered at a safe entry is never
+  raised again after a clear, whatever fallback is loaded later,
+* every frame carries at most the bound of its entry,
+* a frame that starts in a cycle in which safe state is high carries at
+  most the fallback of that cycle and ``FLAGS.SAFE``.
+
+The frame is read from the serializer's payload, which the invariants of
+the order task tie to the bytes on the stream. In ``mbt_glk_sva`` the same
+rules are ``a_safe_start``, ``a_safe_intake``, ``a_resend_repeats`` for the
+ack table and ``a_lowered_kept`` for the queue.
 
 5 Requirements without a test
 =============================

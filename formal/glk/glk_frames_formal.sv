@@ -475,4 +475,59 @@ module glk_frames_formal #(
     end
   end
 
+`ifdef LOWERED_PROOF
+  // ==========================================================================
+  // Safe lowering kept for good
+  // ==========================================================================
+  // Each queue entry and each ack table entry has a bound, all ones when it
+  // is written outside safe state, lowered to the fallback of every safe
+  // cycle since. An entry stays at or below its bound whatever the fallback
+  // and the safe state do later, and a frame carries at most the bound of
+  // its entry and, when it starts in a safe cycle, that cycle's fallback.
+  localparam [MBT_MA_W-1:0] NO_BOUND = {MBT_MA_W{1'b1}};
+
+  function automatic [MBT_MA_W-1:0] lower(input [MBT_MA_W-1:0] a, input [MBT_MA_W-1:0] b);
+    lower = (a < b) ? a : b;
+  endfunction
+
+  reg  [MBT_MA_W-1:0] q_bound       [0:QD-1];
+  reg  [MBT_MA_W-1:0] sent_bound    [0:SLOTS-1];
+  reg  [MBT_MA_W-1:0] frame_bound;
+  reg  [MBT_MA_W-1:0] frame_fallback;
+  reg                 frame_safe;
+
+  wire [MBT_MA_W-1:0] safe_bound = safe ? m_fallback : NO_BOUND;
+  wire [MBT_MA_W-1:0] head_bound = lower(q_bound[m_rd], safe_bound);
+  wire [MBT_MA_W-1:0] resend_bound = lower(sent_bound[resend_slot], safe_bound);
+  wire [MBT_MA_W-1:0] frame_sp = u_glk.u_tx.payload[64+:MBT_MA_W];
+  wire                frame_flag = u_glk.u_tx.payload[MBT_SEQ_W+MBT_FLG_SAFE];
+
+  always @(posedge clk) begin
+    for (i = 0; i < QD; i = i + 1) begin
+      if (m_push && m_wr == i) q_bound[i] <= safe_bound;
+      else q_bound[i] <= lower(q_bound[i], safe_bound);
+    end
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (start_new && new_slot == i) sent_bound[i] <= head_bound;
+      else sent_bound[i] <= lower(sent_bound[i], safe_bound);
+    end
+    if (start_new || start_resend) begin
+      frame_bound    <= start_new ? head_bound : resend_bound;
+      frame_fallback <= m_fallback;
+      frame_safe     <= safe;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (i = 0; i < QD; i = i + 1) assert (u_glk.q_sp[i] <= q_bound[i]);
+      for (i = 0; i < SLOTS; i = i + 1) assert (u_glk.u_acktab.entry_sp[i] <= sent_bound[i]);
+      if (m_busy) begin
+        assert (frame_sp <= frame_bound);
+        if (frame_safe) assert (frame_sp <= frame_fallback && frame_flag);
+      end
+    end
+  end
+`endif
+
 endmodule
