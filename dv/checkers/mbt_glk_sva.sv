@@ -153,6 +153,20 @@ module mbt_glk_sva (
   a_no_loss :
   assert property (shadow_wr - shadow_rd == q_count);
 
+  // Lowest fallback of the safe cycles since each queued record entered. A
+  // record lowered at a safe entry stays lowered after the clear, whatever
+  // fallback is loaded later.
+  wire  [MBT_MA_W-1:0] safe_bound = mbt_chk_safe ? fallback : {MBT_MA_W{1'b1}};
+  logic [MBT_MA_W-1:0] shadow_bound[8];
+  always @(posedge clk) begin
+    foreach (shadow_bound[i]) begin
+      if (q_push && i == shadow_wr % 8) shadow_bound[i] <= safe_bound;
+      else if (shadow_bound[i] > safe_bound) shadow_bound[i] <= safe_bound;
+    end
+  end
+  a_lowered_kept :
+  assert property (start_new |-> start_sp <= shadow_bound[shadow_rd%8] && start_sp <= safe_bound);
+
   // ==========================================================================
   // Causes, one cycle after detection
   // ==========================================================================
