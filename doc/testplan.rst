@@ -1376,8 +1376,9 @@ Other records       every other record leaves with MAFIN = MALIM and without
 
 The link's causes (``READBACK``, ``ACK``, ``OVERFLOW``), angle taps with a
 good or bad CRC, skipped view ends, ``mbt_ing_busy``, ``mbt_reg_enable`` and
-the safe-state clear are free in every cycle, so the watchdog, backward
-angle and link causes can rise in any cycle. The heat bound and S of both
+the safe-state clear are free in every cycle, so a link cause or a
+backward angle can be raised in any cycle and the watchdog whenever its
+period has run out. The heat bound and S of both
 units and the checker's heat after the command are cut into free values, so
 every record can fail any check, and the limiter's state caps take any
 value. Records come at least ``MBT_LIM_II`` cycles apart with a free
@@ -1442,13 +1443,14 @@ setpoint and the checker with a free limited setpoint.
 On the RTL before the fix the run fails in its base case. The shortest
 trace has 25 cycles. The block is reset in cycle 0 and enabled in cycle 1
 (min 12,906, fallback 37,102). The first record enters the limiter in cycle
-10 with a commit (up 32,949, fallback 39,507). In its stage s5, cycle 15,
+10 with a commit (up 32,949, fallback 39,507), and its request of 37,888 is
+limited to 13,567 by the free state caps. In its stage s5, cycle 15,
 safe state is still high from the reset, and a clear in cycle 15 lowers it
 from cycle 16 on. The record leaves in cycle 24 with MAFIN = MALIM = 13,567
 and without ``FLAGS.SAFE``.
 
-The same run with the safe-record property reduced to f <= F finds a trace
-of the same length that leaves above the fallback. With min 19,918 and a
+The same run with f <= F for a safe record as its only property finds a
+trace of the same length that leaves above the fallback. With min 19,918 and a
 fallback of 41,708, a commit record requests 49,152 in cycle 10 with an up
 slew of 55,554 and is limited to 49,152. Safe state is high in its stage s5
 and in four later cycles, each ended by a clear, and the commit lowers the
@@ -1486,7 +1488,10 @@ when there was none) and proves the following:
 The frame is read from the serializer's payload, which the invariants of
 the order task tie to the bytes on the stream. In ``mbt_glk_sva`` the same
 rules are ``a_safe_start``, ``a_safe_intake``, ``a_resend_repeats`` for the
-ack table and ``a_lowered_kept`` for the queue.
+ack table and ``a_lowered_kept`` for the queue. In a copy of the link in
+which a queued setpoint is no longer lowered in safe state, the task fails
+in its base case on the queue bound (and on the model's equality), and
+``a_lowered_kept`` fails in ``glk_safe``.
 
 5 Requirements without a test
 =============================
