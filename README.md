@@ -128,7 +128,7 @@ and the default of one job per core on a six-core machine, and 27 minutes
 minutes from the CPU time of every build, test, proof and mutant (4,038 s
 in all, measured with `make ci JOBS=2` on a shared machine), which is
 above the half hour the requirements aim at and well inside the 120
-minutes of CI. `make formal` has 154 runs; the 68 steps of the heat
+minutes of CI. `make formal` has 155 runs; the 68 steps of the heat
 rounding lemmas are among them. The unit simulators are compiled without
 optimization and the top-level simulators at -O1, because compiling
 takes most of the time of `make test`.
@@ -158,7 +158,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | case `short` (48 frames) equal to the model's in both builds; in the minimum build also `axial` (1,800 frames) and `errors` (694) | `make gl-top`, with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_sums`, `mbt_fit_solve`, `mbt_fit_opp`, `mbt_chk`, `mbt_glk`, `mbt_reg`); `mbt_zrf` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 13.4 and 16.5 ps after two runs each (known issue); `mbt_lim` and `mbt_chk` were laid out before the present cooling timer and watchdog cause | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_sums`, `mbt_fit_solve`, `mbt_fit_opp`, `mbt_chk`, `mbt_glk`, `mbt_reg`); `mbt_zrf` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 13.4 and 16.5 ps after two runs each (known issue); `mbt_lim` and `mbt_chk` were laid out before the present cooling timer and watchdog cause, and `mbt_chk` before its event queue | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -292,17 +292,11 @@ view and error in the test log.
   min(ref, fallback) in every safe cycle, every record that saw safe state
   from its loop stage on leaves as a safe record, its safe setpoint takes
   the checker's present reference, and limiter, checker and link switch to
-  a new fallback in the same cycle (`doc/design_review.rst` 3).
+  a new fallback in the same cycle (`doc/design_review.rst` 4).
   `chk_safe_setpoint_entry` passes. `chk_safe_setpoint` and
   `chk_safe_random` are listed in `dv/known_issues.txt`, because the
   reference still expects a record cleared before it leaves to leave at its
   own command.
-- Event order, found by the same reference (`chk_safe_clear_after_fail`,
-  listed in `dv/known_issues.txt`): a clear in the cycle after a check
-  failure is decided gives the events CHK_FAIL, SAFE_CLEAR and then
-  SAFE_ENTRY (CAP), so the log ends with CAP entered while safe state is
-  low. The specification gives the order only for events raised in one
-  cycle.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
