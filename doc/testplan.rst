@@ -1402,7 +1402,7 @@ machine.
 =================================  ============  ===========================  ========  ========
 Run                                Engine        Depth                        Result    Time (s)
 =================================  ============  ===========================  ========  ========
-``safe:safe_setpoint:setpoint``    smtbmc yices  k-induction, depth 30, the   proved    57
+``safe:safe_setpoint:setpoint``    smtbmc yices  k-induction, depth 30, the   proved    57 to 83
                                                  step closes at 15
 ``glk:glk_frames:lowered``         smtbmc        k-induction, depth 4         proved    60
                                    bitwuzla
