@@ -153,6 +153,7 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:glk_frames:lowere
                lim:lim_caps:heat_lemma lim:lim_caps:heat_bound lim:lim_caps:heat_test \
                lim:lim_bound:heat lim:lim_bound:heat_checker \
                lim:lim_heat_free:count lim:lim_heat_free:state \
+               chk:chk_heat_free:count chk:chk_heat_free:state \
                lim:heat_round:mul lim:heat_round:dist1 lim:heat_round:dist2 lim:heat_round:dist3 \
                lim:heat_round:dist4 lim:heat_round:order1 lim:heat_round:order2 \
                lim:heat_round:order3 lim:heat_round:order4 lim:heat_round:split \

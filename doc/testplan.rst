@@ -1502,7 +1502,7 @@ K = 320, measured once with ``make -j 1 formal`` while other jobs ran on
 the machine, so the figures are approximate. ``make formal`` then held 46
 runs, before the cover tasks of section 3.1 were added, and they took 1,205
 seconds in that measurement, 293 of them in the heat runs. It now holds
-155 runs. The 152 runs it held in the measurement of section 1.1 took
+159 runs. The 152 runs it held in the measurement of section 1.1 took
 2,026 seconds of CPU time in ``make ci``.
 
 ======================================  ===========
@@ -1529,18 +1529,21 @@ was formed from. The limb products of the two units are assumed on the
 values of each cycle (``lim_limbs`` and ``chk_limbs`` of
 ``heat_limbs.svh``), and ``heat_limb.sby`` states them on free operands.
 
-The following table lists these runs of the limiter, each an induction of
-depth 1 with bitwuzla and ``--noincr``, two at a time while other jobs ran
-on the machine. The parts of ``pipe`` were run as groups of their own in a
+The following table lists these runs, each an induction of depth 1 with
+bitwuzla and ``--noincr``, two at a time while other jobs ran on the
+machine. The parts of ``pipe`` were run as groups of their own in a
 copy of the harness, each assuming ``count`` and the parts before it.
 
 =================================================  ============  ========
 Run                                                Result        Time (s)
 =================================================  ============  ========
-``lim:lim_heat_free:count``                        proved        3
-``lim:lim_heat_free:state``                        proved        101
+``lim:lim_heat_free:count``                        proved        8
+``lim:lim_heat_free:state``                        proved        52
 ``lim:lim_heat_free:pipe``                         not decided   900
 ``lim:lim_heat_free:lemma``                        not decided   900
+``chk:chk_heat_free:count``                        proved        262
+``chk:chk_heat_free:state``                        proved        340
+``chk:chk_heat_free:pipe``                         not decided   600
 part of ``pipe``: the two limb products of the     not decided   300
 first product stage against K and fsnap
 the same with bitwuzla abstracting products from   not decided   300
@@ -1554,6 +1557,10 @@ bitwuzla and with yices
 (``heat_limb.sby``, task ``lim``)
 =================================================  ============  ========
 
+In every run of a unit that was not decided the base case passed within
+seconds and the induction step ran out of time. ``lim_limbs`` has no
+state, and its single check ran out of time.
+
 The runs stall wherever an invariant holds a product of K with a value that
 a register carries from one cycle to the next. With K fixed the product is
 a shift-add network of the value. With K free the solver must show that two
@@ -1563,18 +1570,19 @@ equal outputs, and it did not do so in 300 seconds even for one product of
 ``pipe`` (the stages of the heat of the final setpoint) and ``lemma`` (the
 heat of fsnap), and ``cap`` carries the heat test of the cap on the delay
 lines in the same way, so ``bound``, ``round``, ``cap`` and ``test`` were not
-run. The checker runs and ``heat_limb.sby`` task ``chk``, which states
-(kV x f) x k_heat = (kV x k_heat) x f, were not run for the same reason. A
-free k_cool would add a 32 by 32-bit product to the decay pipeline of both
-units and was not tried. ``count`` and ``state`` are in ``make formal``.
-``state`` assumes ``pipe``, so it stands only once ``pipe`` is proved.
+run, nor ``lemma`` of the checker. ``heat_limb.sby`` task ``chk``, which
+states (kV x f) x k_heat = (kV x k_heat) x f, was not run for the same
+reason. A free k_cool would add a 32 by 32-bit product to the decay
+pipeline of both units and was not tried. ``count`` and ``state`` of both
+units are in ``make formal``. ``state`` assumes ``pipe``, so it stands only
+once ``pipe`` is proved.
 
 The heat proofs leave the following open:
 
 * the heat bound with free heat coefficients (``lim:lim_bound:free``),
   which is not proved and was not run again with the lemmas, and the heat
   runs of the units with free coefficients, of which only ``count`` and
-  ``state`` of the limiter decide (above), so the heat invariants of
+  ``state`` decide (above), so the heat invariants of
   limiter and checker are proved at K = 300 and K = 320 only, while the
   rounding and order that the K = 300 runs assume hold for every K and s.
   The free bound rests on K x (H x R) <= H x 2^40 for free K, headroom H

@@ -128,7 +128,7 @@ and the default of one job per core on a six-core machine, and 27 minutes
 minutes from the CPU time of every build, test, proof and mutant (4,038 s
 in all, measured with `make ci JOBS=2` on a shared machine), which is
 above the half hour the requirements aim at and well inside the 120
-minutes of CI. `make formal` has 155 runs; the 68 steps of the heat
+minutes of CI. `make formal` has 159 runs; the 68 steps of the heat
 rounding lemmas are among them. The unit simulators are compiled without
 optimization and the top-level simulators at -O1, because compiling
 takes most of the time of `make test`.
@@ -195,12 +195,11 @@ view and error in the test log.
   heat products on the values of one cycle; those two lemmas are proved
   apart (`lim:heat_round:*`, `doc/testplan.rst` 4.12) for every K below
   2^24 and every shift. The heat bound with free coefficients
-  (`lim:lim_bound:free`) is not proved. Heat runs of the limiter with kV,
-  k_heat and s free (`lim:lim_heat_free:*`) prove the event counters and
-  the heat state, but the product pipeline and the heat lemma were not
-  decided in 900 seconds, and the checker was not run with free
-  coefficients, so the heat invariants hold for those two coefficient sets
-  only.
+  (`lim:lim_bound:free`) is not proved. Heat runs with kV, k_heat and s
+  free (`lim:lim_heat_free:*`, `chk:chk_heat_free:*`) prove the event
+  counters and the heat state, but the product pipelines were not decided
+  in 600 to 900 seconds, so the heat invariants hold for those two
+  coefficient sets only.
 - The cap, budget and heat proofs are assume-guarantee between limiter and
   checker and run with one reset, enable held high, no commit, no cooling
   while disabled and no drain, and records at least 16 cycles apart. The
