@@ -73,7 +73,7 @@ include model/model.mk
 include dv/coverage/coverage.mk
 include syn/syn.mk
 
-.PHONY: all ci lint test elab formal coverage mutants model synth pnr prediction-study clean
+.PHONY: all ci lint format format-check test elab formal coverage mutants model synth pnr prediction-study clean
 
 all: lint test elab
 
@@ -97,6 +97,36 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module $(TOP) rtl/lint_waivers.vlt $(VL_MIN)
 	$(SLANG) --std 1364-2005 -Irtl/include -f $(RTL_F) --top $(TOP) -Werror --error-limit 0
 	$(SLANG) --std 1364-2005 -Irtl/include -f $(RTL_F) --top $(TOP) -Werror --error-limit 0 $(addprefix -G,$(MIN_PARAMS))
+
+# ----------------------------------------------------------------------------
+# Format
+# ----------------------------------------------------------------------------
+# Every file of the design lists and every include is kept as Verible leaves
+# it with the project's flags. The check formats into the build folder and
+# compares, because --verify passes a file that does not parse.
+VERIBLE_FORMAT := verible-verilog-format
+FORMAT_FLAGS   := rtl/verible_format.flags
+FORMAT_FILES    = $(sort $(filter %.v,$(shell cat $(RTL_F) $$(sed -n 's/^-f[[:space:]]*//p' $(RTL_F)))) \
+                  $(wildcard rtl/include/*.vh))
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
+
+format-check:
+	@mkdir -p $(BUILD)/format
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "FAIL format-check: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@for l in $(RTL_F) $$(sed -n 's/^-f[[:space:]]*//p' $(RTL_F)); do \
+	  [ -f $$l ] || { echo "FAIL format-check: file list $$l not found"; exit 1; }; done
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  out=$(BUILD)/format/$$(basename $$f); \
+	  if ! $(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) $$f > $$out 2> $$out.err; then \
+	    echo "$$f: does not format"; cat $$out.err; bad=1; \
+	  elif ! cmp -s $$f $$out; then \
+	    echo "$$f"; bad=1; \
+	  fi; \
+	done; \
+	if [ $$bad -ne 0 ]; then echo "FAIL format-check: the files above differ from their formatted form"; exit 1; fi; \
+	echo "PASS format-check: $(words $(FORMAT_FILES)) files"
 
 # ----------------------------------------------------------------------------
 # Tests

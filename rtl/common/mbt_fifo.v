@@ -24,12 +24,12 @@ module mbt_fifo #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  reg [  WIDTH-1:0] mem  [0:DEPTH-1];
-  reg [  PTR_W-1:0] wr_ptr;
-  reg [  PTR_W-1:0] rd_ptr;
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr;
+  reg [PTR_W-1:0] rd_ptr;
   reg [COUNT_W-1:0] fill;
 
-  wire do_pop  = pop && (fill != {COUNT_W{1'b0}});
+  wire do_pop = pop && (fill != {COUNT_W{1'b0}});
   wire do_push = push && ((fill != DEPTH[COUNT_W-1:0]) || do_pop);
 
   always @(posedge clk or negedge rst_n) begin

@@ -21,13 +21,13 @@ module mbt_ram_sp #(
 `ifdef MBT_ASAP7_MACROS
   localparam MACRO_DEPTH = 2048;
   localparam MACRO_WIDTH = 39;
-  localparam MACRO_AW    = 11;
-  localparam USE_MACRO   = (DEPTH * WIDTH > 4096);
+  localparam MACRO_AW = 11;
+  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
 `else
   localparam MACRO_DEPTH = 2048;
   localparam MACRO_WIDTH = 39;
-  localparam MACRO_AW    = 11;
-  localparam USE_MACRO   = 0;
+  localparam MACRO_AW = 11;
+  localparam USE_MACRO = 0;
 `endif
 
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -40,12 +40,12 @@ module mbt_ram_sp #(
       // ======================================================================
       localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-      wire [  ROW_W-1:0] row_sel;
+      wire [ROW_W-1:0] row_sel;
       wire [MACRO_AW-1:0] macro_addr;
-      reg  [  ROW_W-1:0] row_sel_q;
+      reg [ROW_W-1:0] row_sel_q;
       wire [ROWS*COLS*MACRO_WIDTH-1:0] tile_rdata;
       wire [COLS*MACRO_WIDTH-1:0] wdata_wide;
-      reg  [COLS*MACRO_WIDTH-1:0] rdata_wide;
+      reg [COLS*MACRO_WIDTH-1:0] rdata_wide;
       integer r;
 
       if (ROWS > 1) begin : g_rows

@@ -13,25 +13,25 @@ module mbt_view_join (
     mbt_join_rec
 );
 
-// The includes hold every format of the block, most unused here
-/* verilator lint_off UNUSEDPARAM */
-`include "mbt_defs.vh"
-/* verilator lint_on UNUSEDPARAM */
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mbt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  input  wire                 clk;
-  input  wire                 rst_n;
-  input  wire                 mbt_zrf_rec_valid;
-  input  wire [MBT_REC_W-1:0] mbt_zrf_rec;
-  input  wire                 mbt_red_valid;
-  input  wire [  MBT_P_W-1:0] mbt_red_metric;
-  output reg                  mbt_join_rec_valid;
-  output reg  [MBT_REC_W-1:0] mbt_join_rec;
+  input wire clk;
+  input wire rst_n;
+  input wire mbt_zrf_rec_valid;
+  input wire [MBT_REC_W-1:0] mbt_zrf_rec;
+  input wire mbt_red_valid;
+  input wire [MBT_P_W-1:0] mbt_red_metric;
+  output reg mbt_join_rec_valid;
+  output reg [MBT_REC_W-1:0] mbt_join_rec;
 
   // Records and metrics arrive in view order, one of each per accepted view,
   // by paths of different fixed latency. Either may come first, so each side
   // waits in its own queue. Two views at most are ever in flight between
   // ingest and this point; the queues are four deep.
-  localparam DEPTH   = 4;
+  localparam DEPTH = 4;
   localparam COUNT_W = 3;
 
   wire                 rec_empty;

@@ -120,25 +120,25 @@ module mbt_fit (
   // ==========================================================================
   // Ring and window sums
   // ==========================================================================
-  wire                            mbt_fit_sum_valid;
-  wire        [  MBT_FIT_N_W-1:0] mbt_fit_sum_n;
-  wire signed [ MBT_FIT_S1_W-1:0] mbt_fit_sum_c;
-  wire signed [ MBT_FIT_S1_W-1:0] mbt_fit_sum_s;
-  wire signed [ MBT_FIT_S2_W-1:0] mbt_fit_sum_cc;
-  wire signed [ MBT_FIT_S2_W-1:0] mbt_fit_sum_ss;
-  wire signed [ MBT_FIT_S2_W-1:0] mbt_fit_sum_cs;
-  wire signed [ MBT_FIT_SP_W-1:0] mbt_fit_sum_p;
-  wire signed [MBT_FIT_SPT_W-1:0] mbt_fit_sum_pc;
-  wire signed [MBT_FIT_SPT_W-1:0] mbt_fit_sum_ps;
-  wire        [ MBT_WINDOW_W-1:0] mbt_fit_sum_window;
-  wire                            mbt_fit_sum_full;
+  wire                              mbt_fit_sum_valid;
+  wire        [    MBT_FIT_N_W-1:0] mbt_fit_sum_n;
+  wire signed [   MBT_FIT_S1_W-1:0] mbt_fit_sum_c;
+  wire signed [   MBT_FIT_S1_W-1:0] mbt_fit_sum_s;
+  wire signed [   MBT_FIT_S2_W-1:0] mbt_fit_sum_cc;
+  wire signed [   MBT_FIT_S2_W-1:0] mbt_fit_sum_ss;
+  wire signed [   MBT_FIT_S2_W-1:0] mbt_fit_sum_cs;
+  wire signed [   MBT_FIT_SP_W-1:0] mbt_fit_sum_p;
+  wire signed [  MBT_FIT_SPT_W-1:0] mbt_fit_sum_pc;
+  wire signed [  MBT_FIT_SPT_W-1:0] mbt_fit_sum_ps;
+  wire        [   MBT_WINDOW_W-1:0] mbt_fit_sum_window;
+  wire                              mbt_fit_sum_full;
   wire        [MBT_FIT_ENTRY_W-1:0] mbt_fit_ring_rdata;
-  wire                            mbt_fit_rd_leave;
-  wire                            mbt_fit_rd_opp;
-  wire                            mbt_fit_rd_recent;
-  wire                            mbt_fit_rd_older;
-  wire                            mbt_fit_opp_allowed;
-  wire                            mbt_fit_corr_allowed;
+  wire                              mbt_fit_rd_leave;
+  wire                              mbt_fit_rd_opp;
+  wire                              mbt_fit_rd_recent;
+  wire                              mbt_fit_rd_older;
+  wire                              mbt_fit_opp_allowed;
+  wire                              mbt_fit_corr_allowed;
 
   mbt_fit_sums #(
       .OPPOSITE_ON(OPPOSITE_ON),

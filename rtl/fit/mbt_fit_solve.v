@@ -97,8 +97,8 @@ module mbt_fit_solve (
   // ==========================================================================
   // The sums of a record start the sequence. The next record's sums come
   // MBT_FIT_II cycles later at the earliest, after the last step.
-  reg [MBT_FIT_STEP_W-1:0] mbt_fit_step;
-  wire                     mbt_fit_busy;
+  reg  [MBT_FIT_STEP_W-1:0] mbt_fit_step;
+  wire                      mbt_fit_busy;
 
   assign mbt_fit_busy = (mbt_fit_step != MBT_FIT_STEP_IDLE);
 
@@ -121,17 +121,17 @@ module mbt_fit_solve (
   // ==========================================================================
   // Scaling, in the cycle of the sums
   // ==========================================================================
-  reg signed [OP_W-1:0] mbt_fit_a00;
-  reg signed [OP_W-1:0] mbt_fit_a01;
-  reg signed [OP_W-1:0] mbt_fit_a02;
-  reg signed [OP_W-1:0] mbt_fit_a11;
-  reg signed [OP_W-1:0] mbt_fit_a22;
-  reg signed [OP_W-1:0] mbt_fit_a12;
-  reg signed [OP_W-1:0] mbt_fit_b0;
-  reg signed [OP_W-1:0] mbt_fit_b1;
-  reg signed [OP_W-1:0] mbt_fit_b2;
-  reg signed [OP_W-1:0] mbt_fit_t1;
-  reg signed [OP_W-1:0] mbt_fit_t2;
+  reg signed  [  OP_W-1:0] mbt_fit_a00;
+  reg signed  [  OP_W-1:0] mbt_fit_a01;
+  reg signed  [  OP_W-1:0] mbt_fit_a02;
+  reg signed  [  OP_W-1:0] mbt_fit_a11;
+  reg signed  [  OP_W-1:0] mbt_fit_a22;
+  reg signed  [  OP_W-1:0] mbt_fit_a12;
+  reg signed  [  OP_W-1:0] mbt_fit_b0;
+  reg signed  [  OP_W-1:0] mbt_fit_b1;
+  reg signed  [  OP_W-1:0] mbt_fit_b2;
+  reg signed  [  OP_W-1:0] mbt_fit_t1;
+  reg signed  [  OP_W-1:0] mbt_fit_t2;
 
   // A 13-bit count has a length below 16.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -209,31 +209,31 @@ module mbt_fit_solve (
   // ==========================================================================
   // Every product is 18 x 18 bits signed, registered, and usable in the next
   // step. Operands are zero outside the steps that use them.
-  reg signed [  OP_W-1:0] mbt_fit_mul0_a;
-  reg signed [  OP_W-1:0] mbt_fit_mul0_b;
-  reg signed [  OP_W-1:0] mbt_fit_mul1_a;
-  reg signed [  OP_W-1:0] mbt_fit_mul1_b;
-  reg signed [  OP_W-1:0] mbt_fit_mul2_a;
-  reg signed [  OP_W-1:0] mbt_fit_mul2_b;
-  reg signed [  OP_W-1:0] mbt_fit_mul3_a;
-  reg signed [  OP_W-1:0] mbt_fit_mul3_b;
+  reg signed [OP_W-1:0] mbt_fit_mul0_a;
+  reg signed [OP_W-1:0] mbt_fit_mul0_b;
+  reg signed [OP_W-1:0] mbt_fit_mul1_a;
+  reg signed [OP_W-1:0] mbt_fit_mul1_b;
+  reg signed [OP_W-1:0] mbt_fit_mul2_a;
+  reg signed [OP_W-1:0] mbt_fit_mul2_b;
+  reg signed [OP_W-1:0] mbt_fit_mul3_a;
+  reg signed [OP_W-1:0] mbt_fit_mul3_b;
   reg signed [PROD_W-1:0] mbt_fit_prod0;
   reg signed [PROD_W-1:0] mbt_fit_prod1;
   reg signed [PROD_W-1:0] mbt_fit_prod2;
   reg signed [PROD_W-1:0] mbt_fit_prod3;
 
   // normalized cofactors, vector and numerator, seed and reciprocal
-  reg signed [  OP_W-1:0] mbt_fit_n00;
-  reg signed [  OP_W-1:0] mbt_fit_n11;
-  reg signed [  OP_W-1:0] mbt_fit_n22;
-  reg signed [  OP_W-1:0] mbt_fit_n01;
-  reg signed [  OP_W-1:0] mbt_fit_n02;
-  reg signed [  OP_W-1:0] mbt_fit_n12;
-  reg signed [  OP_W-1:0] mbt_fit_v0;
-  reg signed [  OP_W-1:0] mbt_fit_v1;
-  reg signed [  OP_W-1:0] mbt_fit_v2;
-  reg signed [  OP_W-1:0] mbt_fit_numn;
-  reg signed [  OP_W-1:0] mbt_fit_resid;
+  reg signed [OP_W-1:0] mbt_fit_n00;
+  reg signed [OP_W-1:0] mbt_fit_n11;
+  reg signed [OP_W-1:0] mbt_fit_n22;
+  reg signed [OP_W-1:0] mbt_fit_n01;
+  reg signed [OP_W-1:0] mbt_fit_n02;
+  reg signed [OP_W-1:0] mbt_fit_n12;
+  reg signed [OP_W-1:0] mbt_fit_v0;
+  reg signed [OP_W-1:0] mbt_fit_v1;
+  reg signed [OP_W-1:0] mbt_fit_v2;
+  reg signed [OP_W-1:0] mbt_fit_numn;
+  reg signed [OP_W-1:0] mbt_fit_resid;
   reg [MBT_FIT_SEED_W-1:0] mbt_fit_mant_low;
   reg [MBT_FIT_SEED_W-1:0] mbt_fit_seed;
   reg [MBT_FIT_SEED_W-1:0] mbt_fit_recip;
@@ -345,13 +345,13 @@ module mbt_fit_solve (
   // ==========================================================================
   // Cofactors
   // ==========================================================================
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c00;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c11;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c22;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c01;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c02;
-  reg signed [MBT_FIT_COF_W-1:0] mbt_fit_c12;
-  reg        [              4:0] mbt_fit_q;
+  reg signed  [MBT_FIT_COF_W-1:0] mbt_fit_c00;
+  reg signed  [MBT_FIT_COF_W-1:0] mbt_fit_c11;
+  reg signed  [MBT_FIT_COF_W-1:0] mbt_fit_c22;
+  reg signed  [MBT_FIT_COF_W-1:0] mbt_fit_c01;
+  reg signed  [MBT_FIT_COF_W-1:0] mbt_fit_c02;
+  reg signed  [MBT_FIT_COF_W-1:0] mbt_fit_c12;
+  reg         [              4:0] mbt_fit_q;
 
   wire signed [MBT_FIT_COF_W-1:0] mbt_fit_diff_lo;
   wire signed [MBT_FIT_COF_W-1:0] mbt_fit_diff_hi;
@@ -388,7 +388,9 @@ module mbt_fit_solve (
       (mbt_fit_c01[MBT_FIT_COF_W-1] ? ~mbt_fit_c01 : mbt_fit_c01) |
       (mbt_fit_c02[MBT_FIT_COF_W-1] ? ~mbt_fit_c02 : mbt_fit_c02) |
       (mbt_fit_c12[MBT_FIT_COF_W-1] ? ~mbt_fit_c12 : mbt_fit_c12);
-  assign mbt_fit_q_next = group_shift(bit_length({{(64 - MBT_FIT_COF_W) {1'b0}}, mbt_fit_cof_bits}));
+  assign mbt_fit_q_next = group_shift(
+      bit_length({{(64 - MBT_FIT_COF_W) {1'b0}}, mbt_fit_cof_bits})
+  );
 
   // Bits above 17 repeat the sign after the group shift.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -422,12 +424,12 @@ module mbt_fit_solve (
   // ==========================================================================
   // Determinant and evaluation vector
   // ==========================================================================
-  reg signed [ MBT_FIT_DET_W-1:0] mbt_fit_det;
-  reg signed [        PROD_W-1:0] mbt_fit_cos01;
-  reg signed [        PROD_W-1:0] mbt_fit_cos12;
-  reg signed [   MBT_FIT_U_W-1:0] mbt_fit_u0;
-  reg signed [   MBT_FIT_U_W-1:0] mbt_fit_u1;
-  reg signed [   MBT_FIT_U_W-1:0] mbt_fit_u2;
+  reg signed  [MBT_FIT_DET_W-1:0] mbt_fit_det;
+  reg signed  [       PROD_W-1:0] mbt_fit_cos01;
+  reg signed  [       PROD_W-1:0] mbt_fit_cos12;
+  reg signed  [  MBT_FIT_U_W-1:0] mbt_fit_u0;
+  reg signed  [  MBT_FIT_U_W-1:0] mbt_fit_u1;
+  reg signed  [  MBT_FIT_U_W-1:0] mbt_fit_u2;
 
   wire signed [MBT_FIT_DET_W-1:0] mbt_fit_det_sum;
   // |u| stays below 2^34 for |t| <= 2^15, so the top sum bit is dropped.
@@ -469,21 +471,21 @@ module mbt_fit_solve (
   // ==========================================================================
   // Reciprocal of the determinant
   // ==========================================================================
-  reg [                 5:0] mbt_fit_exp;
-  reg                        mbt_fit_det_pos;
-  reg                        mbt_fit_det_ok;
-  reg [  MBT_FIT_DETQ_W-1:0] mbt_fit_detq;
+  reg  [               5:0] mbt_fit_exp;
+  reg                       mbt_fit_det_pos;
+  reg                       mbt_fit_det_ok;
+  reg  [MBT_FIT_DETQ_W-1:0] mbt_fit_detq;
 
   // A 38-bit value has a length below 64.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                 6:0] mbt_fit_det_length;
+  wire [               6:0] mbt_fit_det_length;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                 5:0] mbt_fit_exp_next;
-  wire [  MBT_FIT_DETQ_W-1:0] mbt_fit_det_wide;
+  wire [               5:0] mbt_fit_exp_next;
+  wire [MBT_FIT_DETQ_W-1:0] mbt_fit_det_wide;
   // Only the 17 bits below the leading one survive.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   MBT_FIT_DET_W-1:0] mbt_fit_mant_down;
-  wire [   MBT_FIT_DET_W-1:0] mbt_fit_mant_up;
+  wire [ MBT_FIT_DET_W-1:0] mbt_fit_mant_down;
+  wire [ MBT_FIT_DET_W-1:0] mbt_fit_mant_up;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MBT_FIT_SEED_W-1:0] mbt_fit_mant_next;
   wire [MBT_FIT_SEED_W-1:0] mbt_fit_seed_next;
@@ -514,7 +516,7 @@ module mbt_fit_solve (
 
   // The correction keeps the bits that reach the 17-bit reciprocal.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [        PROD_W-1:0] mbt_fit_corr_shift;
+  wire signed [      PROD_W-1:0] mbt_fit_corr_shift;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        [MBT_FIT_SEED_W:0] mbt_fit_recip_raw;
 
@@ -549,14 +551,14 @@ module mbt_fit_solve (
   // ==========================================================================
   // Numerator
   // ==========================================================================
-  reg        [              4:0] mbt_fit_q2;
-  reg signed [MBT_FIT_NUM_W-1:0] mbt_fit_num;
-  reg signed [              7:0] mbt_fit_k;
+  reg         [              4:0] mbt_fit_q2;
+  reg signed  [MBT_FIT_NUM_W-1:0] mbt_fit_num;
+  reg signed  [              7:0] mbt_fit_k;
 
-  wire       [  MBT_FIT_U_W-1:0] mbt_fit_u_bits;
-  wire       [              4:0] mbt_fit_q2_next;
-  wire       [MBT_FIT_NUM_W-1:0] mbt_fit_num_bits;
-  wire       [              4:0] mbt_fit_q3_next;
+  wire        [  MBT_FIT_U_W-1:0] mbt_fit_u_bits;
+  wire        [              4:0] mbt_fit_q2_next;
+  wire        [MBT_FIT_NUM_W-1:0] mbt_fit_num_bits;
+  wire        [              4:0] mbt_fit_q3_next;
   // Bits above 17 repeat the sign after the shifts.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [  MBT_FIT_U_W-1:0] mbt_fit_v0_next;

@@ -172,17 +172,17 @@ module mbt_fit_sums (
       mbt_fit_opp_allowed_s1  <= 1'b0;
       mbt_fit_corr_allowed_s1 <= 1'b0;
     end else if (mbt_fit_in_valid) begin
-      mbt_fit_addr_new_s1    <= mbt_fit_seq_addr;
-      mbt_fit_addr_leave_s1  <= mbt_fit_seq_addr - mbt_fit_window_addr;
-      mbt_fit_addr_opp_s1    <= mbt_fit_seq_addr + mbt_fit_lookahead_addr - mbt_fit_window_addr;
-      mbt_fit_addr_recent_s1 <= mbt_fit_seq_addr - mbt_fit_lookahead_addr;
-      mbt_fit_addr_older_s1  <= mbt_fit_seq_addr - mbt_fit_lookahead_addr - mbt_fit_window_addr;
-      mbt_fit_angle_s1       <= mbt_fit_in_angle;
-      mbt_fit_metric_s1      <= mbt_fit_in_metric;
-      mbt_fit_entry_ok_s1    <= !mbt_fit_in_pred_only;
-      mbt_fit_active_s1      <= (mbt_fit_window_next != {MBT_WINDOW_W{1'b0}});
-      mbt_fit_full_s1        <= mbt_fit_full_next;
-      mbt_fit_opp_allowed_s1 <= mbt_fit_full_next && mbt_fit_lookahead_ok;
+      mbt_fit_addr_new_s1     <= mbt_fit_seq_addr;
+      mbt_fit_addr_leave_s1   <= mbt_fit_seq_addr - mbt_fit_window_addr;
+      mbt_fit_addr_opp_s1     <= mbt_fit_seq_addr + mbt_fit_lookahead_addr - mbt_fit_window_addr;
+      mbt_fit_addr_recent_s1  <= mbt_fit_seq_addr - mbt_fit_lookahead_addr;
+      mbt_fit_addr_older_s1   <= mbt_fit_seq_addr - mbt_fit_lookahead_addr - mbt_fit_window_addr;
+      mbt_fit_angle_s1        <= mbt_fit_in_angle;
+      mbt_fit_metric_s1       <= mbt_fit_in_metric;
+      mbt_fit_entry_ok_s1     <= !mbt_fit_in_pred_only;
+      mbt_fit_active_s1       <= (mbt_fit_window_next != {MBT_WINDOW_W{1'b0}});
+      mbt_fit_full_s1         <= mbt_fit_full_next;
+      mbt_fit_opp_allowed_s1  <= mbt_fit_full_next && mbt_fit_lookahead_ok;
       mbt_fit_corr_allowed_s1 <= mbt_fit_corr_next;
     end
   end
@@ -279,10 +279,10 @@ module mbt_fit_sums (
       mbt_fit_entry_ok_s4   <= mbt_fit_entry_ok_s3;
     end
     if (mbt_fit_valid_s4) begin
-      mbt_fit_addr_new_s5   <= mbt_fit_addr_new_s4;
-      mbt_fit_angle_s5      <= mbt_fit_angle_s4;
-      mbt_fit_metric_s5     <= mbt_fit_metric_s4;
-      mbt_fit_entry_ok_s5   <= mbt_fit_entry_ok_s4;
+      mbt_fit_addr_new_s5 <= mbt_fit_addr_new_s4;
+      mbt_fit_angle_s5    <= mbt_fit_angle_s4;
+      mbt_fit_metric_s5   <= mbt_fit_metric_s4;
+      mbt_fit_entry_ok_s5 <= mbt_fit_entry_ok_s4;
     end
   end
 

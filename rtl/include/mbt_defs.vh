@@ -1,7 +1,12 @@
 // ============================================================================
 // mbt_defs.vh : shared formats, fields and codes
 // ============================================================================
+
 // Included inside every module body, after the port list. Only localparams.
+
+// Verible does not align declarations outside a module, so the columns
+// below are kept by hand.
+// verilog_format: off
 
 // ----------------------------------------------------------------------------
 // Formats
@@ -190,3 +195,4 @@ localparam MBT_TAB_RD_LAT     = 2;   // table read data valid this many cycles a
 // Shared pipelines
 // ----------------------------------------------------------------------------
 localparam MBT_SINCOS_LAT     = 3;   // mbt_sincos, angle in to sin and cos out
+// verilog_format: on

@@ -2,6 +2,9 @@
 // mbt_fit_defs.vh : fit unit widths and timing
 // ============================================================================
 
+// Verible does not align declarations outside a module, so the columns
+// below are kept by hand.
+// verilog_format: off
 // ----------------------------------------------------------------------------
 // Timing
 // ----------------------------------------------------------------------------
@@ -67,3 +70,4 @@ localparam MBT_FIT_STEP_RECIP = 4'd12;  // reciprocal, numerator sum
 localparam MBT_FIT_STEP_NUM_N = 4'd13;  // numerator normalization
 localparam MBT_FIT_STEP_FINAL = 4'd14;  // N' * Y
 localparam MBT_FIT_STEP_ROUND = 4'd15;  // fit value
+// verilog_format: on

@@ -1,7 +1,12 @@
 // ============================================================================
 // mbt_ing_defs.vh : ingest formats, states and latencies
 // ============================================================================
+
 // Included inside mbt_ing modules after mbt_defs.vh. Only localparams.
+
+// Verible does not align declarations outside a module, so the columns
+// below are kept by hand.
+// verilog_format: off
 
 // ----------------------------------------------------------------------------
 // Latency
@@ -46,3 +51,4 @@ localparam MBT_ING_PROD_W      = 40;  // 24 x 16 product
 localparam MBT_ING_GAIN_FRAC   = 14;
 localparam MBT_ING_ROUND       = 40'd8192;  // half of the gain LSB
 localparam MBT_ING_SAMPLE_MAX  = 24'hFFFFFF;
+// verilog_format: on

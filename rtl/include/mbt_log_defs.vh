@@ -1,7 +1,12 @@
 // ============================================================================
 // mbt_log_defs.vh : log unit formats and latencies
 // ============================================================================
+
 // Included inside mbt_log modules after mbt_defs.vh. Only localparams.
+
+// Verible does not align declarations outside a module, so the columns
+// below are kept by hand.
+// verilog_format: off
 
 // ----------------------------------------------------------------------------
 // Latency
@@ -36,3 +41,4 @@ localparam MBT_LOG_BHC_H_W     = 18;  // h1 2^-18, h2 2^-14
 localparam MBT_LOG_BHC_B_W     = 35;  // p x h1 2^-30, p x h2 2^-26
 localparam MBT_LOG_BHC_H_SHIFT = 16;  // product to the next Horner term
 localparam MBT_LOG_BHC_P_SHIFT = 14;  // last product to Q4.12
+// verilog_format: on

@@ -2,6 +2,9 @@
 // mbt_mod_defs.vh : modulation unit constants
 // ============================================================================
 
+// Verible does not align declarations outside a module, so the columns
+// below are kept by hand.
+// verilog_format: off
 localparam MBT_MOD_LAT        = 17;  // input record to output record
 localparam MBT_MOD_II         = 16;  // minimum spacing of input records
 localparam MBT_MOD_EXP2_LAT   = 5;   // exponent to mantissa
@@ -27,3 +30,4 @@ localparam MBT_MOD_Q2_W       = 18;  // 2^f * w, 2^-17
 localparam MBT_MOD_SUM_W      = 51;  // rounded product before the shift
 localparam MBT_MOD_SHIFT_W    = 6;
 localparam MBT_MOD_SHIFT_BASE = 31;  // shift = 31 - i
+// verilog_format: on

@@ -1,7 +1,12 @@
 // ============================================================================
 // mbt_red_defs.vh : reduce unit formats and latencies
 // ============================================================================
+
 // Included inside mbt_red modules after mbt_defs.vh. Only localparams.
+
+// Verible does not align declarations outside a module, so the columns
+// below are kept by hand.
+// verilog_format: off
 
 // ----------------------------------------------------------------------------
 // Latency
@@ -27,3 +32,4 @@ localparam MBT_RED_RECIP_W     = 20;
 localparam MBT_RED_RECIP_SHIFT = 23;
 localparam MBT_RED_HALF_W      = 10;       // partial-product operand width
 localparam MBT_RED_PROD_W      = 40;
+// verilog_format: on

@@ -1,7 +1,12 @@
 // ============================================================================
 // mbt_reg_defs.vh : register map, fields and codes
 // ============================================================================
+
 // Included after mbt_defs.vh. Only localparams.
+
+// Verible does not align declarations outside a module, so the columns
+// below are kept by hand.
+// verilog_format: off
 
 // ----------------------------------------------------------------------------
 // Address windows
@@ -227,3 +232,4 @@ localparam MBT_STAT_EVT_TAIL       = 31;
 localparam MBT_STAT_QUIET          = 16;   // cycles from the last record to a partial close
 localparam MBT_STAT_QUIET_W        = 5;
 localparam MBT_STAT_HEAT_TAP       = 4;    // record at the link to its updated heat
+// verilog_format: on

@@ -3,14 +3,14 @@
 // ============================================================================
 
 module mbt_top #(
-    parameter ORGAN_WINDOW_ON    = 1,
-    parameter ZREF_ON            = 1,
-    parameter OPPOSITE_ON        = 1,
-    parameter BEAM_HARDENING_ON  = 1,
-    parameter READBACK_ON        = 1
+    parameter ORGAN_WINDOW_ON   = 1,
+    parameter ZREF_ON           = 1,
+    parameter OPPOSITE_ON       = 1,
+    parameter BEAM_HARDENING_ON = 1,
+    parameter READBACK_ON       = 1
 ) (
-    input  wire        mbt_clk,
-    input  wire        mbt_rst_n,
+    input wire mbt_clk,
+    input wire mbt_rst_n,
 
     // DAS preview stream
     input  wire        mbt_das_tvalid,
@@ -30,26 +30,26 @@ module mbt_top #(
     input  wire        mbt_pwrite,
     input  wire [15:0] mbt_paddr,
     input  wire [31:0] mbt_pwdata,
-    input  wire [3:0]  mbt_pstrb,
-    input  wire [2:0]  mbt_pprot,
+    input  wire [ 3:0] mbt_pstrb,
+    input  wire [ 2:0] mbt_pprot,
     output wire [31:0] mbt_prdata,
     output wire        mbt_pready,
     output wire        mbt_pslverr,
 
     // command link to the serializer
-    output wire        mbt_cmd_tvalid,
-    input  wire        mbt_cmd_tready,
-    output wire [7:0]  mbt_cmd_tdata,
-    output wire        mbt_cmd_tlast,
+    output wire       mbt_cmd_tvalid,
+    input  wire       mbt_cmd_tready,
+    output wire [7:0] mbt_cmd_tdata,
+    output wire       mbt_cmd_tlast,
 
-    output wire        mbt_irq,
-    output wire        mbt_safe_state
+    output wire mbt_irq,
+    output wire mbt_safe_state
 );
 
-// The includes hold every format of the block, most unused here
-/* verilator lint_off UNUSEDPARAM */
-`include "mbt_defs.vh"
-/* verilator lint_on UNUSEDPARAM */
+  // The includes hold every format of the block, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mbt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
   // Reset
@@ -67,152 +67,152 @@ module mbt_top #(
   // ==========================================================================
 
   // configuration, static
-  wire [  MBT_NCH_W-1:0] mbt_reg_cfg_nch;
-  wire [  MBT_NRG_W-1:0] mbt_reg_cfg_nrg;
-  wire [MBT_NVIEWS_W-1:0] mbt_reg_cfg_nviews;
-  wire [MBT_LOOKAHEAD_W-1:0] mbt_reg_cfg_lookahead;
-  wire                   mbt_reg_cfg_helical;
-  wire                   mbt_reg_cfg_lead_last;
-  wire [   MBT_KV_W-1:0] mbt_reg_cfg_kv;
-  wire [   MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
-  wire [   MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
-  wire [           15:0] mbt_reg_cfg_bhc_c1;
-  wire [           15:0] mbt_reg_cfg_bhc_c2;
-  wire [           15:0] mbt_reg_cfg_bhc_c3;
-  wire [           31:0] mbt_reg_cfg_heat_kcool;
-  wire [           15:0] mbt_reg_cfg_heat_kheat;
-  wire [            5:0] mbt_reg_cfg_heat_shift;
-  wire [ MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
-  wire [MBT_DEADLINE_W-1:0] mbt_reg_cfg_ack_deadline;
-  wire [MBT_LOOP_LAT_W-1:0] mbt_reg_cfg_loop_latency;
-  wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
-  wire [           31:0] mbt_reg_cfg_fit_det_floor;
+  wire [       MBT_NCH_W-1:0] mbt_reg_cfg_nch;
+  wire [       MBT_NRG_W-1:0] mbt_reg_cfg_nrg;
+  wire [    MBT_NVIEWS_W-1:0] mbt_reg_cfg_nviews;
+  wire [ MBT_LOOKAHEAD_W-1:0] mbt_reg_cfg_lookahead;
+  wire                        mbt_reg_cfg_helical;
+  wire                        mbt_reg_cfg_lead_last;
+  wire [        MBT_KV_W-1:0] mbt_reg_cfg_kv;
+  wire [        MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
+  wire [        MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
+  wire [                15:0] mbt_reg_cfg_bhc_c1;
+  wire [                15:0] mbt_reg_cfg_bhc_c2;
+  wire [                15:0] mbt_reg_cfg_bhc_c3;
+  wire [                31:0] mbt_reg_cfg_heat_kcool;
+  wire [                15:0] mbt_reg_cfg_heat_kheat;
+  wire [                 5:0] mbt_reg_cfg_heat_shift;
+  wire [      MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
+  wire [  MBT_DEADLINE_W-1:0] mbt_reg_cfg_ack_deadline;
+  wire [  MBT_LOOP_LAT_W-1:0] mbt_reg_cfg_loop_latency;
+  wire [    MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
+  wire [                31:0] mbt_reg_cfg_fit_det_floor;
 
   // configuration, shadow set
-  wire [   MBT_MA_W-1:0] mbt_reg_shd_ma_ref;
-  wire [  MBT_Q15_W-1:0] mbt_reg_shd_gamma;
-  wire [    MBT_P_W-1:0] mbt_reg_shd_p_ref;
-  wire [  MBT_Q15_W-1:0] mbt_reg_shd_blend;
-  wire [MBT_ANGLE_W-1:0] mbt_reg_shd_organ_start;
-  wire [MBT_ANGLE_W-1:0] mbt_reg_shd_organ_width;
-  wire [MBT_ANGLE_W-1:0] mbt_reg_shd_organ_ramp;
-  wire [  MBT_Q15_W-1:0] mbt_reg_shd_organ_floor;
-  wire [MBT_COUCH_W-1:0] mbt_reg_shd_z_origin;
-  wire [           31:0] mbt_reg_shd_z_scale;
-  wire [   MBT_MA_W-1:0] mbt_reg_shd_slew_up;
-  wire [   MBT_MA_W-1:0] mbt_reg_shd_slew_down;
-  wire [MBT_POWER_W-1:0] mbt_reg_shd_power_cap;
-  wire [ MBT_HEAT_W-1:0] mbt_reg_shd_heat_limit;
-  wire [MBT_BUDGET_W-1:0] mbt_reg_shd_budget;
-  wire [   MBT_MA_W-1:0] mbt_reg_shd_fallback;
-  wire [   MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
-  wire [            7:0] mbt_reg_shd_rb_count;
-  wire [  MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
+  wire [        MBT_MA_W-1:0] mbt_reg_shd_ma_ref;
+  wire [       MBT_Q15_W-1:0] mbt_reg_shd_gamma;
+  wire [         MBT_P_W-1:0] mbt_reg_shd_p_ref;
+  wire [       MBT_Q15_W-1:0] mbt_reg_shd_blend;
+  wire [     MBT_ANGLE_W-1:0] mbt_reg_shd_organ_start;
+  wire [     MBT_ANGLE_W-1:0] mbt_reg_shd_organ_width;
+  wire [     MBT_ANGLE_W-1:0] mbt_reg_shd_organ_ramp;
+  wire [       MBT_Q15_W-1:0] mbt_reg_shd_organ_floor;
+  wire [     MBT_COUCH_W-1:0] mbt_reg_shd_z_origin;
+  wire [                31:0] mbt_reg_shd_z_scale;
+  wire [        MBT_MA_W-1:0] mbt_reg_shd_slew_up;
+  wire [        MBT_MA_W-1:0] mbt_reg_shd_slew_down;
+  wire [     MBT_POWER_W-1:0] mbt_reg_shd_power_cap;
+  wire [      MBT_HEAT_W-1:0] mbt_reg_shd_heat_limit;
+  wire [    MBT_BUDGET_W-1:0] mbt_reg_shd_budget;
+  wire [        MBT_MA_W-1:0] mbt_reg_shd_fallback;
+  wire [        MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
+  wire [                 7:0] mbt_reg_shd_rb_count;
+  wire [       MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
 
   // configuration, derived constants
-  wire [   MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
+  wire [        MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
   wire [MBT_HEAT_RECIP_W-1:0] mbt_reg_drv_heat_recip;
-  wire [ MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
-  wire [MBT_WINDOW_W-1:0] mbt_reg_drv_window;
+  wire [      MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
+  wire [    MBT_WINDOW_W-1:0] mbt_reg_drv_window;
 
   // control
-  wire                   mbt_reg_enable;
-  wire                   mbt_reg_cfg_load;
-  wire                   mbt_reg_commit_armed;
-  wire                   mbt_reg_hist_clear;
-  wire                   mbt_reg_heat_init;
-  wire                   mbt_reg_safe_clear;
+  wire                        mbt_reg_enable;
+  wire                        mbt_reg_cfg_load;
+  wire                        mbt_reg_commit_armed;
+  wire                        mbt_reg_hist_clear;
+  wire                        mbt_reg_heat_init;
+  wire                        mbt_reg_safe_clear;
 
   // table windows
-  wire                   mbt_reg_gtab_req;
-  wire                   mbt_reg_gtab_we;
-  wire [MBT_GTAB_AW-1:0] mbt_reg_gtab_addr;
-  wire [ MBT_GTAB_W-1:0] mbt_reg_gtab_wdata;
-  wire [ MBT_GTAB_W-1:0] mbt_ing_gtab_rdata;
-  wire                   mbt_reg_ztab_req;
-  wire                   mbt_reg_ztab_we;
-  wire [MBT_ZTAB_AW-1:0] mbt_reg_ztab_addr;
-  wire [ MBT_ZTAB_W-1:0] mbt_reg_ztab_wdata;
-  wire [ MBT_ZTAB_W-1:0] mbt_zrf_ztab_rdata;
+  wire                        mbt_reg_gtab_req;
+  wire                        mbt_reg_gtab_we;
+  wire [     MBT_GTAB_AW-1:0] mbt_reg_gtab_addr;
+  wire [      MBT_GTAB_W-1:0] mbt_reg_gtab_wdata;
+  wire [      MBT_GTAB_W-1:0] mbt_ing_gtab_rdata;
+  wire                        mbt_reg_ztab_req;
+  wire                        mbt_reg_ztab_we;
+  wire [     MBT_ZTAB_AW-1:0] mbt_reg_ztab_addr;
+  wire [      MBT_ZTAB_W-1:0] mbt_reg_ztab_wdata;
+  wire [      MBT_ZTAB_W-1:0] mbt_zrf_ztab_rdata;
 
   // sample path
-  wire                   mbt_ing_smp_valid;
-  wire [ MBT_KIND_W-1:0] mbt_ing_smp_kind;
-  wire [MBT_SAMPLE_W-1:0] mbt_ing_smp_data;
-  wire [            9:0] mbt_ing_smp_ch;
-  wire [            2:0] mbt_ing_smp_rg;
-  wire                   mbt_log_smp_valid;
-  wire [ MBT_KIND_W-1:0] mbt_log_smp_kind;
-  wire [    MBT_P_W-1:0] mbt_log_smp_p;
-  wire [            9:0] mbt_log_smp_ch;
-  wire [            2:0] mbt_log_smp_rg;
-  wire                   mbt_red_valid;
-  wire [    MBT_P_W-1:0] mbt_red_metric;
+  wire                        mbt_ing_smp_valid;
+  wire [      MBT_KIND_W-1:0] mbt_ing_smp_kind;
+  wire [    MBT_SAMPLE_W-1:0] mbt_ing_smp_data;
+  wire [                 9:0] mbt_ing_smp_ch;
+  wire [                 2:0] mbt_ing_smp_rg;
+  wire                        mbt_log_smp_valid;
+  wire [      MBT_KIND_W-1:0] mbt_log_smp_kind;
+  wire [         MBT_P_W-1:0] mbt_log_smp_p;
+  wire [                 9:0] mbt_log_smp_ch;
+  wire [                 2:0] mbt_log_smp_rg;
+  wire                        mbt_red_valid;
+  wire [         MBT_P_W-1:0] mbt_red_metric;
 
   // view records
-  wire                   mbt_ing_rec_valid;
-  wire [  MBT_REC_W-1:0] mbt_ing_rec;
-  wire                   mbt_ang_rec_valid;
-  wire [  MBT_REC_W-1:0] mbt_ang_rec;
-  wire                   mbt_zrf_rec_valid;
-  wire [  MBT_REC_W-1:0] mbt_zrf_rec;
-  wire                   mbt_join_rec_valid;
-  wire [  MBT_REC_W-1:0] mbt_join_rec;
-  wire                   mbt_fit_rec_valid;
-  wire [  MBT_REC_W-1:0] mbt_fit_rec;
-  wire                   mbt_mod_rec_valid;
-  wire [  MBT_REC_W-1:0] mbt_mod_rec;
-  wire                   mbt_lim_rec_valid;
-  wire [  MBT_REC_W-1:0] mbt_lim_rec;
-  wire                   mbt_chk_rec_valid;
-  wire [  MBT_REC_W-1:0] mbt_chk_rec;
+  wire                        mbt_ing_rec_valid;
+  wire [       MBT_REC_W-1:0] mbt_ing_rec;
+  wire                        mbt_ang_rec_valid;
+  wire [       MBT_REC_W-1:0] mbt_ang_rec;
+  wire                        mbt_zrf_rec_valid;
+  wire [       MBT_REC_W-1:0] mbt_zrf_rec;
+  wire                        mbt_join_rec_valid;
+  wire [       MBT_REC_W-1:0] mbt_join_rec;
+  wire                        mbt_fit_rec_valid;
+  wire [       MBT_REC_W-1:0] mbt_fit_rec;
+  wire                        mbt_mod_rec_valid;
+  wire [       MBT_REC_W-1:0] mbt_mod_rec;
+  wire                        mbt_lim_rec_valid;
+  wire [       MBT_REC_W-1:0] mbt_lim_rec;
+  wire                        mbt_chk_rec_valid;
+  wire [       MBT_REC_W-1:0] mbt_chk_rec;
 
   // ingest status
-  wire                   mbt_ing_busy;
-  wire [  MBT_SEQ_W-1:0] mbt_ing_seq_next;
-  wire                   mbt_ing_skip_end;
+  wire                        mbt_ing_busy;
+  wire [       MBT_SEQ_W-1:0] mbt_ing_seq_next;
+  wire                        mbt_ing_skip_end;
 
   // commit and history
-  wire                   mbt_ang_commit_attached;
-  wire                   mbt_glk_commit_done;
-  wire [  MBT_SEQ_W-1:0] mbt_glk_seq_next;
-  wire [ MBT_HEAT_W-1:0] mbt_lim_heat;
-  wire [ MBT_HEAT_W-1:0] mbt_chk_heat;
+  wire                        mbt_ang_commit_attached;
+  wire                        mbt_glk_commit_done;
+  wire [       MBT_SEQ_W-1:0] mbt_glk_seq_next;
+  wire [      MBT_HEAT_W-1:0] mbt_lim_heat;
+  wire [      MBT_HEAT_W-1:0] mbt_chk_heat;
 
   // statistics facts
-  wire                   mbt_glk_frame_new;
-  wire                   mbt_glk_frame_resend;
-  wire                   mbt_glk_ack_late;
-  wire                   mbt_glk_ack_unknown;
-  wire                   mbt_glk_rb_mismatch;
+  wire                        mbt_glk_frame_new;
+  wire                        mbt_glk_frame_resend;
+  wire                        mbt_glk_ack_late;
+  wire                        mbt_glk_ack_unknown;
+  wire                        mbt_glk_rb_mismatch;
 
   // limiter and checker loop
-  wire                   mbt_chk_fin_valid;
-  wire [   MBT_MA_W-1:0] mbt_chk_fin_ma;
+  wire                        mbt_chk_fin_valid;
+  wire [        MBT_MA_W-1:0] mbt_chk_fin_ma;
 
   // safe state
-  wire                   mbt_chk_safe;
-  wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
-  wire                   mbt_chk_view_timeout;
-  wire [MBT_CAUSE_W-1:0] mbt_glk_cause;
+  wire                        mbt_chk_safe;
+  wire [     MBT_CAUSE_W-1:0] mbt_chk_cause;
+  wire                        mbt_chk_view_timeout;
+  wire [     MBT_CAUSE_W-1:0] mbt_glk_cause;
 
   // events
-  wire                   mbt_ing_evt_valid;
-  wire [MBT_EVT_CODE_W-1:0] mbt_ing_evt_code;
-  wire [  MBT_SEQ_W-1:0] mbt_ing_evt_seq;
-  wire [MBT_EVT_DATA_W-1:0] mbt_ing_evt_data;
-  wire                   mbt_lim_evt_valid;
-  wire [MBT_EVT_CODE_W-1:0] mbt_lim_evt_code;
-  wire [  MBT_SEQ_W-1:0] mbt_lim_evt_seq;
-  wire [MBT_EVT_DATA_W-1:0] mbt_lim_evt_data;
-  wire                   mbt_chk_evt_valid;
-  wire [MBT_EVT_CODE_W-1:0] mbt_chk_evt_code;
-  wire [  MBT_SEQ_W-1:0] mbt_chk_evt_seq;
-  wire [MBT_EVT_DATA_W-1:0] mbt_chk_evt_data;
-  wire                   mbt_glk_evt_valid;
-  wire [MBT_EVT_CODE_W-1:0] mbt_glk_evt_code;
-  wire [  MBT_SEQ_W-1:0] mbt_glk_evt_seq;
-  wire [MBT_EVT_DATA_W-1:0] mbt_glk_evt_data;
+  wire                        mbt_ing_evt_valid;
+  wire [  MBT_EVT_CODE_W-1:0] mbt_ing_evt_code;
+  wire [       MBT_SEQ_W-1:0] mbt_ing_evt_seq;
+  wire [  MBT_EVT_DATA_W-1:0] mbt_ing_evt_data;
+  wire                        mbt_lim_evt_valid;
+  wire [  MBT_EVT_CODE_W-1:0] mbt_lim_evt_code;
+  wire [       MBT_SEQ_W-1:0] mbt_lim_evt_seq;
+  wire [  MBT_EVT_DATA_W-1:0] mbt_lim_evt_data;
+  wire                        mbt_chk_evt_valid;
+  wire [  MBT_EVT_CODE_W-1:0] mbt_chk_evt_code;
+  wire [       MBT_SEQ_W-1:0] mbt_chk_evt_seq;
+  wire [  MBT_EVT_DATA_W-1:0] mbt_chk_evt_data;
+  wire                        mbt_glk_evt_valid;
+  wire [  MBT_EVT_CODE_W-1:0] mbt_glk_evt_code;
+  wire [       MBT_SEQ_W-1:0] mbt_glk_evt_seq;
+  wire [  MBT_EVT_DATA_W-1:0] mbt_glk_evt_data;
 
   // ==========================================================================
   // Registers
@@ -224,110 +224,110 @@ module mbt_top #(
       .BEAM_HARDENING_ON(BEAM_HARDENING_ON),
       .READBACK_ON      (READBACK_ON)
   ) u_reg (
-      .clk                     (mbt_clk),
-      .rst_n                   (rst_n),
-      .mbt_psel                (mbt_psel),
-      .mbt_penable             (mbt_penable),
-      .mbt_pwrite              (mbt_pwrite),
-      .mbt_paddr               (mbt_paddr),
-      .mbt_pwdata              (mbt_pwdata),
-      .mbt_pstrb               (mbt_pstrb),
-      .mbt_pprot               (mbt_pprot),
-      .mbt_prdata              (mbt_prdata),
-      .mbt_pready              (mbt_pready),
-      .mbt_pslverr             (mbt_pslverr),
-      .mbt_irq                 (mbt_irq),
-      .mbt_reg_cfg_nch         (mbt_reg_cfg_nch),
-      .mbt_reg_cfg_nrg         (mbt_reg_cfg_nrg),
-      .mbt_reg_cfg_nviews      (mbt_reg_cfg_nviews),
-      .mbt_reg_cfg_lookahead   (mbt_reg_cfg_lookahead),
-      .mbt_reg_cfg_helical     (mbt_reg_cfg_helical),
-      .mbt_reg_cfg_lead_last   (mbt_reg_cfg_lead_last),
-      .mbt_reg_cfg_kv          (mbt_reg_cfg_kv),
-      .mbt_reg_cfg_ma_min      (mbt_reg_cfg_ma_min),
-      .mbt_reg_cfg_ma_max      (mbt_reg_cfg_ma_max),
-      .mbt_reg_cfg_bhc_c1      (mbt_reg_cfg_bhc_c1),
-      .mbt_reg_cfg_bhc_c2      (mbt_reg_cfg_bhc_c2),
-      .mbt_reg_cfg_bhc_c3      (mbt_reg_cfg_bhc_c3),
-      .mbt_reg_cfg_heat_kcool  (mbt_reg_cfg_heat_kcool),
-      .mbt_reg_cfg_heat_kheat  (mbt_reg_cfg_heat_kheat),
-      .mbt_reg_cfg_heat_shift  (mbt_reg_cfg_heat_shift),
-      .mbt_reg_cfg_heat_init   (mbt_reg_cfg_heat_init),
-      .mbt_reg_cfg_ack_deadline(mbt_reg_cfg_ack_deadline),
-      .mbt_reg_cfg_loop_latency(mbt_reg_cfg_loop_latency),
-      .mbt_reg_cfg_view_period (mbt_reg_cfg_view_period),
+      .clk                      (mbt_clk),
+      .rst_n                    (rst_n),
+      .mbt_psel                 (mbt_psel),
+      .mbt_penable              (mbt_penable),
+      .mbt_pwrite               (mbt_pwrite),
+      .mbt_paddr                (mbt_paddr),
+      .mbt_pwdata               (mbt_pwdata),
+      .mbt_pstrb                (mbt_pstrb),
+      .mbt_pprot                (mbt_pprot),
+      .mbt_prdata               (mbt_prdata),
+      .mbt_pready               (mbt_pready),
+      .mbt_pslverr              (mbt_pslverr),
+      .mbt_irq                  (mbt_irq),
+      .mbt_reg_cfg_nch          (mbt_reg_cfg_nch),
+      .mbt_reg_cfg_nrg          (mbt_reg_cfg_nrg),
+      .mbt_reg_cfg_nviews       (mbt_reg_cfg_nviews),
+      .mbt_reg_cfg_lookahead    (mbt_reg_cfg_lookahead),
+      .mbt_reg_cfg_helical      (mbt_reg_cfg_helical),
+      .mbt_reg_cfg_lead_last    (mbt_reg_cfg_lead_last),
+      .mbt_reg_cfg_kv           (mbt_reg_cfg_kv),
+      .mbt_reg_cfg_ma_min       (mbt_reg_cfg_ma_min),
+      .mbt_reg_cfg_ma_max       (mbt_reg_cfg_ma_max),
+      .mbt_reg_cfg_bhc_c1       (mbt_reg_cfg_bhc_c1),
+      .mbt_reg_cfg_bhc_c2       (mbt_reg_cfg_bhc_c2),
+      .mbt_reg_cfg_bhc_c3       (mbt_reg_cfg_bhc_c3),
+      .mbt_reg_cfg_heat_kcool   (mbt_reg_cfg_heat_kcool),
+      .mbt_reg_cfg_heat_kheat   (mbt_reg_cfg_heat_kheat),
+      .mbt_reg_cfg_heat_shift   (mbt_reg_cfg_heat_shift),
+      .mbt_reg_cfg_heat_init    (mbt_reg_cfg_heat_init),
+      .mbt_reg_cfg_ack_deadline (mbt_reg_cfg_ack_deadline),
+      .mbt_reg_cfg_loop_latency (mbt_reg_cfg_loop_latency),
+      .mbt_reg_cfg_view_period  (mbt_reg_cfg_view_period),
       .mbt_reg_cfg_fit_det_floor(mbt_reg_cfg_fit_det_floor),
-      .mbt_reg_shd_ma_ref      (mbt_reg_shd_ma_ref),
-      .mbt_reg_shd_gamma       (mbt_reg_shd_gamma),
-      .mbt_reg_shd_p_ref       (mbt_reg_shd_p_ref),
-      .mbt_reg_shd_blend       (mbt_reg_shd_blend),
-      .mbt_reg_shd_organ_start (mbt_reg_shd_organ_start),
-      .mbt_reg_shd_organ_width (mbt_reg_shd_organ_width),
-      .mbt_reg_shd_organ_ramp  (mbt_reg_shd_organ_ramp),
-      .mbt_reg_shd_organ_floor (mbt_reg_shd_organ_floor),
-      .mbt_reg_shd_z_origin    (mbt_reg_shd_z_origin),
-      .mbt_reg_shd_z_scale     (mbt_reg_shd_z_scale),
-      .mbt_reg_shd_slew_up     (mbt_reg_shd_slew_up),
-      .mbt_reg_shd_slew_down   (mbt_reg_shd_slew_down),
-      .mbt_reg_shd_power_cap   (mbt_reg_shd_power_cap),
-      .mbt_reg_shd_heat_limit  (mbt_reg_shd_heat_limit),
-      .mbt_reg_shd_budget      (mbt_reg_shd_budget),
-      .mbt_reg_shd_fallback    (mbt_reg_shd_fallback),
-      .mbt_reg_shd_rb_tol      (mbt_reg_shd_rb_tol),
-      .mbt_reg_shd_rb_count    (mbt_reg_shd_rb_count),
-      .mbt_reg_shd_opp_weight  (mbt_reg_shd_opp_weight),
-      .mbt_reg_drv_pcap_ma     (mbt_reg_drv_pcap_ma),
-      .mbt_reg_drv_heat_recip  (mbt_reg_drv_heat_recip),
-      .mbt_reg_drv_nom_incr    (mbt_reg_drv_nom_incr),
-      .mbt_reg_drv_window      (mbt_reg_drv_window),
-      .mbt_reg_enable          (mbt_reg_enable),
-      .mbt_reg_cfg_load        (mbt_reg_cfg_load),
-      .mbt_reg_commit_armed    (mbt_reg_commit_armed),
-      .mbt_reg_hist_clear      (mbt_reg_hist_clear),
-      .mbt_reg_heat_init       (mbt_reg_heat_init),
-      .mbt_reg_safe_clear      (mbt_reg_safe_clear),
-      .mbt_reg_gtab_req        (mbt_reg_gtab_req),
-      .mbt_reg_gtab_we         (mbt_reg_gtab_we),
-      .mbt_reg_gtab_addr       (mbt_reg_gtab_addr),
-      .mbt_reg_gtab_wdata      (mbt_reg_gtab_wdata),
-      .mbt_ing_gtab_rdata      (mbt_ing_gtab_rdata),
-      .mbt_reg_ztab_req        (mbt_reg_ztab_req),
-      .mbt_reg_ztab_we         (mbt_reg_ztab_we),
-      .mbt_reg_ztab_addr       (mbt_reg_ztab_addr),
-      .mbt_reg_ztab_wdata      (mbt_reg_ztab_wdata),
-      .mbt_zrf_ztab_rdata      (mbt_zrf_ztab_rdata),
-      .mbt_ing_busy            (mbt_ing_busy),
-      .mbt_ing_seq_next        (mbt_ing_seq_next),
-      .mbt_glk_seq_next        (mbt_glk_seq_next),
-      .mbt_ang_commit_attached (mbt_ang_commit_attached),
-      .mbt_glk_commit_done     (mbt_glk_commit_done),
-      .mbt_lim_heat            (mbt_lim_heat),
-      .mbt_chk_heat            (mbt_chk_heat),
-      .mbt_chk_safe            (mbt_chk_safe),
-      .mbt_chk_cause           (mbt_chk_cause),
-      .mbt_chk_rec_valid       (mbt_chk_rec_valid),
-      .mbt_chk_rec             (mbt_chk_rec),
-      .mbt_glk_frame_new       (mbt_glk_frame_new),
-      .mbt_glk_frame_resend    (mbt_glk_frame_resend),
-      .mbt_glk_ack_late        (mbt_glk_ack_late),
-      .mbt_glk_ack_unknown     (mbt_glk_ack_unknown),
-      .mbt_glk_rb_mismatch     (mbt_glk_rb_mismatch),
-      .mbt_ing_evt_valid       (mbt_ing_evt_valid),
-      .mbt_ing_evt_code        (mbt_ing_evt_code),
-      .mbt_ing_evt_seq         (mbt_ing_evt_seq),
-      .mbt_ing_evt_data        (mbt_ing_evt_data),
-      .mbt_lim_evt_valid       (mbt_lim_evt_valid),
-      .mbt_lim_evt_code        (mbt_lim_evt_code),
-      .mbt_lim_evt_seq         (mbt_lim_evt_seq),
-      .mbt_lim_evt_data        (mbt_lim_evt_data),
-      .mbt_chk_evt_valid       (mbt_chk_evt_valid),
-      .mbt_chk_evt_code        (mbt_chk_evt_code),
-      .mbt_chk_evt_seq         (mbt_chk_evt_seq),
-      .mbt_chk_evt_data        (mbt_chk_evt_data),
-      .mbt_glk_evt_valid       (mbt_glk_evt_valid),
-      .mbt_glk_evt_code        (mbt_glk_evt_code),
-      .mbt_glk_evt_seq         (mbt_glk_evt_seq),
-      .mbt_glk_evt_data        (mbt_glk_evt_data)
+      .mbt_reg_shd_ma_ref       (mbt_reg_shd_ma_ref),
+      .mbt_reg_shd_gamma        (mbt_reg_shd_gamma),
+      .mbt_reg_shd_p_ref        (mbt_reg_shd_p_ref),
+      .mbt_reg_shd_blend        (mbt_reg_shd_blend),
+      .mbt_reg_shd_organ_start  (mbt_reg_shd_organ_start),
+      .mbt_reg_shd_organ_width  (mbt_reg_shd_organ_width),
+      .mbt_reg_shd_organ_ramp   (mbt_reg_shd_organ_ramp),
+      .mbt_reg_shd_organ_floor  (mbt_reg_shd_organ_floor),
+      .mbt_reg_shd_z_origin     (mbt_reg_shd_z_origin),
+      .mbt_reg_shd_z_scale      (mbt_reg_shd_z_scale),
+      .mbt_reg_shd_slew_up      (mbt_reg_shd_slew_up),
+      .mbt_reg_shd_slew_down    (mbt_reg_shd_slew_down),
+      .mbt_reg_shd_power_cap    (mbt_reg_shd_power_cap),
+      .mbt_reg_shd_heat_limit   (mbt_reg_shd_heat_limit),
+      .mbt_reg_shd_budget       (mbt_reg_shd_budget),
+      .mbt_reg_shd_fallback     (mbt_reg_shd_fallback),
+      .mbt_reg_shd_rb_tol       (mbt_reg_shd_rb_tol),
+      .mbt_reg_shd_rb_count     (mbt_reg_shd_rb_count),
+      .mbt_reg_shd_opp_weight   (mbt_reg_shd_opp_weight),
+      .mbt_reg_drv_pcap_ma      (mbt_reg_drv_pcap_ma),
+      .mbt_reg_drv_heat_recip   (mbt_reg_drv_heat_recip),
+      .mbt_reg_drv_nom_incr     (mbt_reg_drv_nom_incr),
+      .mbt_reg_drv_window       (mbt_reg_drv_window),
+      .mbt_reg_enable           (mbt_reg_enable),
+      .mbt_reg_cfg_load         (mbt_reg_cfg_load),
+      .mbt_reg_commit_armed     (mbt_reg_commit_armed),
+      .mbt_reg_hist_clear       (mbt_reg_hist_clear),
+      .mbt_reg_heat_init        (mbt_reg_heat_init),
+      .mbt_reg_safe_clear       (mbt_reg_safe_clear),
+      .mbt_reg_gtab_req         (mbt_reg_gtab_req),
+      .mbt_reg_gtab_we          (mbt_reg_gtab_we),
+      .mbt_reg_gtab_addr        (mbt_reg_gtab_addr),
+      .mbt_reg_gtab_wdata       (mbt_reg_gtab_wdata),
+      .mbt_ing_gtab_rdata       (mbt_ing_gtab_rdata),
+      .mbt_reg_ztab_req         (mbt_reg_ztab_req),
+      .mbt_reg_ztab_we          (mbt_reg_ztab_we),
+      .mbt_reg_ztab_addr        (mbt_reg_ztab_addr),
+      .mbt_reg_ztab_wdata       (mbt_reg_ztab_wdata),
+      .mbt_zrf_ztab_rdata       (mbt_zrf_ztab_rdata),
+      .mbt_ing_busy             (mbt_ing_busy),
+      .mbt_ing_seq_next         (mbt_ing_seq_next),
+      .mbt_glk_seq_next         (mbt_glk_seq_next),
+      .mbt_ang_commit_attached  (mbt_ang_commit_attached),
+      .mbt_glk_commit_done      (mbt_glk_commit_done),
+      .mbt_lim_heat             (mbt_lim_heat),
+      .mbt_chk_heat             (mbt_chk_heat),
+      .mbt_chk_safe             (mbt_chk_safe),
+      .mbt_chk_cause            (mbt_chk_cause),
+      .mbt_chk_rec_valid        (mbt_chk_rec_valid),
+      .mbt_chk_rec              (mbt_chk_rec),
+      .mbt_glk_frame_new        (mbt_glk_frame_new),
+      .mbt_glk_frame_resend     (mbt_glk_frame_resend),
+      .mbt_glk_ack_late         (mbt_glk_ack_late),
+      .mbt_glk_ack_unknown      (mbt_glk_ack_unknown),
+      .mbt_glk_rb_mismatch      (mbt_glk_rb_mismatch),
+      .mbt_ing_evt_valid        (mbt_ing_evt_valid),
+      .mbt_ing_evt_code         (mbt_ing_evt_code),
+      .mbt_ing_evt_seq          (mbt_ing_evt_seq),
+      .mbt_ing_evt_data         (mbt_ing_evt_data),
+      .mbt_lim_evt_valid        (mbt_lim_evt_valid),
+      .mbt_lim_evt_code         (mbt_lim_evt_code),
+      .mbt_lim_evt_seq          (mbt_lim_evt_seq),
+      .mbt_lim_evt_data         (mbt_lim_evt_data),
+      .mbt_chk_evt_valid        (mbt_chk_evt_valid),
+      .mbt_chk_evt_code         (mbt_chk_evt_code),
+      .mbt_chk_evt_seq          (mbt_chk_evt_seq),
+      .mbt_chk_evt_data         (mbt_chk_evt_data),
+      .mbt_glk_evt_valid        (mbt_glk_evt_valid),
+      .mbt_glk_evt_code         (mbt_glk_evt_code),
+      .mbt_glk_evt_seq          (mbt_glk_evt_seq),
+      .mbt_glk_evt_data         (mbt_glk_evt_data)
   );
 
   // ==========================================================================
@@ -488,40 +488,40 @@ module mbt_top #(
   );
 
   mbt_lim u_lim (
-      .clk                   (mbt_clk),
-      .rst_n                 (rst_n),
-      .mbt_reg_enable        (mbt_reg_enable),
-      .mbt_reg_cfg_load      (mbt_reg_cfg_load),
-      .mbt_reg_hist_clear    (mbt_reg_hist_clear),
-      .mbt_reg_heat_init     (mbt_reg_heat_init),
-      .mbt_reg_cfg_nviews    (mbt_reg_cfg_nviews),
+      .clk                    (mbt_clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_enable         (mbt_reg_enable),
+      .mbt_reg_cfg_load       (mbt_reg_cfg_load),
+      .mbt_reg_hist_clear     (mbt_reg_hist_clear),
+      .mbt_reg_heat_init      (mbt_reg_heat_init),
+      .mbt_reg_cfg_nviews     (mbt_reg_cfg_nviews),
       .mbt_reg_cfg_view_period(mbt_reg_cfg_view_period),
-      .mbt_reg_cfg_kv        (mbt_reg_cfg_kv),
-      .mbt_reg_cfg_ma_min    (mbt_reg_cfg_ma_min),
-      .mbt_reg_cfg_ma_max    (mbt_reg_cfg_ma_max),
-      .mbt_reg_cfg_heat_kcool(mbt_reg_cfg_heat_kcool),
-      .mbt_reg_cfg_heat_kheat(mbt_reg_cfg_heat_kheat),
-      .mbt_reg_cfg_heat_shift(mbt_reg_cfg_heat_shift),
-      .mbt_reg_cfg_heat_init (mbt_reg_cfg_heat_init),
-      .mbt_reg_shd_slew_up   (mbt_reg_shd_slew_up),
-      .mbt_reg_shd_slew_down (mbt_reg_shd_slew_down),
-      .mbt_reg_shd_heat_limit(mbt_reg_shd_heat_limit),
-      .mbt_reg_shd_budget    (mbt_reg_shd_budget),
-      .mbt_reg_shd_fallback  (mbt_reg_shd_fallback),
-      .mbt_reg_drv_pcap_ma   (mbt_reg_drv_pcap_ma),
-      .mbt_reg_drv_heat_recip(mbt_reg_drv_heat_recip),
-      .mbt_chk_safe          (mbt_chk_safe),
-      .mbt_chk_fin_valid     (mbt_chk_fin_valid),
-      .mbt_chk_fin_ma        (mbt_chk_fin_ma),
-      .mbt_mod_rec_valid     (mbt_mod_rec_valid),
-      .mbt_mod_rec           (mbt_mod_rec),
-      .mbt_lim_rec_valid     (mbt_lim_rec_valid),
-      .mbt_lim_rec           (mbt_lim_rec),
-      .mbt_lim_heat          (mbt_lim_heat),
-      .mbt_lim_evt_valid     (mbt_lim_evt_valid),
-      .mbt_lim_evt_code      (mbt_lim_evt_code),
-      .mbt_lim_evt_seq       (mbt_lim_evt_seq),
-      .mbt_lim_evt_data      (mbt_lim_evt_data)
+      .mbt_reg_cfg_kv         (mbt_reg_cfg_kv),
+      .mbt_reg_cfg_ma_min     (mbt_reg_cfg_ma_min),
+      .mbt_reg_cfg_ma_max     (mbt_reg_cfg_ma_max),
+      .mbt_reg_cfg_heat_kcool (mbt_reg_cfg_heat_kcool),
+      .mbt_reg_cfg_heat_kheat (mbt_reg_cfg_heat_kheat),
+      .mbt_reg_cfg_heat_shift (mbt_reg_cfg_heat_shift),
+      .mbt_reg_cfg_heat_init  (mbt_reg_cfg_heat_init),
+      .mbt_reg_shd_slew_up    (mbt_reg_shd_slew_up),
+      .mbt_reg_shd_slew_down  (mbt_reg_shd_slew_down),
+      .mbt_reg_shd_heat_limit (mbt_reg_shd_heat_limit),
+      .mbt_reg_shd_budget     (mbt_reg_shd_budget),
+      .mbt_reg_shd_fallback   (mbt_reg_shd_fallback),
+      .mbt_reg_drv_pcap_ma    (mbt_reg_drv_pcap_ma),
+      .mbt_reg_drv_heat_recip (mbt_reg_drv_heat_recip),
+      .mbt_chk_safe           (mbt_chk_safe),
+      .mbt_chk_fin_valid      (mbt_chk_fin_valid),
+      .mbt_chk_fin_ma         (mbt_chk_fin_ma),
+      .mbt_mod_rec_valid      (mbt_mod_rec_valid),
+      .mbt_mod_rec            (mbt_mod_rec),
+      .mbt_lim_rec_valid      (mbt_lim_rec_valid),
+      .mbt_lim_rec            (mbt_lim_rec),
+      .mbt_lim_heat           (mbt_lim_heat),
+      .mbt_lim_evt_valid      (mbt_lim_evt_valid),
+      .mbt_lim_evt_code       (mbt_lim_evt_code),
+      .mbt_lim_evt_seq        (mbt_lim_evt_seq),
+      .mbt_lim_evt_data       (mbt_lim_evt_data)
   );
 
   mbt_chk u_chk (

@@ -231,19 +231,19 @@ module mbt_zrf_core (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_zrf_good_s4   <= 1'b0;
-      mbt_zrf_couch_s4  <= {MBT_COUCH_W{1'b0}};
-      mbt_zrf_n_dz_s5   <= {MBT_COUCH_W{1'b0}};
-      mbt_zrf_d_dz_s5   <= {MBT_COUCH_W{1'b0}};
-      mbt_zrf_good_s5   <= 1'b0;
-      mbt_zrf_couch_s5  <= {MBT_COUCH_W{1'b0}};
+      mbt_zrf_good_s4  <= 1'b0;
+      mbt_zrf_couch_s4 <= {MBT_COUCH_W{1'b0}};
+      mbt_zrf_n_dz_s5  <= {MBT_COUCH_W{1'b0}};
+      mbt_zrf_d_dz_s5  <= {MBT_COUCH_W{1'b0}};
+      mbt_zrf_good_s5  <= 1'b0;
+      mbt_zrf_couch_s5 <= {MBT_COUCH_W{1'b0}};
     end else begin
-      mbt_zrf_good_s4   <= mbt_zrf_good_s3;
-      mbt_zrf_couch_s4  <= mbt_zrf_couch_s3;
-      mbt_zrf_n_dz_s5   <= mbt_zrf_n_low_s4 + {mbt_zrf_n_high_s4, {HALF_W{1'b0}}};
-      mbt_zrf_d_dz_s5   <= mbt_zrf_d_low_s4 + {mbt_zrf_d_high_s4, {HALF_W{1'b0}}};
-      mbt_zrf_good_s5   <= mbt_zrf_good_s4;
-      mbt_zrf_couch_s5  <= mbt_zrf_couch_s4;
+      mbt_zrf_good_s4  <= mbt_zrf_good_s3;
+      mbt_zrf_couch_s4 <= mbt_zrf_couch_s3;
+      mbt_zrf_n_dz_s5  <= mbt_zrf_n_low_s4 + {mbt_zrf_n_high_s4, {HALF_W{1'b0}}};
+      mbt_zrf_d_dz_s5  <= mbt_zrf_d_low_s4 + {mbt_zrf_d_high_s4, {HALF_W{1'b0}}};
+      mbt_zrf_good_s5  <= mbt_zrf_good_s4;
+      mbt_zrf_couch_s5 <= mbt_zrf_couch_s4;
     end
   end
 
