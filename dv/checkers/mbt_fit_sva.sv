@@ -472,18 +472,27 @@ bind mbt_fit_sums mbt_fit_sums_cov #(
 // Opposite-view correction
 // ----------------------------------------------------------------------------
 module mbt_fit_opp_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        valid_s6,
-    input wire        valid_s7,
-    input wire [15:0] weight,
-    input wire [15:0] popp_s7,
-    input wire [18:0] corr_sum
+    clk,
+    rst_n,
+    valid_s6,
+    valid_s7,
+    weight,
+    popp_s7,
+    corr_sum
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
+  `include "mbt_fit_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire valid_s6;
+  input wire valid_s7;
+  input wire [MBT_Q15_W-1:0] weight;
+  input wire [MBT_P_W-1:0] popp_s7;
+  input wire [MBT_FIT_OP_W:0] corr_sum;
 
   a_weight_limit :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |-> weight <= MBT_Q15_ONE)
@@ -492,7 +501,8 @@ module mbt_fit_opp_sva (
   // A weight of zero leaves the plain opposite entry, bit for bit.
   a_weight_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_s7 && (weight == 16'd0) |-> corr_sum == {3'b000, popp_s7})
+      valid_s7 && (weight == {MBT_Q15_W{1'b0}}) |->
+      corr_sum == {{(MBT_FIT_OP_W + 1 - MBT_P_W) {1'b0}}, popp_s7})
   else $error("fit: zero weight changed the opposite entry");
 
 endmodule

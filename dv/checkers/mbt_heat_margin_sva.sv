@@ -44,7 +44,7 @@ endmodule
 
 bind mbt_top mbt_heat_margin_sva u_mbt_heat_margin_sva (
     .clk              (mbt_clk),
-    .rst_n            (rst_n),
+    .rst_n            (mbt_rst_sync_n),
     .mbt_ang_valid_s9 (u_ang.mbt_ang_valid_s9),
     .mbt_chk_rec_valid(mbt_chk_rec_valid)
 );

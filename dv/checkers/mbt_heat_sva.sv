@@ -38,9 +38,9 @@ module mbt_heat_sva #(
   input wire clk;
   input wire rst_n;
   input wire [MBT_KV_W-1:0] cfg_kv;
-  input wire [15:0] cfg_kheat;
-  input wire [5:0] cfg_shift;
-  input wire [31:0] cfg_kcool;
+  input wire [MBT_KHEAT_W-1:0] cfg_kheat;
+  input wire [MBT_HEAT_SHIFT_W-1:0] cfg_shift;
+  input wire [MBT_KCOOL_W-1:0] cfg_kcool;
   input wire enable;
   input wire heat_init;
   input wire [MBT_HEAT_W-1:0] heat;
@@ -105,7 +105,7 @@ module mbt_heat_sva #(
   // A heat cap other than zero passes the exact heat test itself
   a_heat_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cap_valid && heat_cap != 16'd0 |-> cap_heat_after <= 64'(limit));
+      cap_valid && heat_cap != {MBT_MA_W{1'b0}} |-> cap_heat_after <= 64'(limit));
 
   // --------------------------------------------------------------------------
   // Cooling steps while disabled

@@ -3,27 +3,43 @@
 // ============================================================================
 
 module mbt_log_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        mbt_ing_smp_valid,
-    input wire [ 1:0] mbt_ing_smp_kind,
-    input wire [ 9:0] mbt_ing_smp_ch,
-    input wire [ 2:0] mbt_ing_smp_rg,
-    input wire        mbt_log_smp_valid,
-    input wire [ 1:0] mbt_log_smp_kind,
-    input wire [15:0] mbt_log_smp_p,
-    input wire [ 9:0] mbt_log_smp_ch,
-    input wire [ 2:0] mbt_log_smp_rg,
-    input wire        mbt_log_valid_s5,
-    input wire [ 1:0] mbt_log_kind_s5,
-    input wire [24:0] mbt_log_ln_s5,
-    input wire [24:0] mbt_log_ln0
+    clk,
+    rst_n,
+    mbt_ing_smp_valid,
+    mbt_ing_smp_kind,
+    mbt_ing_smp_ch,
+    mbt_ing_smp_rg,
+    mbt_log_smp_valid,
+    mbt_log_smp_kind,
+    mbt_log_smp_p,
+    mbt_log_smp_ch,
+    mbt_log_smp_rg,
+    mbt_log_valid_s5,
+    mbt_log_kind_s5,
+    mbt_log_ln_s5,
+    mbt_log_ln0
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
   `include "mbt_log_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire mbt_ing_smp_valid;
+  input wire [MBT_KIND_W-1:0] mbt_ing_smp_kind;
+  input wire [MBT_CH_W-1:0] mbt_ing_smp_ch;
+  input wire [MBT_RG_W-1:0] mbt_ing_smp_rg;
+  input wire mbt_log_smp_valid;
+  input wire [MBT_KIND_W-1:0] mbt_log_smp_kind;
+  input wire [MBT_P_W-1:0] mbt_log_smp_p;
+  input wire [MBT_CH_W-1:0] mbt_log_smp_ch;
+  input wire [MBT_RG_W-1:0] mbt_log_smp_rg;
+  input wire mbt_log_valid_s5;
+  input wire [MBT_KIND_W-1:0] mbt_log_kind_s5;
+  input wire [MBT_LOG_LN_W-1:0] mbt_log_ln_s5;
+  input wire [MBT_LOG_LN_W-1:0] mbt_log_ln0;
 
   localparam [MBT_LOG_LN_W-1:0] LN_MAX = 25'd17443608;  // L(2^24 - 1), the largest logarithm
 
@@ -62,7 +78,7 @@ module mbt_log_sva (
 
   a_p_zero_off_samples :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mbt_log_smp_valid && mbt_log_smp_kind != MBT_KIND_SAMPLE |-> mbt_log_smp_p == 16'd0);
+    mbt_log_smp_valid && mbt_log_smp_kind != MBT_KIND_SAMPLE |-> mbt_log_smp_p == {MBT_P_W{1'b0}});
 
   // --------------------------------------------------------------------------
   // ln(I0) of the view
@@ -91,10 +107,10 @@ module mbt_log_sva (
   cover property (@(posedge clk) mbt_log_valid_s5 && mbt_log_kind_s5 == MBT_KIND_I0 ##1
     mbt_log_valid_s5 && mbt_log_kind_s5 == MBT_KIND_SAMPLE);
   c_saturated :
-  cover property (@(posedge clk) mbt_log_smp_valid && mbt_log_smp_p == 16'hFFFF);
+  cover property (@(posedge clk) mbt_log_smp_valid && mbt_log_smp_p == {MBT_P_W{1'b1}});
   c_clamped :
   cover property (@(posedge clk)
-    mbt_log_smp_valid && mbt_log_smp_kind == MBT_KIND_SAMPLE && mbt_log_smp_p == 16'd0);
+    mbt_log_smp_valid && mbt_log_smp_kind == MBT_KIND_SAMPLE && mbt_log_smp_p == {MBT_P_W{1'b0}});
 
 endmodule
 

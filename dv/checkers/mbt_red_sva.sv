@@ -3,20 +3,20 @@
 // ============================================================================
 
 module mbt_red_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire [10:0] mbt_reg_cfg_nch,
-    input wire [ 3:0] mbt_reg_cfg_nrg,
-    input wire        mbt_log_smp_valid,
-    input wire [ 1:0] mbt_log_smp_kind,
-    input wire [ 9:0] mbt_log_smp_ch,
-    input wire [ 2:0] mbt_log_smp_rg,
-    input wire        mbt_red_valid,
-    input wire [15:0] mbt_red_metric,
-    input wire [ 3:0] mbt_red_run,
-    input wire [19:0] mbt_red_sum9,
-    input wire [15:0] mbt_red_window   [0:8],
-    input wire [19:0] mbt_red_maxsum   [0:7]
+    clk,
+    rst_n,
+    mbt_reg_cfg_nch,
+    mbt_reg_cfg_nrg,
+    mbt_log_smp_valid,
+    mbt_log_smp_kind,
+    mbt_log_smp_ch,
+    mbt_log_smp_rg,
+    mbt_red_valid,
+    mbt_red_metric,
+    mbt_red_run,
+    mbt_red_sum9,
+    mbt_red_window,
+    mbt_red_maxsum
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -24,15 +24,32 @@ module mbt_red_sva (
   `include "mbt_red_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [MBT_RED_SUM9_W-1:0] SUM9_MAX = MBT_RED_WIN * 16'hFFFF;
+  input wire clk;
+  input wire rst_n;
+  input wire [MBT_NCH_W-1:0] mbt_reg_cfg_nch;
+  input wire [MBT_NRG_W-1:0] mbt_reg_cfg_nrg;
+  input wire mbt_log_smp_valid;
+  input wire [MBT_KIND_W-1:0] mbt_log_smp_kind;
+  input wire [MBT_CH_W-1:0] mbt_log_smp_ch;
+  input wire [MBT_RG_W-1:0] mbt_log_smp_rg;
+  input wire mbt_red_valid;
+  input wire [MBT_P_W-1:0] mbt_red_metric;
+  input wire [MBT_RED_RUN_W-1:0] mbt_red_run;
+  input wire [MBT_RED_SUM9_W-1:0] mbt_red_sum9;
+  input wire [MBT_P_W-1:0] mbt_red_window[0:MBT_RED_WIN-1];
+  input wire [MBT_RED_SUM9_W-1:0] mbt_red_maxsum[0:MBT_RED_NGROUPS-1];
+
+  localparam [MBT_RED_SUM9_W-1:0] SUM9_MAX = MBT_RED_WIN * {MBT_P_W{1'b1}};
 
   wire close_in = mbt_log_smp_valid && (mbt_log_smp_kind == MBT_KIND_CLOSE);
   wire sample_in = mbt_log_smp_valid && (mbt_log_smp_kind == MBT_KIND_SAMPLE);
 
-  function automatic [19:0] window_sum(input [3:0] count);
-    window_sum = 20'd0;
+  function automatic [MBT_RED_SUM9_W-1:0] window_sum(input [MBT_RED_RUN_W-1:0] count);
+    window_sum = {MBT_RED_SUM9_W{1'b0}};
     for (int k = 0; k < MBT_RED_WIN; k++) begin
-      if (k < count) window_sum = window_sum + {4'd0, mbt_red_window[k]};
+      if (k < count) begin
+        window_sum = window_sum + {{(MBT_RED_SUM9_W - MBT_P_W) {1'b0}}, mbt_red_window[k]};
+      end
     end
   endfunction
 
@@ -90,7 +107,7 @@ module mbt_red_sva (
   cover property (@(posedge clk)
     close_in ##1 (mbt_log_smp_valid && mbt_log_smp_kind == MBT_KIND_I0));
   c_metric_max :
-  cover property (@(posedge clk) mbt_red_valid && mbt_red_metric == 16'hFFFF);
+  cover property (@(posedge clk) mbt_red_valid && mbt_red_metric == {MBT_P_W{1'b1}});
 
 endmodule
 

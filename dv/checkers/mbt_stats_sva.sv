@@ -2,31 +2,50 @@
 // mbt_stats_sva.sv : block-level timing the per-rotation statistics use
 // ============================================================================
 
-module mbt_stats_sva #(
-    parameter HEAT_TAP = 4
-) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        mbt_reg_enable,
-    input logic        mbt_reg_heat_init,
-    input logic        mbt_chk_rec_valid,
-    input logic        mbt_chk_fin_valid,
-    input logic [31:0] mbt_lim_heat,
-    input logic [31:0] mbt_chk_heat,
-    input logic        mbt_cmd_tvalid,
-    input logic        mbt_cmd_tready,
-    input logic        mbt_cmd_tlast,
-    input logic        mbt_glk_frame_new,
-    input logic        mbt_glk_frame_resend,
-    input logic        mbt_glk_ack_late,
-    input logic        mbt_glk_ack_unknown,
-    input logic        mbt_glk_evt_valid,
-    input logic [ 7:0] mbt_glk_evt_code
+module mbt_stats_sva (
+    clk,
+    rst_n,
+    mbt_reg_enable,
+    mbt_reg_heat_init,
+    mbt_chk_rec_valid,
+    mbt_chk_fin_valid,
+    mbt_lim_heat,
+    mbt_chk_heat,
+    mbt_cmd_tvalid,
+    mbt_cmd_tready,
+    mbt_cmd_tlast,
+    mbt_glk_frame_new,
+    mbt_glk_frame_resend,
+    mbt_glk_ack_late,
+    mbt_glk_ack_unknown,
+    mbt_glk_evt_valid,
+    mbt_glk_evt_code
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
+  `include "mbt_reg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam HEAT_TAP = MBT_STAT_HEAT_TAP;
+
+  input logic clk;
+  input logic rst_n;
+  input logic mbt_reg_enable;
+  input logic mbt_reg_heat_init;
+  input logic mbt_chk_rec_valid;
+  input logic mbt_chk_fin_valid;
+  input logic [MBT_HEAT_W-1:0] mbt_lim_heat;
+  input logic [MBT_HEAT_W-1:0] mbt_chk_heat;
+  input logic mbt_cmd_tvalid;
+  input logic mbt_cmd_tready;
+  input logic mbt_cmd_tlast;
+  input logic mbt_glk_frame_new;
+  input logic mbt_glk_frame_resend;
+  input logic mbt_glk_ack_late;
+  input logic mbt_glk_ack_unknown;
+  input logic mbt_glk_evt_valid;
+  input logic [MBT_EVT_CODE_W-1:0] mbt_glk_evt_code;
 
   // --------------------------------------------------------------------------
   // Link facts
@@ -95,11 +114,9 @@ module mbt_stats_sva #(
 
 endmodule
 
-bind mbt_top mbt_stats_sva #(
-    .HEAT_TAP(4)
-) u_mbt_stats_sva (
+bind mbt_top mbt_stats_sva u_mbt_stats_sva (
     .clk                 (mbt_clk),
-    .rst_n               (rst_n),
+    .rst_n               (mbt_rst_sync_n),
     .mbt_reg_enable      (mbt_reg_enable),
     .mbt_reg_heat_init   (mbt_reg_heat_init),
     .mbt_chk_rec_valid   (mbt_chk_rec_valid),

@@ -2,15 +2,15 @@
 // mbt_view_join_sva.sv : join assertions
 // ============================================================================
 
-module mbt_view_join_sva (
+module mbt_view_join_sva #(
+    parameter DEPTH = 4
+) (
     input wire clk,
     input wire rst_n,
     input wire mbt_zrf_rec_valid,
     input wire mbt_red_valid,
     input wire mbt_join_rec_valid
 );
-
-  localparam DEPTH = 4;
 
   // Records and metrics waiting, counted from the ports
   int unsigned recs;
@@ -39,7 +39,9 @@ module mbt_view_join_sva (
 
 endmodule
 
-bind mbt_view_join mbt_view_join_sva u_view_join_sva (
+bind mbt_view_join mbt_view_join_sva #(
+    .DEPTH(DEPTH)
+) u_view_join_sva (
     .clk               (clk),
     .rst_n             (rst_n),
     .mbt_zrf_rec_valid (mbt_zrf_rec_valid),

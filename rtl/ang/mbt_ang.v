@@ -385,13 +385,13 @@ module mbt_ang (
   wire signed [MBT_TRIG_W-1:0] mbt_ang_trig_cos;
 
   mbt_sincos u_sincos (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mbt_ang_valid_s6),
-      .in_angle (mbt_ang_pangle_s6),
-      .out_valid(mbt_ang_valid_s9),
-      .out_sin2 (mbt_ang_trig_sin),
-      .out_cos2 (mbt_ang_trig_cos)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .mbt_ang_sincos_in_valid (mbt_ang_valid_s6),
+      .mbt_ang_sincos_in_angle (mbt_ang_pangle_s6),
+      .mbt_ang_sincos_out_valid(mbt_ang_valid_s9),
+      .mbt_ang_sincos_out_sin2 (mbt_ang_trig_sin),
+      .mbt_ang_sincos_out_cos2 (mbt_ang_trig_cos)
   );
 
   // ==========================================================================

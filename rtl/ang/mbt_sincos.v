@@ -3,14 +3,27 @@
 // ============================================================================
 
 module mbt_sincos (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              in_valid,
-    input  wire       [19:0] in_angle,
-    output reg               out_valid,
-    output reg signed [15:0] out_sin2,
-    output reg signed [15:0] out_cos2
+    clk,
+    rst_n,
+    mbt_ang_sincos_in_valid,
+    mbt_ang_sincos_in_angle,
+    mbt_ang_sincos_out_valid,
+    mbt_ang_sincos_out_sin2,
+    mbt_ang_sincos_out_cos2
 );
+
+  // Shared definitions are included whole, so most of them go unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mbt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire mbt_ang_sincos_in_valid;
+  input wire [MBT_ANGLE_W-1:0] mbt_ang_sincos_in_angle;
+  output reg mbt_ang_sincos_out_valid;
+  output reg signed [MBT_TRIG_W-1:0] mbt_ang_sincos_out_sin2;
+  output reg signed [MBT_TRIG_W-1:0] mbt_ang_sincos_out_cos2;
 
   localparam QUAD_W = 17;  // position within a quarter of the 2theta wave
   localparam FRAC_W = 9;
@@ -23,8 +36,8 @@ module mbt_sincos (
   // --------------------------------------------------------------------------
   // Stage 1: quadrant and mirrored position
   // --------------------------------------------------------------------------
-  // Doubling the angle drops its top bit, so bits 18:17 give the quadrant of
-  // 2theta and bits 16:0 the position in it.
+  // Doubling the angle drops its top bit, so the next two bits give the
+  // quadrant of 2theta and the QUAD_W bits below them the position in it.
   wire [     1:0] mbt_ang_quadrant;
   wire [QUAD_W:0] mbt_ang_position;
   wire [QUAD_W:0] mbt_ang_mirror;
@@ -34,14 +47,14 @@ module mbt_sincos (
   reg  [QUAD_W:0] mbt_ang_position_s1;
   reg  [QUAD_W:0] mbt_ang_mirror_s1;
 
-  // Bit 19 is a whole turn of 2theta and is not needed.
+  // The top bit is a whole turn of 2theta and is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire            mbt_ang_turn;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mbt_ang_turn     = in_angle[19];
-  assign mbt_ang_quadrant = in_angle[18:17];
-  assign mbt_ang_position = {1'b0, in_angle[QUAD_W-1:0]};
+  assign mbt_ang_turn     = mbt_ang_sincos_in_angle[MBT_ANGLE_W-1];
+  assign mbt_ang_quadrant = mbt_ang_sincos_in_angle[QUAD_W+1:QUAD_W];
+  assign mbt_ang_position = {1'b0, mbt_ang_sincos_in_angle[QUAD_W-1:0]};
   assign mbt_ang_mirror   = QUARTER - mbt_ang_position;
 
   always @(posedge clk or negedge rst_n) begin
@@ -51,7 +64,7 @@ module mbt_sincos (
       mbt_ang_position_s1 <= {(QUAD_W + 1) {1'b0}};
       mbt_ang_mirror_s1   <= {(QUAD_W + 1) {1'b0}};
     end else begin
-      mbt_ang_valid_s1    <= in_valid;
+      mbt_ang_valid_s1    <= mbt_ang_sincos_in_valid;
       mbt_ang_quadrant_s1 <= mbt_ang_quadrant;
       mbt_ang_position_s1 <= mbt_ang_position;
       mbt_ang_mirror_s1   <= mbt_ang_mirror;
@@ -115,8 +128,8 @@ module mbt_sincos (
   // --------------------------------------------------------------------------
   // Stage 3: interpolate and unfold the quadrant
   // --------------------------------------------------------------------------
-  wire signed [15:0] mbt_ang_direct_value;
-  wire signed [15:0] mbt_ang_mirror_value;
+  wire signed [MBT_TRIG_W-1:0] mbt_ang_direct_value;
+  wire signed [MBT_TRIG_W-1:0] mbt_ang_mirror_value;
 
   assign mbt_ang_direct_value = $signed(
       {1'b0, mbt_ang_direct_base_s2}
@@ -131,27 +144,27 @@ module mbt_sincos (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
-      out_sin2  <= 16'sd0;
-      out_cos2  <= 16'sd0;
+      mbt_ang_sincos_out_valid <= 1'b0;
+      mbt_ang_sincos_out_sin2  <= {MBT_TRIG_W{1'b0}};
+      mbt_ang_sincos_out_cos2  <= {MBT_TRIG_W{1'b0}};
     end else begin
-      out_valid <= mbt_ang_valid_s2;
+      mbt_ang_sincos_out_valid <= mbt_ang_valid_s2;
       case (mbt_ang_quadrant_s2)
         2'd0: begin
-          out_sin2 <= mbt_ang_direct_value;
-          out_cos2 <= mbt_ang_mirror_value;
+          mbt_ang_sincos_out_sin2 <= mbt_ang_direct_value;
+          mbt_ang_sincos_out_cos2 <= mbt_ang_mirror_value;
         end
         2'd1: begin
-          out_sin2 <= mbt_ang_mirror_value;
-          out_cos2 <= -mbt_ang_direct_value;
+          mbt_ang_sincos_out_sin2 <= mbt_ang_mirror_value;
+          mbt_ang_sincos_out_cos2 <= -mbt_ang_direct_value;
         end
         2'd2: begin
-          out_sin2 <= -mbt_ang_direct_value;
-          out_cos2 <= -mbt_ang_mirror_value;
+          mbt_ang_sincos_out_sin2 <= -mbt_ang_direct_value;
+          mbt_ang_sincos_out_cos2 <= -mbt_ang_mirror_value;
         end
         default: begin
-          out_sin2 <= -mbt_ang_mirror_value;
-          out_cos2 <= mbt_ang_direct_value;
+          mbt_ang_sincos_out_sin2 <= -mbt_ang_mirror_value;
+          mbt_ang_sincos_out_cos2 <= mbt_ang_direct_value;
         end
       endcase
     end

@@ -19,16 +19,16 @@ module mbt_crc32_step (
   // multiplication: the F2^n case". With the reflection the X^31 coefficient
   // sits at bit 0, so the shift is to the right. The loop has constant bounds
   // and unrolls into a fixed XOR network.
-  reg [31:0] product;
+  reg [31:0] mbt_crc32_product;
   integer    k;
 
   always @(*) begin
-    product = crc_in ^ data;
+    mbt_crc32_product = crc_in ^ data;
     for (k = 0; k < STEPS; k = k + 1) begin
-      product = (product >> 1) ^ (product[0] ? POLY_REFLECTED : 32'h0);
+      mbt_crc32_product = (mbt_crc32_product >> 1) ^ (mbt_crc32_product[0] ? POLY_REFLECTED : 32'h0);
     end
   end
 
-  assign crc_out = product;
+  assign crc_out = mbt_crc32_product;
 
 endmodule

@@ -10,16 +10,16 @@ module mbt_rst_sync (
 
   // Assertion is asynchronous, release is taken through two flops so that
   // every register leaves reset on the same edge.
-  reg [1:0] sync_q;
+  reg [1:0] mbt_rst_sync_q;
 
   always @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
-      sync_q <= 2'b00;
+      mbt_rst_sync_q <= 2'b00;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      mbt_rst_sync_q <= {mbt_rst_sync_q[0], 1'b1};
     end
   end
 
-  assign rst_out_n = sync_q[1];
+  assign rst_out_n = mbt_rst_sync_q[1];
 
 endmodule

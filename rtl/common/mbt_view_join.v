@@ -34,20 +34,20 @@ module mbt_view_join (
   localparam DEPTH = 4;
   localparam COUNT_W = 3;
 
-  wire                 rec_empty;
-  wire                 rec_full;
-  wire [MBT_REC_W-1:0] rec_head;
-  wire                 met_empty;
-  wire                 met_full;
-  wire [  MBT_P_W-1:0] met_head;
-  wire [          2:0] rec_count;
-  wire [          2:0] met_count;
-  wire                 join_fire;
+  wire mbt_join_rec_empty;
+  wire mbt_join_rec_full;
+  wire [MBT_REC_W-1:0] mbt_join_rec_head;
+  wire mbt_join_met_empty;
+  wire mbt_join_met_full;
+  wire [MBT_P_W-1:0] mbt_join_met_head;
+  wire [2:0] mbt_join_rec_count;
+  wire [2:0] mbt_join_met_count;
+  wire mbt_join_fire;
 
   // Fill levels are for the bound checker only
-  wire                 unused_fill = &{1'b0, rec_full, met_full, rec_count, met_count};
+  wire                 mbt_join_unused_fill = &{1'b0, mbt_join_rec_full, mbt_join_met_full, mbt_join_rec_count, mbt_join_met_count};
 
-  assign join_fire = !rec_empty && !met_empty;
+  assign mbt_join_fire = !mbt_join_rec_empty && !mbt_join_met_empty;
 
   mbt_fifo #(
       .WIDTH  (MBT_REC_W),
@@ -58,11 +58,11 @@ module mbt_view_join (
       .rst_n    (rst_n),
       .push     (mbt_zrf_rec_valid),
       .push_data(mbt_zrf_rec),
-      .pop      (join_fire),
-      .pop_data (rec_head),
-      .empty    (rec_empty),
-      .full     (rec_full),
-      .count    (rec_count)
+      .pop      (mbt_join_fire),
+      .pop_data (mbt_join_rec_head),
+      .empty    (mbt_join_rec_empty),
+      .full     (mbt_join_rec_full),
+      .count    (mbt_join_rec_count)
   );
 
   mbt_fifo #(
@@ -74,11 +74,11 @@ module mbt_view_join (
       .rst_n    (rst_n),
       .push     (mbt_red_valid),
       .push_data(mbt_red_metric),
-      .pop      (join_fire),
-      .pop_data (met_head),
-      .empty    (met_empty),
-      .full     (met_full),
-      .count    (met_count)
+      .pop      (mbt_join_fire),
+      .pop_data (mbt_join_met_head),
+      .empty    (mbt_join_met_empty),
+      .full     (mbt_join_met_full),
+      .count    (mbt_join_met_count)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -86,10 +86,10 @@ module mbt_view_join (
       mbt_join_rec_valid <= 1'b0;
       mbt_join_rec       <= {MBT_REC_W{1'b0}};
     end else begin
-      mbt_join_rec_valid <= join_fire;
-      if (join_fire) begin
-        mbt_join_rec <= rec_head;
-        mbt_join_rec[MBT_REC_METRIC_LSB+:MBT_P_W] <= met_head;
+      mbt_join_rec_valid <= mbt_join_fire;
+      if (mbt_join_fire) begin
+        mbt_join_rec <= mbt_join_rec_head;
+        mbt_join_rec[MBT_REC_METRIC_LSB+:MBT_P_W] <= mbt_join_met_head;
       end
     end
   end

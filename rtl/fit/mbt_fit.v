@@ -209,7 +209,7 @@ module mbt_fit (
     end else begin : g_no_opposite
       // The ring read data and strobes serve the opposite view only.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [MBT_FIT_ENTRY_W+5:0] opp_unused = {
+      wire [MBT_FIT_ENTRY_W+5:0] mbt_fit_opp_unused = {
         mbt_fit_ring_rdata,
         mbt_fit_rd_leave,
         mbt_fit_rd_opp,

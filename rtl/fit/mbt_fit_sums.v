@@ -370,13 +370,13 @@ module mbt_fit_sums (
       {mbt_fit_leave_use, 1'b1, mbt_fit_ram_rdata[MBT_FIT_ENT_P_LSB+:MBT_P_W]};
 
   mbt_sincos u_sincos (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mbt_fit_trig_in_valid),
-      .in_angle (mbt_fit_trig_in_angle),
-      .out_valid(mbt_fit_trig_valid),
-      .out_sin2 (mbt_fit_trig_sin),
-      .out_cos2 (mbt_fit_trig_cos)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .mbt_ang_sincos_in_valid (mbt_fit_trig_in_valid),
+      .mbt_ang_sincos_in_angle (mbt_fit_trig_in_angle),
+      .mbt_ang_sincos_out_valid(mbt_fit_trig_valid),
+      .mbt_ang_sincos_out_sin2 (mbt_fit_trig_sin),
+      .mbt_ang_sincos_out_cos2 (mbt_fit_trig_cos)
   );
 
   integer tap;

@@ -36,6 +36,20 @@ localparam MBT_BUDGET_W       = 32;
 localparam MBT_HEAT_RECIP_W   = 48;
 
 // ----------------------------------------------------------------------------
+// Register fields and sample indices
+// ----------------------------------------------------------------------------
+localparam MBT_WORD_W         = 32;  // APB data and register word
+localparam MBT_BHC_C_W        = 16;  // beam-hardening coefficient
+localparam MBT_KCOOL_W        = 32;  // k_cool, a fraction of 2^32
+localparam MBT_KHEAT_W        = 16;
+localparam MBT_HEAT_SHIFT_W   = 6;
+localparam MBT_DET_FLOOR_W    = 32;  // fit determinant floor
+localparam MBT_Z_SCALE_W      = 32;  // entries per micrometre, Q8.24
+localparam MBT_RB_COUNT_W     = 8;
+localparam MBT_CH_W           = 10;  // channel of a sample, 0 to 1,023
+localparam MBT_RG_W           = 3;   // row group of a sample, 0 to 7
+
+// ----------------------------------------------------------------------------
 // Geometry limits
 // ----------------------------------------------------------------------------
 localparam MBT_NCH_W          = 11;  // 16 to 1,024

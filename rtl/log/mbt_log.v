@@ -36,13 +36,13 @@ module mbt_log #(
   input wire mbt_ing_smp_valid;
   input wire [MBT_KIND_W-1:0] mbt_ing_smp_kind;
   input wire [MBT_SAMPLE_W-1:0] mbt_ing_smp_data;
-  input wire [9:0] mbt_ing_smp_ch;
-  input wire [2:0] mbt_ing_smp_rg;
+  input wire [MBT_CH_W-1:0] mbt_ing_smp_ch;
+  input wire [MBT_RG_W-1:0] mbt_ing_smp_rg;
   output wire mbt_log_smp_valid;
   output wire [MBT_KIND_W-1:0] mbt_log_smp_kind;
   output wire [MBT_P_W-1:0] mbt_log_smp_p;
-  output wire [9:0] mbt_log_smp_ch;
-  output wire [2:0] mbt_log_smp_rg;
+  output wire [MBT_CH_W-1:0] mbt_log_smp_ch;
+  output wire [MBT_RG_W-1:0] mbt_log_smp_rg;
 
   // beat tag: valid, kind, channel and row group
   localparam TAG_W = 1 + MBT_KIND_W + 10 + 3;

@@ -99,34 +99,38 @@ module mbt_mod_window (
   genvar k;
   generate
     for (k = 0; k < STAGES; k = k + 1) begin : g_div
-      wire [  MBT_ANGLE_W:0] first;
-      wire [  MBT_ANGLE_W:0] second;
-      reg  [MBT_ANGLE_W-1:0] rem_q;
-      reg  [     QUOT_W-1:0] quot_q;
-      reg                    inside_q;
-      reg                    full_q;
+      wire [  MBT_ANGLE_W:0] mbt_mod_win_first;
+      wire [  MBT_ANGLE_W:0] mbt_mod_win_second;
+      reg  [MBT_ANGLE_W-1:0] mbt_mod_win_rem_q;
+      reg  [     QUOT_W-1:0] mbt_mod_win_quot_q;
+      reg                    mbt_mod_win_inside_q;
+      reg                    mbt_mod_win_full_q;
 
-      assign first  = div_step(mbt_mod_win_rem_in[k], mbt_mod_win_ramp);
-      assign second = div_step(first[MBT_ANGLE_W-1:0], mbt_mod_win_ramp);
+      assign mbt_mod_win_first  = div_step(mbt_mod_win_rem_in[k], mbt_mod_win_ramp);
+      assign mbt_mod_win_second = div_step(mbt_mod_win_first[MBT_ANGLE_W-1:0], mbt_mod_win_ramp);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rem_q    <= {MBT_ANGLE_W{1'b0}};
-          quot_q   <= {QUOT_W{1'b0}};
-          inside_q <= 1'b0;
-          full_q   <= 1'b0;
+          mbt_mod_win_rem_q    <= {MBT_ANGLE_W{1'b0}};
+          mbt_mod_win_quot_q   <= {QUOT_W{1'b0}};
+          mbt_mod_win_inside_q <= 1'b0;
+          mbt_mod_win_full_q   <= 1'b0;
         end else begin
-          rem_q    <= second[MBT_ANGLE_W-1:0];
-          quot_q   <= {mbt_mod_win_quot_in[k][QUOT_W-3:0], first[MBT_ANGLE_W], second[MBT_ANGLE_W]};
-          inside_q <= mbt_mod_win_inside_in[k];
-          full_q   <= mbt_mod_win_full_in[k];
+          mbt_mod_win_rem_q <= mbt_mod_win_second[MBT_ANGLE_W-1:0];
+          mbt_mod_win_quot_q <= {
+            mbt_mod_win_quot_in[k][QUOT_W-3:0],
+            mbt_mod_win_first[MBT_ANGLE_W],
+            mbt_mod_win_second[MBT_ANGLE_W]
+          };
+          mbt_mod_win_inside_q <= mbt_mod_win_inside_in[k];
+          mbt_mod_win_full_q <= mbt_mod_win_full_in[k];
         end
       end
 
-      assign mbt_mod_win_rem_in[k+1]    = rem_q;
-      assign mbt_mod_win_quot_in[k+1]   = quot_q;
-      assign mbt_mod_win_inside_in[k+1] = inside_q;
-      assign mbt_mod_win_full_in[k+1]   = full_q;
+      assign mbt_mod_win_rem_in[k+1]    = mbt_mod_win_rem_q;
+      assign mbt_mod_win_quot_in[k+1]   = mbt_mod_win_quot_q;
+      assign mbt_mod_win_inside_in[k+1] = mbt_mod_win_inside_q;
+      assign mbt_mod_win_full_in[k+1]   = mbt_mod_win_full_q;
     end
   endgenerate
 

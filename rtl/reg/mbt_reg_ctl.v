@@ -85,7 +85,7 @@ module mbt_reg_ctl (
   input wire mbt_reg_stat_close;
   input wire mbt_reg_int_clear;
   input wire mbt_reg_int_enable_we;
-  input wire [31:0] mbt_reg_wdata;
+  input wire [MBT_WORD_W-1:0] mbt_reg_wdata;
 
   // active set
   input wire [MBT_NVIEWS_W-1:0] mbt_reg_cfg_nviews;
@@ -124,7 +124,7 @@ module mbt_reg_ctl (
   output wire [MBT_INT_W-1:0] mbt_reg_int_status;
   output reg [MBT_INT_W-1:0] mbt_reg_int_enable;
   output reg mbt_irq;
-  output reg [31:0] mbt_reg_commit_count;
+  output reg [MBT_WORD_W-1:0] mbt_reg_commit_count;
 
   // statistics
   output wire mbt_reg_enable_pass;
@@ -141,39 +141,39 @@ module mbt_reg_ctl (
   // ==========================================================================
   // Requests
   // ==========================================================================
-  wire cmd_enable = mbt_reg_cmd[MBT_CMD_ENABLE];
-  wire cmd_disable = mbt_reg_cmd[MBT_CMD_DISABLE];
-  wire cmd_commit = mbt_reg_cmd[MBT_CMD_COMMIT];
-  wire cmd_cancel = mbt_reg_cmd[MBT_CMD_CANCEL];
-  wire cmd_hist_clear = mbt_reg_cmd[MBT_CMD_HIST_CLEAR];
-  wire cmd_safe_clear = mbt_reg_cmd[MBT_CMD_SAFE_CLEAR];
+  wire mbt_reg_cmd_enable = mbt_reg_cmd[MBT_CMD_ENABLE];
+  wire mbt_reg_cmd_disable = mbt_reg_cmd[MBT_CMD_DISABLE];
+  wire mbt_reg_cmd_commit = mbt_reg_cmd[MBT_CMD_COMMIT];
+  wire mbt_reg_cmd_cancel = mbt_reg_cmd[MBT_CMD_CANCEL];
+  wire mbt_reg_cmd_hist_clear = mbt_reg_cmd[MBT_CMD_HIST_CLEAR];
+  wire mbt_reg_cmd_safe_clear = mbt_reg_cmd[MBT_CMD_SAFE_CLEAR];
 
   // a disable wins over a result in the same cycle
-  wire result = mbt_reg_val_done && !cmd_disable;
+  wire mbt_reg_result = mbt_reg_val_done && !mbt_reg_cmd_disable;
   reg  val_is_commit;
-  wire pass_enable = result && mbt_reg_val_pass && !val_is_commit;
-  wire pass_commit = result && mbt_reg_val_pass && val_is_commit;
-  wire refused = result && !mbt_reg_val_pass;
-  wire attach = mbt_ang_commit_attached && mbt_reg_commit_armed;
-  wire complete = mbt_glk_commit_done && mbt_reg_attached;
+  wire mbt_reg_pass_enable = mbt_reg_result && mbt_reg_val_pass && !val_is_commit;
+  wire mbt_reg_pass_commit = mbt_reg_result && mbt_reg_val_pass && val_is_commit;
+  wire refused = mbt_reg_result && !mbt_reg_val_pass;
+  wire mbt_reg_attach = mbt_ang_commit_attached && mbt_reg_commit_armed;
+  wire mbt_reg_complete = mbt_glk_commit_done && mbt_reg_attached;
 
   // The heat check of the previous cycle withdraws the armed commit in this
   // cycle, before angle or an APB decision can see it, and refuses it at the
   // edge. A disable in the same cycle drops it without a refusal.
   reg  armed;
-  wire heat_refused = armed && mbt_reg_val_heat_over && !cmd_disable;
+  wire heat_refused = armed && mbt_reg_val_heat_over && !mbt_reg_cmd_disable;
 
   assign mbt_reg_commit_armed = armed && !mbt_reg_val_heat_over;
 
-  assign mbt_reg_val_start = cmd_enable || cmd_commit;
-  assign mbt_reg_val_commit = cmd_commit;
-  assign mbt_reg_val_abort = cmd_disable && mbt_reg_val_busy;
+  assign mbt_reg_val_start = mbt_reg_cmd_enable || mbt_reg_cmd_commit;
+  assign mbt_reg_val_commit = mbt_reg_cmd_commit;
+  assign mbt_reg_val_abort = mbt_reg_cmd_disable && mbt_reg_val_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       val_is_commit <= 1'b0;
     end else if (mbt_reg_val_start) begin
-      val_is_commit <= cmd_commit;
+      val_is_commit <= mbt_reg_cmd_commit;
     end
   end
 
@@ -190,28 +190,28 @@ module mbt_reg_ctl (
       mbt_reg_heat_init  <= 1'b0;
       mbt_reg_safe_clear <= 1'b0;
     end else begin
-      mbt_reg_cfg_load   <= pass_enable;
-      mbt_reg_hist_clear <= (pass_enable && mbt_reg_val_clear) || cmd_hist_clear;
-      mbt_reg_heat_init  <= pass_enable && mbt_reg_first;
-      mbt_reg_safe_clear <= cmd_safe_clear;
+      mbt_reg_cfg_load   <= mbt_reg_pass_enable;
+      mbt_reg_hist_clear <= (mbt_reg_pass_enable && mbt_reg_val_clear) || mbt_reg_cmd_hist_clear;
+      mbt_reg_heat_init  <= mbt_reg_pass_enable && mbt_reg_first;
+      mbt_reg_safe_clear <= mbt_reg_cmd_safe_clear;
 
-      if (cmd_disable) begin
+      if (mbt_reg_cmd_disable) begin
         mbt_reg_enable <= 1'b0;
-      end else if (pass_enable) begin
+      end else if (mbt_reg_pass_enable) begin
         mbt_reg_enable <= 1'b1;
       end
 
-      if (attach) begin
+      if (mbt_reg_attach) begin
         armed <= 1'b0;
-      end else if (cmd_disable || cmd_cancel || heat_refused) begin
+      end else if (mbt_reg_cmd_disable || mbt_reg_cmd_cancel || heat_refused) begin
         armed <= 1'b0;
-      end else if (pass_commit) begin
+      end else if (mbt_reg_pass_commit) begin
         armed <= 1'b1;
       end
 
-      if (attach) begin
+      if (mbt_reg_attach) begin
         mbt_reg_attached <= 1'b1;
-      end else if (complete) begin
+      end else if (mbt_reg_complete) begin
         mbt_reg_attached <= 1'b0;
       end
     end
@@ -230,7 +230,7 @@ module mbt_reg_ctl (
       mbt_reg_last_min    <= {MBT_MA_W{1'b0}};
       mbt_reg_last_max    <= {MBT_MA_W{1'b0}};
     end else begin
-      if (pass_enable) begin
+      if (mbt_reg_pass_enable) begin
         mbt_reg_first       <= 1'b0;
         mbt_reg_hist_kept   <= 1'b1;
         mbt_reg_hist_budget <= mbt_reg_shd_budget;
@@ -238,9 +238,9 @@ module mbt_reg_ctl (
         mbt_reg_last_kv     <= mbt_reg_cfg_kv;
         mbt_reg_last_min    <= mbt_reg_cfg_ma_min;
         mbt_reg_last_max    <= mbt_reg_cfg_ma_max;
-      end else if (cmd_hist_clear) begin
+      end else if (mbt_reg_cmd_hist_clear) begin
         mbt_reg_hist_kept <= 1'b0;
-      end else if (attach) begin
+      end else if (mbt_reg_attach) begin
         mbt_reg_hist_budget <= mbt_reg_shd_budget;
       end
     end
@@ -250,7 +250,7 @@ module mbt_reg_ctl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mbt_reg_limit_in_force <= {MBT_HEAT_W{1'b0}};
-    end else if (pass_enable || attach) begin
+    end else if (mbt_reg_pass_enable || mbt_reg_attach) begin
       mbt_reg_limit_in_force <= mbt_reg_shd_heat_limit;
     end
   end
@@ -265,12 +265,12 @@ module mbt_reg_ctl (
       mbt_reg_val_result   <= {(MBT_VR_DONE + 1) {1'b0}};
       mbt_reg_commit_count <= 32'd0;
     end else begin
-      if (result) begin
+      if (mbt_reg_result) begin
         mbt_reg_val_result <= {1'b1, val_is_commit, mbt_reg_val_reasons};
       end else if (heat_refused) begin
         mbt_reg_val_result <= {1'b1, 1'b1, HEAT_REASON};
       end
-      if (complete) begin
+      if (mbt_reg_complete) begin
         mbt_reg_commit_count <= mbt_reg_commit_count + 32'd1;
       end
     end
@@ -282,36 +282,36 @@ module mbt_reg_ctl (
   assign mbt_reg_val_evt_data = {
     {(MBT_EVT_DATA_W - MBT_REF_W) {1'b0}}, heat_refused ? HEAT_REASON : mbt_reg_val_reasons
   };
-  assign mbt_reg_done_evt_push = complete;
+  assign mbt_reg_done_evt_push = mbt_reg_complete;
   assign mbt_reg_done_evt_data = mbt_reg_commit_count + 32'd1;
 
   // ==========================================================================
   // Interrupt
   // ==========================================================================
-  reg  [MBT_INT_W-1:0] sticky;
-  reg                  safe_prev;
-  wire [MBT_INT_W-1:0] sticky_set;
-  wire [MBT_INT_W-1:0] sticky_clear;
+  reg  [MBT_INT_W-1:0] mbt_reg_sticky;
+  reg                  mbt_reg_safe_prev;
+  wire [MBT_INT_W-1:0] mbt_reg_sticky_set;
+  wire [MBT_INT_W-1:0] mbt_reg_sticky_clear;
 
-  assign sticky_set[MBT_INT_EVT_PENDING] = 1'b0;
-  assign sticky_set[MBT_INT_EVT_OVERFLOW] = mbt_reg_evt_dropped;
-  assign sticky_set[MBT_INT_SAFE_ENTRY] = mbt_reg_safe_rise;
-  assign sticky_set[MBT_INT_COMMIT_DONE] = complete;
-  assign sticky_set[MBT_INT_COMMIT_REF] = (refused && val_is_commit) || heat_refused;
-  assign sticky_set[MBT_INT_ENABLE_REF] = refused && !val_is_commit;
-  assign sticky_set[MBT_INT_ROT_CLOSE] = mbt_reg_stat_close;
+  assign mbt_reg_sticky_set[MBT_INT_EVT_PENDING] = 1'b0;
+  assign mbt_reg_sticky_set[MBT_INT_EVT_OVERFLOW] = mbt_reg_evt_dropped;
+  assign mbt_reg_sticky_set[MBT_INT_SAFE_ENTRY] = mbt_reg_safe_rise;
+  assign mbt_reg_sticky_set[MBT_INT_COMMIT_DONE] = mbt_reg_complete;
+  assign mbt_reg_sticky_set[MBT_INT_COMMIT_REF] = (refused && val_is_commit) || heat_refused;
+  assign mbt_reg_sticky_set[MBT_INT_ENABLE_REF] = refused && !val_is_commit;
+  assign mbt_reg_sticky_set[MBT_INT_ROT_CLOSE] = mbt_reg_stat_close;
 
-  assign sticky_clear = mbt_reg_int_clear ? mbt_reg_wdata[MBT_INT_W-1:0] : {MBT_INT_W{1'b0}};
+  assign mbt_reg_sticky_clear = mbt_reg_int_clear ? mbt_reg_wdata[MBT_INT_W-1:0] : {MBT_INT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sticky             <= {MBT_INT_W{1'b0}};
-      safe_prev          <= 1'b1;
+      mbt_reg_sticky     <= {MBT_INT_W{1'b0}};
+      mbt_reg_safe_prev  <= 1'b1;
       mbt_reg_int_enable <= {MBT_INT_W{1'b0}};
       mbt_irq            <= 1'b0;
     end else begin
-      sticky    <= (sticky & ~sticky_clear) | sticky_set;
-      safe_prev <= mbt_chk_safe;
+      mbt_reg_sticky    <= (mbt_reg_sticky & ~mbt_reg_sticky_clear) | mbt_reg_sticky_set;
+      mbt_reg_safe_prev <= mbt_chk_safe;
       if (mbt_reg_int_enable_we) begin
         mbt_reg_int_enable <= mbt_reg_wdata[MBT_INT_W-1:0];
       end
@@ -319,9 +319,11 @@ module mbt_reg_ctl (
     end
   end
 
-  assign mbt_reg_safe_rise = mbt_chk_safe && !safe_prev;
-  assign mbt_reg_enable_pass = pass_enable;
-  assign mbt_reg_int_status = {sticky[MBT_INT_W-1:MBT_INT_EVT_PENDING+1], !mbt_reg_evt_empty};
+  assign mbt_reg_safe_rise = mbt_chk_safe && !mbt_reg_safe_prev;
+  assign mbt_reg_enable_pass = mbt_reg_pass_enable;
+  assign mbt_reg_int_status = {
+    mbt_reg_sticky[MBT_INT_W-1:MBT_INT_EVT_PENDING+1], !mbt_reg_evt_empty
+  };
   assign mbt_reg_evt_drops_clear = mbt_reg_int_clear && mbt_reg_wdata[MBT_INT_EVT_OVERFLOW];
 
 endmodule

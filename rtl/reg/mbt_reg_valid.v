@@ -71,9 +71,9 @@ module mbt_reg_valid (
   input wire [MBT_KV_W-1:0] mbt_reg_cfg_kv;
   input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
   input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
-  input wire [31:0] mbt_reg_cfg_heat_kcool;
-  input wire [15:0] mbt_reg_cfg_heat_kheat;
-  input wire [5:0] mbt_reg_cfg_heat_shift;
+  input wire [MBT_KCOOL_W-1:0] mbt_reg_cfg_heat_kcool;
+  input wire [MBT_KHEAT_W-1:0] mbt_reg_cfg_heat_kheat;
+  input wire [MBT_HEAT_SHIFT_W-1:0] mbt_reg_cfg_heat_shift;
   input wire [MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
   input wire [MBT_DEADLINE_W-1:0] mbt_reg_cfg_ack_deadline;
   input wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
@@ -144,108 +144,108 @@ module mbt_reg_valid (
   localparam [DIVIDEND_W-1:0] TWO_POW_40 = 48'h0100_0000_0000;
   localparam [DIVIDEND_W-1:0] TWO_POW_32 = 48'h0000_0001_0000_0000;
 
-  reg  [    STATE_W-1:0] state;
-  reg  [    ROUND_W-1:0] round;
-  reg  [    COUNT_W-1:0] count;
-  reg                    commit_mode;
+  reg  [    STATE_W-1:0] mbt_reg_state;
+  reg  [    ROUND_W-1:0] mbt_reg_round;
+  reg  [    COUNT_W-1:0] mbt_reg_count;
+  reg                    mbt_reg_commit_mode;
 
   // input sampled at start
-  reg                    not_drained;
+  reg                    mbt_reg_not_drained;
 
   // small products, single stage
-  reg  [     KVMA_W-1:0] kv_min;
-  reg  [     KVMA_W-1:0] kv_fb;
-  reg  [      NMA_W-1:0] n_min;
-  reg  [      NMA_W-1:0] n_fb;
-  reg  [    CELLS_W-1:0] cells;
-  reg  [     KVKH_W-1:0] kv_kheat;
+  reg  [     KVMA_W-1:0] mbt_reg_kv_min;
+  reg  [     KVMA_W-1:0] mbt_reg_kv_fb;
+  reg  [      NMA_W-1:0] mbt_reg_n_min;
+  reg  [      NMA_W-1:0] mbt_reg_n_fb;
+  reg  [    CELLS_W-1:0] mbt_reg_cells;
+  reg  [     KVKH_W-1:0] mbt_reg_kv_kheat;
 
   // engine results
-  reg  [HEAT_PROD_W-1:0] heat_min;
-  reg  [HEAT_PROD_W-1:0] heat_fb;
-  reg  [HEAT_PROD_W-1:0] heat_max;
-  reg  [ MBT_HEAT_W-1:0] cool;
-  reg  [ DIVIDEND_W-1:0] quo_pcap;
-  reg  [ DIVIDEND_W-1:0] quo_recip;
-  reg  [ MBT_INCR_W-1:0] quo_incr;
+  reg  [HEAT_PROD_W-1:0] mbt_reg_heat_min;
+  reg  [HEAT_PROD_W-1:0] mbt_reg_heat_fb;
+  reg  [HEAT_PROD_W-1:0] mbt_reg_heat_max;
+  reg  [ MBT_HEAT_W-1:0] mbt_reg_cool;
+  reg  [ DIVIDEND_W-1:0] mbt_reg_quo_pcap;
+  reg  [ DIVIDEND_W-1:0] mbt_reg_quo_recip;
+  reg  [ MBT_INCR_W-1:0] mbt_reg_quo_incr;
 
   // evaluated result
-  reg  [  MBT_REF_W-1:0] reasons;
-  reg                    clear_now;
+  reg  [  MBT_REF_W-1:0] mbt_reg_reasons;
+  reg                    mbt_reg_clear_now;
 
-  wire                   eng_load;
-  wire                   div_step;
-  wire                   mul_reload;
+  wire                   mbt_reg_eng_load;
+  wire                   mbt_reg_div_step;
+  wire                   mbt_reg_mul_reload;
   wire                   mul_load;
-  wire                   mul_step;
+  wire                   mbt_reg_mul_step;
   reg  [    COUNT_W-1:0] mul_left;
-  reg  [  OPERAND_W-1:0] mul_a;
-  reg  [  OPERAND_W-1:0] mul_b;
-  reg  [ DIVIDEND_W-1:0] div_n;
-  reg  [  DIVISOR_W-1:0] div_d;
+  reg  [  OPERAND_W-1:0] mbt_reg_mul_a;
+  reg  [  OPERAND_W-1:0] mbt_reg_mul_b;
+  reg  [ DIVIDEND_W-1:0] mbt_reg_div_n;
+  reg  [  DIVISOR_W-1:0] mbt_reg_div_d;
   // The low 16 bits hold the zero half of a heat product's operand
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     PROD_W-1:0] mul_p;
+  wire [     PROD_W-1:0] mbt_reg_mul_p;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ DIVIDEND_W-1:0] div_q;
-  wire                   done;
+  wire [ DIVIDEND_W-1:0] mbt_reg_div_q;
+  wire                   mbt_reg_done;
 
-  assign eng_load = (state == S_LOAD);
-  assign div_step = (state == S_STEP);
+  assign mbt_reg_eng_load = (mbt_reg_state == S_LOAD);
+  assign mbt_reg_div_step = (mbt_reg_state == S_STEP);
 
   // Round 0 reloads the multiplier once its first product is done and forms
   // kV * k_heat * max in the same round, so the margin costs no cycle.
-  assign mul_reload = (state == S_STEP) && (round == 2'd0) && (count == RELOAD_STEP);
-  assign mul_load = eng_load || mul_reload;
-  assign mul_step = (mul_left != {COUNT_W{1'b0}});
+  assign mbt_reg_mul_reload = (mbt_reg_state == S_STEP) && (mbt_reg_round == 2'd0) && (mbt_reg_count == RELOAD_STEP);
+  assign mul_load = mbt_reg_eng_load || mbt_reg_mul_reload;
+  assign mbt_reg_mul_step = (mul_left != {COUNT_W{1'b0}});
 
   // a refusal waits for its event slot
-  assign done = (state == S_DONE) && ((reasons == {MBT_REF_W{1'b0}}) || mbt_reg_val_slot_free);
+  assign mbt_reg_done = (mbt_reg_state == S_DONE) && ((mbt_reg_reasons == {MBT_REF_W{1'b0}}) || mbt_reg_val_slot_free);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= S_IDLE;
-      round       <= {ROUND_W{1'b0}};
-      count       <= {COUNT_W{1'b0}};
-      commit_mode <= 1'b0;
+      mbt_reg_state       <= S_IDLE;
+      mbt_reg_round       <= {ROUND_W{1'b0}};
+      mbt_reg_count       <= {COUNT_W{1'b0}};
+      mbt_reg_commit_mode <= 1'b0;
     end else if (mbt_reg_val_abort) begin
-      state <= S_IDLE;
+      mbt_reg_state <= S_IDLE;
     end else begin
-      case (state)
+      case (mbt_reg_state)
         S_IDLE: begin
           if (mbt_reg_val_start) begin
-            state       <= S_PREP;
-            commit_mode <= mbt_reg_val_commit;
+            mbt_reg_state       <= S_PREP;
+            mbt_reg_commit_mode <= mbt_reg_val_commit;
           end
         end
         S_PREP: begin
-          state <= S_LOAD;
-          round <= {ROUND_W{1'b0}};
+          mbt_reg_state <= S_LOAD;
+          mbt_reg_round <= {ROUND_W{1'b0}};
         end
         S_LOAD: begin
-          state <= S_STEP;
-          count <= LAST_STEP;
+          mbt_reg_state <= S_STEP;
+          mbt_reg_count <= LAST_STEP;
         end
         S_STEP: begin
-          if (count == {COUNT_W{1'b0}}) begin
-            if (round == 2'd2) begin
-              state <= S_CAPTURE;
+          if (mbt_reg_count == {COUNT_W{1'b0}}) begin
+            if (mbt_reg_round == 2'd2) begin
+              mbt_reg_state <= S_CAPTURE;
             end else begin
-              state <= S_LOAD;
-              round <= round + 1'b1;
+              mbt_reg_state <= S_LOAD;
+              mbt_reg_round <= mbt_reg_round + 1'b1;
             end
           end else begin
-            count <= count - 1'b1;
+            mbt_reg_count <= mbt_reg_count - 1'b1;
           end
         end
-        S_CAPTURE: state <= S_EVAL;
-        S_EVAL:    state <= S_DONE;
+        S_CAPTURE: mbt_reg_state <= S_EVAL;
+        S_EVAL:    mbt_reg_state <= S_DONE;
         S_DONE: begin
-          if (done) begin
-            state <= S_IDLE;
+          if (mbt_reg_done) begin
+            mbt_reg_state <= S_IDLE;
           end
         end
-        default: state <= S_IDLE;
+        default: mbt_reg_state <= S_IDLE;
       endcase
     end
   end
@@ -255,27 +255,27 @@ module mbt_reg_valid (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      not_drained <= 1'b0;
-    end else if ((state == S_IDLE) && mbt_reg_val_start) begin
-      not_drained <= mbt_reg_val_not_drained;
+      mbt_reg_not_drained <= 1'b0;
+    end else if ((mbt_reg_state == S_IDLE) && mbt_reg_val_start) begin
+      mbt_reg_not_drained <= mbt_reg_val_not_drained;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kv_min   <= {KVMA_W{1'b0}};
-      kv_fb    <= {KVMA_W{1'b0}};
-      n_min    <= {NMA_W{1'b0}};
-      n_fb     <= {NMA_W{1'b0}};
-      cells    <= {CELLS_W{1'b0}};
-      kv_kheat <= {KVKH_W{1'b0}};
-    end else if (state == S_PREP) begin
-      kv_min <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_cfg_ma_min};
-      kv_fb <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_shd_fallback};
-      n_min <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_nviews} * {{MBT_NVIEWS_W{1'b0}}, mbt_reg_cfg_ma_min};
-      n_fb <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_nviews} * {{MBT_NVIEWS_W{1'b0}}, mbt_reg_shd_fallback};
-      cells <= {{MBT_NRG_W{1'b0}}, mbt_reg_cfg_nch} * {{MBT_NCH_W{1'b0}}, mbt_reg_cfg_nrg};
-      kv_kheat <= {16'h0000, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_cfg_heat_kheat};
+      mbt_reg_kv_min   <= {KVMA_W{1'b0}};
+      mbt_reg_kv_fb    <= {KVMA_W{1'b0}};
+      mbt_reg_n_min    <= {NMA_W{1'b0}};
+      mbt_reg_n_fb     <= {NMA_W{1'b0}};
+      mbt_reg_cells    <= {CELLS_W{1'b0}};
+      mbt_reg_kv_kheat <= {KVKH_W{1'b0}};
+    end else if (mbt_reg_state == S_PREP) begin
+      mbt_reg_kv_min <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_cfg_ma_min};
+      mbt_reg_kv_fb <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_shd_fallback};
+      mbt_reg_n_min <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_nviews} * {{MBT_NVIEWS_W{1'b0}}, mbt_reg_cfg_ma_min};
+      mbt_reg_n_fb <= {{MBT_MA_W{1'b0}}, mbt_reg_cfg_nviews} * {{MBT_NVIEWS_W{1'b0}}, mbt_reg_shd_fallback};
+      mbt_reg_cells <= {{MBT_NRG_W{1'b0}}, mbt_reg_cfg_nch} * {{MBT_NCH_W{1'b0}}, mbt_reg_cfg_nrg};
+      mbt_reg_kv_kheat <= {16'h0000, mbt_reg_cfg_kv} * {{MBT_KV_W{1'b0}}, mbt_reg_cfg_heat_kheat};
     end
   end
 
@@ -285,29 +285,29 @@ module mbt_reg_valid (
   // Round 0 forms kV * min * k_heat and then kV * k_heat * max, round 1
   // kV * fb * k_heat and round 2 heat_limit * k_cool.
   always @(*) begin
-    case (round)
+    case (mbt_reg_round)
       2'd0: begin
-        if (mul_reload) begin
-          mul_a = {{(OPERAND_W - KVKH_W) {1'b0}}, kv_kheat};
-          mul_b = {{(OPERAND_W - MBT_MA_W) {1'b0}}, mbt_reg_cfg_ma_max};
+        if (mbt_reg_mul_reload) begin
+          mbt_reg_mul_a = {{(OPERAND_W - KVKH_W) {1'b0}}, mbt_reg_kv_kheat};
+          mbt_reg_mul_b = {{(OPERAND_W - MBT_MA_W) {1'b0}}, mbt_reg_cfg_ma_max};
         end else begin
-          mul_a = {{(OPERAND_W - KVMA_W) {1'b0}}, kv_min};
-          mul_b = {16'h0000, mbt_reg_cfg_heat_kheat};
+          mbt_reg_mul_a = {{(OPERAND_W - KVMA_W) {1'b0}}, mbt_reg_kv_min};
+          mbt_reg_mul_b = {16'h0000, mbt_reg_cfg_heat_kheat};
         end
-        div_n = {{(DIVIDEND_W - MBT_POWER_W) {1'b0}}, mbt_reg_shd_power_cap};
-        div_d = {{(DIVISOR_W - MBT_KV_W) {1'b0}}, mbt_reg_cfg_kv};
+        mbt_reg_div_n = {{(DIVIDEND_W - MBT_POWER_W) {1'b0}}, mbt_reg_shd_power_cap};
+        mbt_reg_div_d = {{(DIVISOR_W - MBT_KV_W) {1'b0}}, mbt_reg_cfg_kv};
       end
       2'd1: begin
-        mul_a = {{(OPERAND_W - KVMA_W) {1'b0}}, kv_fb};
-        mul_b = {16'h0000, mbt_reg_cfg_heat_kheat};
-        div_n = TWO_POW_40;
-        div_d = {{(DIVISOR_W - KVKH_W) {1'b0}}, kv_kheat};
+        mbt_reg_mul_a = {{(OPERAND_W - KVMA_W) {1'b0}}, mbt_reg_kv_fb};
+        mbt_reg_mul_b = {16'h0000, mbt_reg_cfg_heat_kheat};
+        mbt_reg_div_n = TWO_POW_40;
+        mbt_reg_div_d = {{(DIVISOR_W - KVKH_W) {1'b0}}, mbt_reg_kv_kheat};
       end
       default: begin
-        mul_a = mbt_reg_shd_heat_limit;
-        mul_b = mbt_reg_cfg_heat_kcool;
-        div_n = TWO_POW_32;
-        div_d = {{(DIVISOR_W - MBT_NVIEWS_W) {1'b0}}, mbt_reg_cfg_nviews};
+        mbt_reg_mul_a = mbt_reg_shd_heat_limit;
+        mbt_reg_mul_b = mbt_reg_cfg_heat_kcool;
+        mbt_reg_div_n = TWO_POW_32;
+        mbt_reg_div_d = {{(DIVISOR_W - MBT_NVIEWS_W) {1'b0}}, mbt_reg_cfg_nviews};
       end
     endcase
   end
@@ -319,8 +319,8 @@ module mbt_reg_valid (
     end else if (mbt_reg_val_abort) begin
       mul_left <= {COUNT_W{1'b0}};
     end else if (mul_load) begin
-      mul_left <= (round == 2'd2) ? MUL_STEPS : MUL_HEAT_STEPS;
-    end else if (mul_step) begin
+      mul_left <= (mbt_reg_round == 2'd2) ? MUL_STEPS : MUL_HEAT_STEPS;
+    end else if (mbt_reg_mul_step) begin
       mul_left <= mul_left - 1'b1;
     end
   end
@@ -328,59 +328,59 @@ module mbt_reg_valid (
   mbt_reg_mul #(
       .OPERAND_W(OPERAND_W)
   ) u_mul (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .load        (mul_load),
-      .step        (mul_step),
-      .multiplicand(mul_a),
-      .multiplier  (mul_b),
-      .product     (mul_p)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .mbt_reg_mul_load        (mul_load),
+      .mbt_reg_mul_step        (mbt_reg_mul_step),
+      .mbt_reg_mul_multiplicand(mbt_reg_mul_a),
+      .mbt_reg_mul_multiplier  (mbt_reg_mul_b),
+      .mbt_reg_mul_product     (mbt_reg_mul_p)
   );
 
   mbt_reg_div #(
       .DIVIDEND_W(DIVIDEND_W),
       .DIVISOR_W (DIVISOR_W)
   ) u_div (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (eng_load),
-      .step    (div_step),
-      .dividend(div_n),
-      .divisor (div_d),
-      .quotient(div_q)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .mbt_reg_div_load    (mbt_reg_eng_load),
+      .mbt_reg_div_step    (mbt_reg_div_step),
+      .mbt_reg_div_dividend(mbt_reg_div_n),
+      .mbt_reg_div_divisor (mbt_reg_div_d),
+      .mbt_reg_div_quotient(mbt_reg_div_q)
   );
 
   // After 16 steps a product sits 16 bits up, because the zero half of the
   // multiplier operand still fills the low end. Every heat product passes
   // this one shifter on its way to its register.
-  wire [HEAT_PROD_W-1:0] heat_prod = mul_p[HEAT_LSB+HEAT_PROD_W-1:HEAT_LSB];
-  wire [HEAT_PROD_W-1:0] heat_shifted = heat_prod >> mbt_reg_cfg_heat_shift;
+  wire [HEAT_PROD_W-1:0] mbt_reg_heat_prod = mbt_reg_mul_p[HEAT_LSB+HEAT_PROD_W-1:HEAT_LSB];
+  wire [HEAT_PROD_W-1:0] mbt_reg_heat_shifted = mbt_reg_heat_prod >> mbt_reg_cfg_heat_shift;
 
   // results are taken when their engine loads again
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      heat_min  <= {HEAT_PROD_W{1'b0}};
-      heat_max  <= {HEAT_PROD_W{1'b0}};
-      heat_fb   <= {HEAT_PROD_W{1'b0}};
-      cool      <= {MBT_HEAT_W{1'b0}};
-      quo_pcap  <= {DIVIDEND_W{1'b0}};
-      quo_recip <= {DIVIDEND_W{1'b0}};
-      quo_incr  <= {MBT_INCR_W{1'b0}};
+      mbt_reg_heat_min  <= {HEAT_PROD_W{1'b0}};
+      mbt_reg_heat_max  <= {HEAT_PROD_W{1'b0}};
+      mbt_reg_heat_fb   <= {HEAT_PROD_W{1'b0}};
+      mbt_reg_cool      <= {MBT_HEAT_W{1'b0}};
+      mbt_reg_quo_pcap  <= {DIVIDEND_W{1'b0}};
+      mbt_reg_quo_recip <= {DIVIDEND_W{1'b0}};
+      mbt_reg_quo_incr  <= {MBT_INCR_W{1'b0}};
     end else begin
-      if (mul_reload) begin
-        heat_min <= heat_shifted;
+      if (mbt_reg_mul_reload) begin
+        mbt_reg_heat_min <= mbt_reg_heat_shifted;
       end
-      if ((state == S_LOAD) && (round == 2'd1)) begin
-        heat_max <= heat_shifted;
-        quo_pcap <= div_q;
+      if ((mbt_reg_state == S_LOAD) && (mbt_reg_round == 2'd1)) begin
+        mbt_reg_heat_max <= mbt_reg_heat_shifted;
+        mbt_reg_quo_pcap <= mbt_reg_div_q;
       end
-      if ((state == S_LOAD) && (round == 2'd2)) begin
-        heat_fb   <= heat_shifted;
-        quo_recip <= div_q;
+      if ((mbt_reg_state == S_LOAD) && (mbt_reg_round == 2'd2)) begin
+        mbt_reg_heat_fb   <= mbt_reg_heat_shifted;
+        mbt_reg_quo_recip <= mbt_reg_div_q;
       end
-      if (state == S_CAPTURE) begin
-        cool     <= mul_p[PROD_W-1:OPERAND_W];
-        quo_incr <= div_q[MBT_INCR_W-1:0];
+      if (mbt_reg_state == S_CAPTURE) begin
+        mbt_reg_cool     <= mbt_reg_mul_p[PROD_W-1:OPERAND_W];
+        mbt_reg_quo_incr <= mbt_reg_div_q[MBT_INCR_W-1:0];
       end
     end
   end
@@ -397,52 +397,52 @@ module mbt_reg_valid (
   localparam [MARGIN_W-1:0] HEAT_RECORDS = MBT_REG_HEAT_RECORDS;
 
   reg [  MARGIN_W-1:0] heat_margin;
-  reg [MBT_HEAT_W-1:0] heat_ceiling;
-  reg                  ceiling_none;
-  reg                  limit_kept;
+  reg [MBT_HEAT_W-1:0] mbt_reg_heat_ceiling;
+  reg                  mbt_reg_ceiling_none;
+  reg                  mbt_reg_limit_kept;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      heat_margin  <= {MARGIN_W{1'b0}};
-      heat_ceiling <= {MBT_HEAT_W{1'b0}};
-      ceiling_none <= 1'b0;
-      limit_kept   <= 1'b0;
+      heat_margin <= {MARGIN_W{1'b0}};
+      mbt_reg_heat_ceiling <= {MBT_HEAT_W{1'b0}};
+      mbt_reg_ceiling_none <= 1'b0;
+      mbt_reg_limit_kept <= 1'b0;
     end else begin
       // a constant factor, so synthesis builds an adder
-      heat_margin <= commit_mode ? {2'b00, heat_max} * HEAT_RECORDS : {MARGIN_W{1'b0}};
+      heat_margin <= mbt_reg_commit_mode ? {2'b00, mbt_reg_heat_max} * HEAT_RECORDS : {MARGIN_W{1'b0}};
 
-      heat_ceiling <= mbt_reg_shd_heat_limit - heat_margin[MBT_HEAT_W-1:0];
-      ceiling_none <= (heat_margin[MARGIN_W-1:MBT_HEAT_W] != {(MARGIN_W - MBT_HEAT_W) {1'b0}}) ||
+      mbt_reg_heat_ceiling <= mbt_reg_shd_heat_limit - heat_margin[MBT_HEAT_W-1:0];
+      mbt_reg_ceiling_none <= (heat_margin[MARGIN_W-1:MBT_HEAT_W] != {(MARGIN_W - MBT_HEAT_W) {1'b0}}) ||
           (heat_margin[MBT_HEAT_W-1:0] > mbt_reg_shd_heat_limit);
-      limit_kept <= commit_mode && (mbt_reg_shd_heat_limit >= mbt_reg_limit_in_force);
+      mbt_reg_limit_kept <= mbt_reg_commit_mode && (mbt_reg_shd_heat_limit >= mbt_reg_limit_in_force);
     end
   end
 
   // P + M > L is formed as P > L - M, and every P fails when M > L
-  wire [MBT_HEAT_W-1:0] heat_a = mbt_reg_first ? mbt_reg_cfg_heat_init : mbt_lim_heat;
-  wire [MBT_HEAT_W-1:0] heat_b = mbt_reg_first ? mbt_reg_cfg_heat_init : mbt_chk_heat;
-  wire heat_over = !limit_kept &&
-      (ceiling_none || (heat_a > heat_ceiling) || (heat_b > heat_ceiling));
+  wire [MBT_HEAT_W-1:0] mbt_reg_heat_a = mbt_reg_first ? mbt_reg_cfg_heat_init : mbt_lim_heat;
+  wire [MBT_HEAT_W-1:0] mbt_reg_heat_b = mbt_reg_first ? mbt_reg_cfg_heat_init : mbt_chk_heat;
+  wire mbt_reg_heat_over = !mbt_reg_limit_kept &&
+      (mbt_reg_ceiling_none || (mbt_reg_heat_a > mbt_reg_heat_ceiling) || (mbt_reg_heat_b > mbt_reg_heat_ceiling));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mbt_reg_val_heat_over <= 1'b0;
     end else begin
-      mbt_reg_val_heat_over <= heat_over;
+      mbt_reg_val_heat_over <= mbt_reg_heat_over;
     end
   end
 
   // ==========================================================================
   // Checks
   // ==========================================================================
-  wire [HEAT_PROD_W-1:0] cool_wide = {{(HEAT_PROD_W - MBT_HEAT_W) {1'b0}}, cool};
+  wire [HEAT_PROD_W-1:0] mbt_reg_cool_wide = {{(HEAT_PROD_W - MBT_HEAT_W) {1'b0}}, mbt_reg_cool};
 
-  wire static_bad =
+  wire mbt_reg_static_bad =
       (mbt_reg_cfg_nch < MBT_NCH_MIN[MBT_NCH_W-1:0]) ||
       (mbt_reg_cfg_nch > MBT_NCH_MAX[MBT_NCH_W-1:0]) ||
       (mbt_reg_cfg_nrg < MBT_NRG_MIN[MBT_NRG_W-1:0]) ||
       (mbt_reg_cfg_nrg > MBT_NRG_MAX[MBT_NRG_W-1:0]) ||
-      (cells > MBT_REG_CELLS_MAX[CELLS_W-1:0]) ||
+      (mbt_reg_cells > MBT_REG_CELLS_MAX[CELLS_W-1:0]) ||
       (mbt_reg_cfg_nviews < MBT_NVIEWS_MIN[MBT_NVIEWS_W-1:0]) ||
       (mbt_reg_cfg_nviews > MBT_NVIEWS_MAX[MBT_NVIEWS_W-1:0]) ||
       mbt_reg_cfg_nviews[0] ||
@@ -453,45 +453,45 @@ module mbt_reg_valid (
       (mbt_reg_cfg_ack_deadline == {MBT_DEADLINE_W{1'b0}}) ||
       (mbt_reg_cfg_view_period < MBT_REG_PERIOD_MIN[MBT_PERIOD_W-1:0]);
 
-  wire changed =
+  wire mbt_reg_changed =
       mbt_reg_first ||
       (mbt_reg_cfg_nviews != mbt_reg_last_nviews) ||
       (mbt_reg_cfg_kv != mbt_reg_last_kv) ||
       (mbt_reg_cfg_ma_min != mbt_reg_last_min) ||
       (mbt_reg_cfg_ma_max != mbt_reg_last_max);
 
-  wire budget_low = mbt_reg_shd_budget < mbt_reg_hist_budget;
+  wire mbt_reg_budget_low = mbt_reg_shd_budget < mbt_reg_hist_budget;
 
-  reg [MBT_REF_W-1:0] reasons_next;
+  reg [MBT_REF_W-1:0] mbt_reg_reasons_next;
 
   always @(*) begin
-    reasons_next = {MBT_REF_W{1'b0}};
-    reasons_next[MBT_REF_MIN_MAX] = mbt_reg_cfg_ma_min > mbt_reg_cfg_ma_max;
-    reasons_next[MBT_REF_MIN_POWER] = {8'h00, kv_min} > mbt_reg_shd_power_cap;
-    reasons_next[MBT_REF_MIN_HEAT] = heat_min > cool_wide;
-    reasons_next[MBT_REF_MIN_BUDGET] = {3'b000, n_min} > mbt_reg_shd_budget;
-    reasons_next[MBT_REF_FB_RANGE] = (mbt_reg_shd_fallback < mbt_reg_cfg_ma_min) ||
+    mbt_reg_reasons_next = {MBT_REF_W{1'b0}};
+    mbt_reg_reasons_next[MBT_REF_MIN_MAX] = mbt_reg_cfg_ma_min > mbt_reg_cfg_ma_max;
+    mbt_reg_reasons_next[MBT_REF_MIN_POWER] = {8'h00, mbt_reg_kv_min} > mbt_reg_shd_power_cap;
+    mbt_reg_reasons_next[MBT_REF_MIN_HEAT] = mbt_reg_heat_min > mbt_reg_cool_wide;
+    mbt_reg_reasons_next[MBT_REF_MIN_BUDGET] = {3'b000, mbt_reg_n_min} > mbt_reg_shd_budget;
+    mbt_reg_reasons_next[MBT_REF_FB_RANGE] = (mbt_reg_shd_fallback < mbt_reg_cfg_ma_min) ||
         (mbt_reg_shd_fallback > mbt_reg_cfg_ma_max);
-    reasons_next[MBT_REF_FB_POWER] = {8'h00, kv_fb} > mbt_reg_shd_power_cap;
-    reasons_next[MBT_REF_FB_HEAT] = heat_fb > cool_wide;
-    reasons_next[MBT_REF_FB_BUDGET] = {3'b000, n_fb} > mbt_reg_shd_budget;
-    if (commit_mode) begin
-      reasons_next[MBT_REF_BUDGET_LOWERED] = budget_low;
+    mbt_reg_reasons_next[MBT_REF_FB_POWER] = {8'h00, mbt_reg_kv_fb} > mbt_reg_shd_power_cap;
+    mbt_reg_reasons_next[MBT_REF_FB_HEAT] = mbt_reg_heat_fb > mbt_reg_cool_wide;
+    mbt_reg_reasons_next[MBT_REF_FB_BUDGET] = {3'b000, mbt_reg_n_fb} > mbt_reg_shd_budget;
+    if (mbt_reg_commit_mode) begin
+      mbt_reg_reasons_next[MBT_REF_BUDGET_LOWERED] = mbt_reg_budget_low;
     end else begin
-      reasons_next[MBT_REF_BUDGET_LOWERED] = mbt_reg_hist_kept && !changed && budget_low;
-      reasons_next[MBT_REF_STATIC_RANGE] = static_bad;
-      reasons_next[MBT_REF_NOT_DRAINED] = not_drained;
+      mbt_reg_reasons_next[MBT_REF_BUDGET_LOWERED] = mbt_reg_hist_kept && !mbt_reg_changed && mbt_reg_budget_low;
+      mbt_reg_reasons_next[MBT_REF_STATIC_RANGE] = mbt_reg_static_bad;
+      mbt_reg_reasons_next[MBT_REF_NOT_DRAINED] = mbt_reg_not_drained;
     end
-    reasons_next[MBT_REF_HEAT_BELOW] = heat_over;
+    mbt_reg_reasons_next[MBT_REF_HEAT_BELOW] = mbt_reg_heat_over;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reasons   <= {MBT_REF_W{1'b0}};
-      clear_now <= 1'b0;
-    end else if (state == S_EVAL) begin
-      reasons   <= reasons_next;
-      clear_now <= changed;
+      mbt_reg_reasons   <= {MBT_REF_W{1'b0}};
+      mbt_reg_clear_now <= 1'b0;
+    end else if (mbt_reg_state == S_EVAL) begin
+      mbt_reg_reasons   <= mbt_reg_reasons_next;
+      mbt_reg_clear_now <= mbt_reg_changed;
     end
   end
 
@@ -504,19 +504,19 @@ module mbt_reg_valid (
       mbt_reg_drv_heat_recip <= {MBT_HEAT_RECIP_W{1'b0}};
       mbt_reg_drv_nom_incr   <= {MBT_INCR_W{1'b0}};
       mbt_reg_drv_window     <= {MBT_WINDOW_W{1'b0}};
-    end else if (done && !mbt_reg_val_abort && (reasons == {MBT_REF_W{1'b0}})) begin
-      mbt_reg_drv_pcap_ma <= (quo_pcap[DIVIDEND_W-1:MBT_MA_W] != {(DIVIDEND_W - MBT_MA_W) {1'b0}}) ?
-          {MBT_MA_W{1'b1}} : quo_pcap[MBT_MA_W-1:0];
-      mbt_reg_drv_heat_recip <= quo_recip;
-      mbt_reg_drv_nom_incr <= quo_incr;
+    end else if (mbt_reg_done && !mbt_reg_val_abort && (mbt_reg_reasons == {MBT_REF_W{1'b0}})) begin
+      mbt_reg_drv_pcap_ma <= (mbt_reg_quo_pcap[DIVIDEND_W-1:MBT_MA_W] != {(DIVIDEND_W - MBT_MA_W) {1'b0}}) ?
+          {MBT_MA_W{1'b1}} : mbt_reg_quo_pcap[MBT_MA_W-1:0];
+      mbt_reg_drv_heat_recip <= mbt_reg_quo_recip;
+      mbt_reg_drv_nom_incr <= mbt_reg_quo_incr;
       mbt_reg_drv_window <= mbt_reg_cfg_nviews[MBT_NVIEWS_W-1:1];
     end
   end
 
-  assign mbt_reg_val_busy    = (state != S_IDLE);
-  assign mbt_reg_val_done    = done;
-  assign mbt_reg_val_pass    = (reasons == {MBT_REF_W{1'b0}});
-  assign mbt_reg_val_reasons = reasons;
-  assign mbt_reg_val_clear   = clear_now;
+  assign mbt_reg_val_busy    = (mbt_reg_state != S_IDLE);
+  assign mbt_reg_val_done    = mbt_reg_done;
+  assign mbt_reg_val_pass    = (mbt_reg_reasons == {MBT_REF_W{1'b0}});
+  assign mbt_reg_val_reasons = mbt_reg_reasons;
+  assign mbt_reg_val_clear   = mbt_reg_clear_now;
 
 endmodule

@@ -54,12 +54,12 @@ module mbt_top #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  wire rst_n;
+  wire mbt_rst_sync_n;
 
   mbt_rst_sync u_rst_sync (
       .clk      (mbt_clk),
       .rst_in_n (mbt_rst_n),
-      .rst_out_n(rst_n)
+      .rst_out_n(mbt_rst_sync_n)
   );
 
   // ==========================================================================
@@ -76,17 +76,17 @@ module mbt_top #(
   wire [        MBT_KV_W-1:0] mbt_reg_cfg_kv;
   wire [        MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
   wire [        MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
-  wire [                15:0] mbt_reg_cfg_bhc_c1;
-  wire [                15:0] mbt_reg_cfg_bhc_c2;
-  wire [                15:0] mbt_reg_cfg_bhc_c3;
-  wire [                31:0] mbt_reg_cfg_heat_kcool;
-  wire [                15:0] mbt_reg_cfg_heat_kheat;
-  wire [                 5:0] mbt_reg_cfg_heat_shift;
+  wire [     MBT_BHC_C_W-1:0] mbt_reg_cfg_bhc_c1;
+  wire [     MBT_BHC_C_W-1:0] mbt_reg_cfg_bhc_c2;
+  wire [     MBT_BHC_C_W-1:0] mbt_reg_cfg_bhc_c3;
+  wire [     MBT_KCOOL_W-1:0] mbt_reg_cfg_heat_kcool;
+  wire [     MBT_KHEAT_W-1:0] mbt_reg_cfg_heat_kheat;
+  wire [MBT_HEAT_SHIFT_W-1:0] mbt_reg_cfg_heat_shift;
   wire [      MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
   wire [  MBT_DEADLINE_W-1:0] mbt_reg_cfg_ack_deadline;
   wire [  MBT_LOOP_LAT_W-1:0] mbt_reg_cfg_loop_latency;
   wire [    MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
-  wire [                31:0] mbt_reg_cfg_fit_det_floor;
+  wire [ MBT_DET_FLOOR_W-1:0] mbt_reg_cfg_fit_det_floor;
 
   // configuration, shadow set
   wire [        MBT_MA_W-1:0] mbt_reg_shd_ma_ref;
@@ -98,7 +98,7 @@ module mbt_top #(
   wire [     MBT_ANGLE_W-1:0] mbt_reg_shd_organ_ramp;
   wire [       MBT_Q15_W-1:0] mbt_reg_shd_organ_floor;
   wire [     MBT_COUCH_W-1:0] mbt_reg_shd_z_origin;
-  wire [                31:0] mbt_reg_shd_z_scale;
+  wire [   MBT_Z_SCALE_W-1:0] mbt_reg_shd_z_scale;
   wire [        MBT_MA_W-1:0] mbt_reg_shd_slew_up;
   wire [        MBT_MA_W-1:0] mbt_reg_shd_slew_down;
   wire [     MBT_POWER_W-1:0] mbt_reg_shd_power_cap;
@@ -106,7 +106,7 @@ module mbt_top #(
   wire [    MBT_BUDGET_W-1:0] mbt_reg_shd_budget;
   wire [        MBT_MA_W-1:0] mbt_reg_shd_fallback;
   wire [        MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
-  wire [                 7:0] mbt_reg_shd_rb_count;
+  wire [  MBT_RB_COUNT_W-1:0] mbt_reg_shd_rb_count;
   wire [       MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
 
   // configuration, derived constants
@@ -139,13 +139,13 @@ module mbt_top #(
   wire                        mbt_ing_smp_valid;
   wire [      MBT_KIND_W-1:0] mbt_ing_smp_kind;
   wire [    MBT_SAMPLE_W-1:0] mbt_ing_smp_data;
-  wire [                 9:0] mbt_ing_smp_ch;
-  wire [                 2:0] mbt_ing_smp_rg;
+  wire [        MBT_CH_W-1:0] mbt_ing_smp_ch;
+  wire [        MBT_RG_W-1:0] mbt_ing_smp_rg;
   wire                        mbt_log_smp_valid;
   wire [      MBT_KIND_W-1:0] mbt_log_smp_kind;
   wire [         MBT_P_W-1:0] mbt_log_smp_p;
-  wire [                 9:0] mbt_log_smp_ch;
-  wire [                 2:0] mbt_log_smp_rg;
+  wire [        MBT_CH_W-1:0] mbt_log_smp_ch;
+  wire [        MBT_RG_W-1:0] mbt_log_smp_rg;
   wire                        mbt_red_valid;
   wire [         MBT_P_W-1:0] mbt_red_metric;
 
@@ -225,7 +225,7 @@ module mbt_top #(
       .READBACK_ON      (READBACK_ON)
   ) u_reg (
       .clk                      (mbt_clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (mbt_rst_sync_n),
       .mbt_psel                 (mbt_psel),
       .mbt_penable              (mbt_penable),
       .mbt_pwrite               (mbt_pwrite),
@@ -335,7 +335,7 @@ module mbt_top #(
   // ==========================================================================
   mbt_ing u_ing (
       .clk                 (mbt_clk),
-      .rst_n               (rst_n),
+      .rst_n               (mbt_rst_sync_n),
       .mbt_das_tvalid      (mbt_das_tvalid),
       .mbt_das_tready      (mbt_das_tready),
       .mbt_das_tdata       (mbt_das_tdata),
@@ -369,7 +369,7 @@ module mbt_top #(
       .BEAM_HARDENING_ON(BEAM_HARDENING_ON)
   ) u_log (
       .clk               (mbt_clk),
-      .rst_n             (rst_n),
+      .rst_n             (mbt_rst_sync_n),
       .mbt_reg_cfg_bhc_c1(mbt_reg_cfg_bhc_c1),
       .mbt_reg_cfg_bhc_c2(mbt_reg_cfg_bhc_c2),
       .mbt_reg_cfg_bhc_c3(mbt_reg_cfg_bhc_c3),
@@ -387,7 +387,7 @@ module mbt_top #(
 
   mbt_red u_red (
       .clk                  (mbt_clk),
-      .rst_n                (rst_n),
+      .rst_n                (mbt_rst_sync_n),
       .mbt_reg_cfg_nch      (mbt_reg_cfg_nch),
       .mbt_reg_cfg_nrg      (mbt_reg_cfg_nrg),
       .mbt_reg_cfg_helical  (mbt_reg_cfg_helical),
@@ -406,7 +406,7 @@ module mbt_top #(
   // ==========================================================================
   mbt_ang u_ang (
       .clk                    (mbt_clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (mbt_rst_sync_n),
       .mbt_reg_cfg_load       (mbt_reg_cfg_load),
       .mbt_reg_cfg_nviews     (mbt_reg_cfg_nviews),
       .mbt_reg_cfg_lookahead  (mbt_reg_cfg_lookahead),
@@ -423,7 +423,7 @@ module mbt_top #(
       .ZREF_ON(ZREF_ON)
   ) u_zrf (
       .clk                  (mbt_clk),
-      .rst_n                (rst_n),
+      .rst_n                (mbt_rst_sync_n),
       .mbt_reg_cfg_load     (mbt_reg_cfg_load),
       .mbt_reg_cfg_lookahead(mbt_reg_cfg_lookahead),
       .mbt_reg_shd_z_origin (mbt_reg_shd_z_origin),
@@ -441,7 +441,7 @@ module mbt_top #(
 
   mbt_view_join u_join (
       .clk               (mbt_clk),
-      .rst_n             (rst_n),
+      .rst_n             (mbt_rst_sync_n),
       .mbt_zrf_rec_valid (mbt_zrf_rec_valid),
       .mbt_zrf_rec       (mbt_zrf_rec),
       .mbt_red_valid     (mbt_red_valid),
@@ -454,7 +454,7 @@ module mbt_top #(
       .OPPOSITE_ON(OPPOSITE_ON)
   ) u_fit (
       .clk                      (mbt_clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (mbt_rst_sync_n),
       .mbt_reg_cfg_load         (mbt_reg_cfg_load),
       .mbt_reg_cfg_lookahead    (mbt_reg_cfg_lookahead),
       .mbt_reg_cfg_fit_det_floor(mbt_reg_cfg_fit_det_floor),
@@ -472,7 +472,7 @@ module mbt_top #(
       .ORGAN_WINDOW_ON(ORGAN_WINDOW_ON)
   ) u_mod (
       .clk                    (mbt_clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (mbt_rst_sync_n),
       .mbt_reg_cfg_load       (mbt_reg_cfg_load),
       .mbt_reg_shd_ma_ref     (mbt_reg_shd_ma_ref),
       .mbt_reg_shd_gamma      (mbt_reg_shd_gamma),
@@ -489,7 +489,7 @@ module mbt_top #(
 
   mbt_lim u_lim (
       .clk                    (mbt_clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (mbt_rst_sync_n),
       .mbt_reg_enable         (mbt_reg_enable),
       .mbt_reg_cfg_load       (mbt_reg_cfg_load),
       .mbt_reg_hist_clear     (mbt_reg_hist_clear),
@@ -526,7 +526,7 @@ module mbt_top #(
 
   mbt_chk u_chk (
       .clk                    (mbt_clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (mbt_rst_sync_n),
       .mbt_reg_enable         (mbt_reg_enable),
       .mbt_reg_cfg_load       (mbt_reg_cfg_load),
       .mbt_reg_hist_clear     (mbt_reg_hist_clear),
@@ -574,7 +574,7 @@ module mbt_top #(
       .READBACK_ON(READBACK_ON)
   ) u_glk (
       .clk                     (mbt_clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (mbt_rst_sync_n),
       .mbt_reg_cfg_load        (mbt_reg_cfg_load),
       .mbt_reg_cfg_ack_deadline(mbt_reg_cfg_ack_deadline),
       .mbt_reg_cfg_loop_latency(mbt_reg_cfg_loop_latency),

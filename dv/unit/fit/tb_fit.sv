@@ -67,13 +67,13 @@ module tb_fit;
   reg         [19:0] ref_angle_q[$];
 
   mbt_sincos u_ref_sincos (
-      .clk      (clk),
-      .rst_n    (ref_rst_n),
-      .in_valid (in_valid),
-      .in_angle (in_rec[MBT_REC_ANGLE_LSB+:MBT_ANGLE_W]),
-      .out_valid(ref_valid),
-      .out_sin2 (ref_sin),
-      .out_cos2 (ref_cos)
+      .clk                     (clk),
+      .rst_n                   (ref_rst_n),
+      .mbt_ang_sincos_in_valid (in_valid),
+      .mbt_ang_sincos_in_angle (in_rec[MBT_REC_ANGLE_LSB+:MBT_ANGLE_W]),
+      .mbt_ang_sincos_out_valid(ref_valid),
+      .mbt_ang_sincos_out_sin2 (ref_sin),
+      .mbt_ang_sincos_out_cos2 (ref_cos)
   );
 
   // ==========================================================================
