@@ -29,13 +29,13 @@ module tb_sincos;
   always #1.5 clk = !clk;
 
   mbt_sincos dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_angle (in_angle),
-      .out_valid(out_valid),
-      .out_sin2 (out_sin2),
-      .out_cos2 (out_cos2)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .mbt_ang_sincos_in_valid (in_valid),
+      .mbt_ang_sincos_in_angle (in_angle),
+      .mbt_ang_sincos_out_valid(out_valid),
+      .mbt_ang_sincos_out_sin2 (out_sin2),
+      .mbt_ang_sincos_out_cos2 (out_cos2)
   );
 
   always @(posedge clk) begin
