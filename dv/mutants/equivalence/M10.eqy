@@ -8,13 +8,13 @@
 # points. The table is mapped to logic because xprop cannot handle ROM cells.
 
 [gold]
-read_verilog -sv gold/rtl/ang/mbt_sincos_rom.v gold/rtl/ang/mbt_sincos.v
+read_verilog -sv -Igold/rtl/include gold/rtl/ang/mbt_sincos_rom.v gold/rtl/ang/mbt_sincos.v
 prep -top mbt_sincos
 flatten
 memory_map
 
 [gate]
-read_verilog -sv gate/rtl/ang/mbt_sincos_rom.v gate/rtl/ang/mbt_sincos.v
+read_verilog -sv -Igate/rtl/include gate/rtl/ang/mbt_sincos_rom.v gate/rtl/ang/mbt_sincos.v
 prep -top mbt_sincos
 flatten
 memory_map

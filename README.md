@@ -108,6 +108,7 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and the minimum build |
+| `make format`, `make format-check` | Verible formatting with the flags in `rtl/verible_format.flags`, and a check that lists every design file and include that differs from its formatted form |
 | `make test` | every unit and top-level test in both builds, closing with `N passed, N failed`; the simulators are built with coverage, and each test writes its coverage data |
 | `make elab` | Yosys reads the design, fails on a latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the link, safe-state entry, unit latencies, fit window sums, and the caps, budget and heat invariants of limiter and checker |
@@ -307,13 +308,32 @@ view and error in the test log.
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
   `mbt_fit_solve`, the shared multipliers of `mbt_mod`, the shared heat
-  pipelines of limiter and checker); module-local names without the `mbt_`
-  prefix remain in the limiter and checker history, the checker's safe-state
-  block, the link (about 130) and the register unit (about 290), and
-  literal widths in the heat bound modules; the limiter's path for an
-  outstanding record at a snapshot cannot be taken. The decay and heat
-  bound modules of limiter and checker were brought to the house style,
-  and an eqy run of each unit against the code before (366 and 629
-  partitions) found them equal.
+  pipelines of limiter and checker); the limiter's path for an
+  outstanding record at a snapshot cannot be taken.
+- Names outside the house style. Module-local names without the `mbt_`
+  prefix remain in the limiter and checker history, the checker's
+  safe-state block, the link (about 130) and the register unit's event
+  block, and literal widths in the heat bound modules. In the rest of the
+  register unit 32 names keep their old form because the bound checker
+  `mbt_reg_sva` reaches them by name (`attached`, `val_busy`, `val_done`,
+  `val_pass`, `val_reasons`, `int_status`, `int_enable`, `evt_pop`,
+  `evt_empty`, `enable_pass` and `rd_word` in `mbt_reg`, `armed`,
+  `val_is_commit`, `heat_refused` and `refused` in `mbt_reg_ctl`,
+  `heat_margin`, `mul_load` and `mul_left` in `mbt_reg_valid`, `decide`,
+  `refuse` and `refuse_code` in `mbt_reg_apb`, and eleven names of the live
+  set and snapshot in `mbt_reg_stats`). The shared blocks `mbt_fifo`,
+  `mbt_ram_sp`, `mbt_step_mul`, `mbt_crc32_step` and `mbt_rst_sync` keep
+  their generic port names, because every unit connects to them, and the
+  FIFO, the RAM wrapper and the step multiplier also their internal names.
+  Proof harnesses of the link, limiter and checker read the internals of
+  the FIFO and the RAM wrapper. The generated tables keep the names their
+  generators write.
+- Style passes are checked by an eqy run of each unit against the code
+  before. The limiter and checker decay and heat bound modules were found
+  equal in 366 and 629 partitions. The later pass over the other units
+  gave the counts in the table below.
+- `make format-check` fails on the limiter, checker and link sources and on
+  their include files, which are not formatted with the project's
+  flags, so it is not part of `make lint`.
 - The fit's solve uses four shared multipliers, not three, because three
   would need 17 steps against the initiation interval of 16.
