@@ -330,8 +330,17 @@ view and error in the test log.
   generators write.
 - Style passes are checked by an eqy run of each unit against the code
   before. The limiter and checker decay and heat bound modules were found
-  equal in 366 and 629 partitions. The later pass over the other units
-  gave the counts in the table below.
+  equal in 366 and 629 partitions. The pass over the other units was
+  proved in every partition for the register unit (1,134), angle (71),
+  log (420), z reference (1,628), fit (213), view join (672), the top
+  level with the units as black boxes (1), the organ window (37) and the
+  shared FIFO, RAM wrapper, step multiplier, CRC step and reset
+  synchronizer (15, 49, 9, 65 and 2). For the whole modulation unit eqy
+  did not finish the two partitions that hold its shared multipliers (86
+  of 88 proved), so that unit is not proved by eqy. Its only changed
+  module, the organ window, is proved alone, and a Yosys `equiv_struct`,
+  `equiv_simple` and `equiv_induct` run of the whole unit against the code
+  before found all of its 3,496 equivalence points equal.
 - `make format-check` fails on the limiter, checker and link sources and on
   their include files, which are not formatted with the project's
   flags, so it is not part of `make lint`.
