@@ -284,12 +284,12 @@ bind mbt_lim mbt_lim_sva u_mbt_lim_sva (
     .mbt_lim_outstanding   (mbt_lim_outstanding),
     .mbt_lim_heat_cap_s6   (mbt_lim_heat_cap_s6),
     .mbt_lim_budget_cap_s6 (mbt_lim_budget_cap_s6),
-    .tick                  (u_hist.tick),
-    .in_flight             (u_hist.in_flight),
-    .heat_decayed          (u_hist.heat_decayed),
-    .heat_decayed2         (u_hist.heat_decayed2),
-    .decay_count           (u_hist.decay_count),
-    .decay_kcool           (u_hist.decay_kcool)
+    .tick                  (u_hist.mbt_lim_tick),
+    .in_flight             (u_hist.mbt_lim_in_flight),
+    .heat_decayed          (u_hist.mbt_lim_heat_decayed),
+    .heat_decayed2         (u_hist.mbt_lim_decayed2),
+    .decay_count           (u_hist.mbt_lim_decay_count),
+    .decay_kcool           (u_hist.mbt_lim_decay_kcool)
 );
 
 bind mbt_lim mbt_heat_sva u_mbt_heat_sva (
@@ -305,16 +305,16 @@ bind mbt_lim mbt_heat_sva u_mbt_heat_sva (
     .limit      (mbt_lim_act_limit),
     .fin_valid  (mbt_chk_fin_valid),
     .fin_ma     (mbt_chk_fin_ma),
-    .heat_snap  (u_hist.heat_snap),
-    .fin_snap   (u_hist.fin_snap),
-    .add_busy   (u_hist.add_s1 || u_hist.add_s2 || u_hist.add_s3),
-    .decay_in   (u_hist.decay_in),
-    .decay_out  (u_hist.decay_out),
+    .heat_snap  (u_hist.mbt_lim_snap),
+    .fin_snap   (u_hist.mbt_lim_fsnap),
+    .add_busy   (u_hist.mbt_lim_add_s1 || u_hist.mbt_lim_add_s2 || u_hist.mbt_lim_add_s3),
+    .decay_in   (u_hist.mbt_lim_decay_in),
+    .decay_out  (u_hist.mbt_lim_decay_out),
     .cap_valid  (mbt_lim_rec_valid && !mbt_chk_fin_valid),
     .heat_cap   (mbt_lim_heat_cap_s6),
     .view_period(mbt_reg_cfg_view_period),
-    .step       (u_hist.tick),
-    .step_hold  (u_hist.hold_tick)
+    .step       (u_hist.mbt_lim_tick),
+    .step_hold  (u_hist.mbt_lim_hold_tick)
 );
 
 // ----------------------------------------------------------------------------

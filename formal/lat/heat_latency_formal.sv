@@ -195,7 +195,7 @@ module heat_latency_formal #(
   // stage is the write enable of H and no heat load can meet it. The add
   // uses the decay of the present H, so a record raises H by its own heat
   // at most.
-  wire                  lim_add = u_lim.u_hist.add_s3;
+  wire                  lim_add = u_lim.u_hist.mbt_lim_add_s3;
   wire                  chk_add = u_chk.u_hist.add_stage[2];
 
   always @(posedge clk) begin
@@ -210,11 +210,11 @@ module heat_latency_formal #(
       if (chk_fin_valid) assert (!lim_rec_valid);
 
       // decay(H) is formed from the present H and k_cool
-      assert (u_lim.u_hist.decay_kcool == kcool_seen);
+      assert (u_lim.u_hist.mbt_lim_decay_kcool == kcool_seen);
       assert (u_chk.u_hist.kcool_seen == kcool_seen);
       if (lim_add) begin
-        assert (u_lim.u_hist.decay_count > 3'd3);
-        assert (u_lim.u_hist.decay_kcool == kcool);
+        assert (u_lim.u_hist.mbt_lim_decay_count > 3'd3);
+        assert (u_lim.u_hist.mbt_lim_decay_kcool == kcool);
       end
       if (chk_add) begin
         assert (u_chk.u_hist.decay_step[3:0] == 4'd0);
@@ -228,8 +228,8 @@ module heat_latency_formal #(
   // taken in the add cycle.
   localparam AHEAT_W = MBT_LIM_AHEAT_W;
 
-  wire [AHEAT_W:0] lim_sum = {{(AHEAT_W - MBT_HEAT_W + 1) {1'b0}}, u_lim.u_hist.heat_decayed} +
-                             {1'b0, u_lim.u_hist.add_heat_s3};
+  wire [AHEAT_W:0] lim_sum = {{(AHEAT_W - MBT_HEAT_W + 1) {1'b0}}, u_lim.u_hist.mbt_lim_heat_decayed} +
+                             {1'b0, u_lim.u_hist.mbt_lim_add_heat_s3};
   wire [AHEAT_W:0] chk_sum = {{(AHEAT_W - MBT_HEAT_W + 1) {1'b0}}, u_chk.u_hist.heat_decayed} +
                              {1'b0, u_chk.u_hist.added_s3};
   wire             lim_sat = |lim_sum[AHEAT_W:MBT_HEAT_W];

@@ -51,13 +51,13 @@ hierarchy -top lim_caps_formal
 proc
 flatten
 caps: cutpoint lim_caps_formal/w:u_lim.mbt_lim_bound_s5
-caps: cutpoint lim_caps_formal/w:u_lim.u_hist.window_sum
+caps: cutpoint lim_caps_formal/w:u_lim.u_hist.mbt_lim_sum
 budget: cutpoint lim_caps_formal/w:u_lim.mbt_lim_bound_s5
-budget: cutpoint lim_caps_formal/w:u_lim.u_hist.slew_ref
-budget: cutpoint lim_caps_formal/w:u_lim.u_hist.slew_ref_low
-heat: cutpoint lim_caps_formal/w:u_lim.u_hist.window_sum
-heat: cutpoint lim_caps_formal/w:u_lim.u_hist.slew_ref
-heat: cutpoint lim_caps_formal/w:u_lim.u_hist.slew_ref_low
+budget: cutpoint lim_caps_formal/w:u_lim.u_hist.mbt_lim_ref
+budget: cutpoint lim_caps_formal/w:u_lim.u_hist.mbt_lim_ref_low
+heat: cutpoint lim_caps_formal/w:u_lim.u_hist.mbt_lim_sum
+heat: cutpoint lim_caps_formal/w:u_lim.u_hist.mbt_lim_ref
+heat: cutpoint lim_caps_formal/w:u_lim.u_hist.mbt_lim_ref_low
 heat: cutpoint lim_caps_formal/w:u_lim.u_bound.free_bound
 prep -top lim_caps_formal
 memory_map

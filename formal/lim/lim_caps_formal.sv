@@ -326,8 +326,8 @@ module lim_caps_formal (
 
   always @(*) begin
     if (post) begin
-      assert (u_lim.u_hist.slew_ref == ref_model);
-      assert (u_lim.u_hist.slew_ref_low == ref_low);
+      assert (u_lim.u_hist.mbt_lim_ref == ref_model);
+      assert (u_lim.u_hist.mbt_lim_ref_low == ref_low);
       assert (ref_model >= ma_min);
       if (since_load >= 4'd2) assert (ref_d1 >= ma_min);
       if (since_load >= 4'd3) assert (ref_d2 >= ma_min);
@@ -353,38 +353,38 @@ module lim_caps_formal (
 
   always @(*) begin
     if (!first_cycle) begin
-      assert (u_lim.u_hist.read_req == ((age == FIN_AT + 5'd1) || load_d1));
-      assert (u_lim.u_hist.read_data_valid == ((age == FIN_AT + 5'd2) || load_d2));
+      assert (u_lim.u_hist.mbt_lim_read_req == ((age == FIN_AT + 5'd1) || load_d1));
+      assert (u_lim.u_hist.mbt_lim_read_data_valid == ((age == FIN_AT + 5'd2) || load_d2));
     end
     if (post) begin
       if (age >= 5'd6 && age <= MBT_LIM_LAT) assert (u_lim.mbt_lim_budget_cap_s6 == budget_cap);
-      assert (u_lim.u_hist.slot < SLOTS);
-      assert (u_lim.u_hist.fill <= SLOTS);
-      if (u_lim.u_hist.fill < SLOTS) assert (u_lim.u_hist.slot == u_lim.u_hist.fill);
+      assert (u_lim.u_hist.mbt_lim_slot < SLOTS);
+      assert (u_lim.u_hist.mbt_lim_fill <= SLOTS);
+      if (u_lim.u_hist.mbt_lim_fill < SLOTS) assert (u_lim.u_hist.mbt_lim_slot == u_lim.u_hist.mbt_lim_fill);
       for (j = 0; j < SLOTS; j = j + 1) begin
         assert (recent[j*16+:16] >= ma_min);
-        if (j >= u_lim.u_hist.fill) assert (recent[j*16+:16] == ma_min);
+        if (j >= u_lim.u_hist.mbt_lim_fill) assert (recent[j*16+:16] == ma_min);
       end
       for (i = 0; i < SLOTS; i = i + 1) begin
-        slot_age = u_lim.u_hist.slot[4:0] + SLOTS - 1 - i;
+        slot_age = u_lim.u_hist.mbt_lim_slot[4:0] + SLOTS - 1 - i;
         if (slot_age >= SLOTS) slot_age = slot_age - SLOTS;
-        if (slot_age < u_lim.u_hist.fill) begin
+        if (slot_age < u_lim.u_hist.mbt_lim_fill) begin
           assert (u_lim.u_hist.u_ring.g_model.mem[i] == recent[slot_age*16+:16]);
         end
       end
-      assert (u_lim.u_hist.window_sum == window_sum);
+      assert (u_lim.u_hist.mbt_lim_sum == window_sum);
       assert ({1'b0, window_sum} + {17'd0, ma_min} <= {1'b0, budget});
       for (n = 1; n <= SLOTS; n = n + 1) begin
         assert (prefix[(n-1)*32+:32] <= 32'hFFFF * n);
         if (n == 1) assert (prefix[31:0] == {16'd0, recent[15:0]});
         else assert (prefix[(n-1)*32+:32] == prefix[(n-2)*32+:32] + {16'd0, recent[(n-1)*16+:16]});
       end
-      if (!u_lim.u_hist.read_req && !u_lim.u_hist.read_data_valid) begin
-        assert (u_lim.u_hist.pre_sum == prefix[(SLOTS-2)*32+:32]);
+      if (!u_lim.u_hist.mbt_lim_read_req && !u_lim.u_hist.mbt_lim_read_data_valid) begin
+        assert (u_lim.u_hist.mbt_lim_pre_sum == prefix[(SLOTS-2)*32+:32]);
       end
-      if (u_lim.u_hist.read_data_valid && u_lim.u_hist.fill == SLOTS) begin
+      if (u_lim.u_hist.mbt_lim_read_data_valid && u_lim.u_hist.mbt_lim_fill == SLOTS) begin
         assert (u_lim.u_hist.u_ring.g_model.rdata_q ==
-                u_lim.u_hist.u_ring.g_model.mem[u_lim.u_hist.slot[RING_AW-1:0]]);
+                u_lim.u_hist.u_ring.g_model.mem[u_lim.u_hist.mbt_lim_slot[RING_AW-1:0]]);
       end
     end
   end
@@ -411,8 +411,8 @@ module lim_caps_formal (
   always @(*) begin
     if (!first_cycle) begin
       `HEAT_CHECK(HEAT_STATE, lim_heat == ((since_fin >= 4'd1 && since_fin <= 4'd3) ? heat_before : heat_model))
-      `HEAT_CHECK(HEAT_STATE, u_lim.u_hist.heat_snap == snap_model)
-      `HEAT_CHECK(HEAT_STATE, u_lim.u_hist.fin_snap == fsnap_model)
+      `HEAT_CHECK(HEAT_STATE, u_lim.u_hist.mbt_lim_snap == snap_model)
+      `HEAT_CHECK(HEAT_STATE, u_lim.u_hist.mbt_lim_fsnap == fsnap_model)
       `HEAT_CHECK(HEAT_STATE, heat_model <= heat_limit)
       `HEAT_CHECK(HEAT_LEMMA, {8'd0, heat_decayed} + added(ma_min) <= {8'd0, heat_limit})
       `HEAT_CHECK(HEAT_LEMMA, {8'd0, heat_decayed} <= {8'd0, snap_model} + added(fsnap_model))
@@ -451,18 +451,18 @@ module lim_caps_formal (
   always @(*) begin
     if (!first_cycle) begin
       `HEAT_CHECK(HEAT_PIPE, u_lim.mbt_lim_heat_k == (second_cycle ? 24'd0 : HEAT_K[23:0]))
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_s1 == (since_fin == 4'd1))
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_s2 == (since_fin == 4'd2))
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_s3 == (since_fin == 4'd3))
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_add_s1 == (since_fin == 4'd1))
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_add_s2 == (since_fin == 4'd2))
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_add_s3 == (since_fin == 4'd3))
       if (since_fin >= 4'd1 && since_fin <= 4'd3) begin
         `HEAT_CHECK(HEAT_PIPE, heat_model == ((|heat_from_before[40:32]) ? 32'hFFFF_FFFF : heat_from_before[31:0]))
       end
       if (since_fin == 4'd1) begin
-        `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_hi_s1 == 28'd0)
-        `HEAT_CHECK(HEAT_PIPE, {12'd0, u_lim.u_hist.add_lo_s1} == kheat_fin)
+        `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_add_hi_s1 == 28'd0)
+        `HEAT_CHECK(HEAT_PIPE, {12'd0, u_lim.u_hist.mbt_lim_add_lo_s1} == kheat_fin)
       end
-      if (since_fin == 4'd2) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_prod_s2 == kheat_fin)
-      if (since_fin == 4'd3) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.add_heat_s3 == added(fsnap_model))
+      if (since_fin == 4'd2) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_add_prod_s2 == kheat_fin)
+      if (since_fin == 4'd3) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_add_heat_s3 == added(fsnap_model))
     end
   end
 
@@ -474,8 +474,8 @@ module lim_caps_formal (
 
   always @(*) begin
     if (!first_cycle) begin
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.decay_kcool == (second_cycle ? 32'd0 : KCOOL))
-      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.decay_count == ((since_heat >= 4'd8) ? 3'd7 : since_heat[2:0] - 3'd1))
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_decay_kcool == (second_cycle ? 32'd0 : KCOOL))
+      `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_decay_count == ((since_heat >= 4'd8) ? 3'd7 : since_heat[2:0] - 3'd1))
       `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_prod_hh_s1 == decay_s1[31:16] * KCOOL[31:16])
       `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_prod_hl_s1 == decay_s1[31:16] * KCOOL[15:0])
       `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_prod_lh_s1 == decay_s1[15:0] * KCOOL[31:16])
@@ -492,8 +492,8 @@ module lim_caps_formal (
         `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.u_decay.mbt_lim_decay_heat_s3 ==
                 ((since_heat >= 4'd7 && since_heat <= 4'd9) ? decay(lim_decayed) : lim_decayed))
       end
-      if (since_heat >= 4'd5) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.heat_decayed == lim_decayed)
-      if (since_heat >= 4'd8) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.heat_decayed2 == decay(lim_decayed))
+      if (since_heat >= 4'd5) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_heat_decayed == lim_decayed)
+      if (since_heat >= 4'd8) `HEAT_CHECK(HEAT_PIPE, u_lim.u_hist.mbt_lim_decayed2 == decay(lim_decayed))
     end
   end
 

@@ -158,32 +158,32 @@ module mbt_lim (
       .RING_DEPTH(RING_DEPTH),
       .RING_AW   (RING_AW)
   ) u_hist (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enable         (mbt_reg_enable),
-      .hist_clear     (mbt_reg_hist_clear),
-      .heat_init      (mbt_reg_heat_init),
-      .cfg_load       (mbt_reg_cfg_load),
-      .cfg_nviews     (mbt_reg_cfg_nviews),
-      .cfg_view_period(mbt_reg_cfg_view_period),
-      .cfg_ma_min     (mbt_reg_cfg_ma_min),
-      .cfg_kcool      (mbt_reg_cfg_heat_kcool),
-      .cfg_shift      (mbt_reg_cfg_heat_shift),
-      .cfg_heat_init  (mbt_reg_cfg_heat_init),
-      .heat_k         (mbt_lim_heat_k),
-      .fallback       (mbt_lim_act_fallback),
-      .fallback_next  (mbt_lim_fallback_next),
-      .safe           (mbt_chk_safe),
-      .rec_seen       (mbt_mod_rec_valid),
-      .fin_valid      (mbt_chk_fin_valid),
-      .fin_ma         (mbt_chk_fin_ma),
-      .slew_ref       (mbt_lim_ref),
-      .slew_ref_low   (mbt_lim_ref_low),
-      .window_sum     (mbt_lim_sum),
-      .heat           (mbt_lim_heat),
-      .heat_decayed2  (mbt_lim_decayed2),
-      .heat_snap      (mbt_lim_snap),
-      .fin_snap       (mbt_lim_fsnap)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_enable         (mbt_reg_enable),
+      .mbt_reg_hist_clear     (mbt_reg_hist_clear),
+      .mbt_reg_heat_init      (mbt_reg_heat_init),
+      .mbt_reg_cfg_load       (mbt_reg_cfg_load),
+      .mbt_reg_cfg_nviews     (mbt_reg_cfg_nviews),
+      .mbt_reg_cfg_view_period(mbt_reg_cfg_view_period),
+      .mbt_reg_cfg_ma_min     (mbt_reg_cfg_ma_min),
+      .mbt_reg_cfg_heat_kcool (mbt_reg_cfg_heat_kcool),
+      .mbt_reg_cfg_heat_shift (mbt_reg_cfg_heat_shift),
+      .mbt_reg_cfg_heat_init  (mbt_reg_cfg_heat_init),
+      .mbt_lim_heat_k         (mbt_lim_heat_k),
+      .mbt_lim_act_fallback   (mbt_lim_act_fallback),
+      .mbt_lim_fallback_next  (mbt_lim_fallback_next),
+      .mbt_chk_safe           (mbt_chk_safe),
+      .mbt_mod_rec_valid      (mbt_mod_rec_valid),
+      .mbt_chk_fin_valid      (mbt_chk_fin_valid),
+      .mbt_chk_fin_ma         (mbt_chk_fin_ma),
+      .mbt_lim_ref            (mbt_lim_ref),
+      .mbt_lim_ref_low        (mbt_lim_ref_low),
+      .mbt_lim_sum            (mbt_lim_sum),
+      .mbt_lim_heat           (mbt_lim_heat),
+      .mbt_lim_decayed2       (mbt_lim_decayed2),
+      .mbt_lim_snap           (mbt_lim_snap),
+      .mbt_lim_fsnap          (mbt_lim_fsnap)
   );
 
   // Records between the limiter input and their final setpoint
@@ -210,7 +210,8 @@ module mbt_lim (
   wire [MBT_HEAT_W-1:0] mbt_lim_limit_use =
       mbt_lim_commit ? mbt_reg_shd_heat_limit : mbt_lim_act_limit;
   wire [MBT_HEAT_W-1:0] mbt_lim_headroom =
-      (mbt_lim_limit_use > mbt_lim_snap_use) ? mbt_lim_limit_use - mbt_lim_snap_use : {MBT_HEAT_W{1'b0}};
+      (mbt_lim_limit_use > mbt_lim_snap_use) ? mbt_lim_limit_use - mbt_lim_snap_use :
+          {MBT_HEAT_W{1'b0}};
 
   reg [MBT_LIM_LAT-2:0] mbt_lim_valid_s;
   reg [MBT_REC_W-1:0] mbt_lim_rec_s1;
@@ -253,7 +254,8 @@ module mbt_lim (
   // s5: caps affine in the previous final setpoint
   // ==========================================================================
   wire [MBT_LIM_BOUND_W-1:0] mbt_lim_heat_rest =
-      (mbt_lim_bound_s5 > {1'b0, mbt_lim_fsnap}) ? mbt_lim_bound_s5 - {1'b0, mbt_lim_fsnap} : {MBT_LIM_BOUND_W{1'b0}};
+      (mbt_lim_bound_s5 > {1'b0, mbt_lim_fsnap}) ? mbt_lim_bound_s5 - {1'b0, mbt_lim_fsnap} :
+          {MBT_LIM_BOUND_W{1'b0}};
   wire [MBT_BUDGET_W-1:0] mbt_lim_budget_rest =
       (mbt_lim_act_budget > mbt_lim_sum) ? mbt_lim_act_budget - mbt_lim_sum : {MBT_BUDGET_W{1'b0}};
   wire [MBT_MA_W-1:0] mbt_lim_ref_read = mbt_chk_safe ? mbt_lim_ref_low : mbt_lim_ref;
