@@ -602,11 +602,11 @@ without a router violation in 1 h 29 min of detailed routing with two
 threads, and met setup at both corners and hold at WC. It ended at
 -16.5 ps of hold slack at BC on 18 endpoints, all address and data inputs
 of the history ring macros, where the macro clock pin is reached 60 ps
-after the launching register (``u_hist.ring_addr``). The repair after
+after the launching register (``u_hist.mbt_lim_ring_addr``). The repair after
 global routing had found 21 endpoints short and inserted 17 hold buffers.
 The table gives the second run. Its worst setup path, 220.2 ps at WC, runs
 from the input ``mbt_reg_cfg_nviews`` to the budget window sum
-(``u_hist.pre_sum``), as at synthesis before the cooling timer change.
+(``u_hist.mbt_lim_pre_sum``), as at synthesis before the cooling timer change.
 
 ``mbt_chk`` stopped in detailed placement on its first run at 30 %
 (DPL-0036), with four cells left without a row between its macros. The

@@ -514,16 +514,16 @@ bind mbt_chk mbt_chk_sva u_mbt_chk_sva (
     .mbt_reg_cfg_load      (mbt_reg_cfg_load),
     .mbt_chk_sum           (mbt_chk_sum),
     .mbt_chk_heat          (mbt_chk_heat),
-    .cap_fail              (u_safe.cap_fail),
-    .backward              (u_safe.backward),
-    .expire                (u_safe.expire),
-    .watchdog_fire         (u_safe.watchdog_fire),
+    .cap_fail              (u_safe.mbt_chk_failed),
+    .backward              (u_safe.mbt_chk_backward),
+    .expire                (u_safe.mbt_chk_expire),
+    .watchdog_fire         (u_safe.mbt_chk_watchdog_fire),
     .heat_test             (mbt_chk_valid_s[2]),
-    .step_now              (u_hist.step_now),
-    .heat_decayed          (u_hist.heat_decayed),
-    .heat_decayed2         (u_hist.heat_decayed2),
-    .decay_step            (u_hist.decay_step),
-    .kcool_seen            (u_hist.kcool_seen)
+    .step_now              (u_hist.mbt_chk_step_now),
+    .heat_decayed          (u_hist.mbt_chk_decayed),
+    .heat_decayed2         (u_hist.mbt_chk_heat_decayed2),
+    .decay_step            (u_hist.mbt_chk_decay_step),
+    .kcool_seen            (u_hist.mbt_chk_kcool_seen)
 );
 
 bind mbt_chk mbt_heat_sva u_mbt_heat_sva (
@@ -539,14 +539,14 @@ bind mbt_chk mbt_heat_sva u_mbt_heat_sva (
     .limit      (mbt_chk_act_limit),
     .fin_valid  (mbt_chk_fin_valid),
     .fin_ma     (mbt_chk_fin_ma),
-    .heat_snap  (u_hist.heat_snap),
-    .fin_snap   (u_hist.fin_snap),
-    .add_busy   (|u_hist.add_stage),
-    .decay_in   (u_hist.decay_source),
-    .decay_out  (u_hist.decay_result),
+    .heat_snap  (u_hist.mbt_chk_snap),
+    .fin_snap   (u_hist.mbt_chk_fsnap),
+    .add_busy   (|u_hist.mbt_chk_add_stage),
+    .decay_in   (u_hist.mbt_chk_decay_source),
+    .decay_out  (u_hist.mbt_chk_decay_result),
     .cap_valid  (mbt_chk_verdict_valid),
     .heat_cap   (mbt_chk_heat_cap),
     .view_period(mbt_reg_cfg_view_period),
-    .step       (u_hist.step_now),
-    .step_hold  (u_hist.busy || u_hist.rec_seen || (u_hist.settle != 4'd0) || !u_hist.decay_fresh)
+    .step       (u_hist.mbt_chk_step_now),
+    .step_hold  (u_hist.mbt_chk_busy || u_hist.mbt_mod_rec_valid || (u_hist.mbt_chk_settle != 4'd0) || !u_hist.mbt_chk_decay_fresh)
 );

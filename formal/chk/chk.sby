@@ -55,14 +55,14 @@ hierarchy -top chk_formal
 proc
 flatten
 caps: cutpoint chk_formal/w:u_chk.mbt_chk_bound_s5
-caps: cutpoint chk_formal/w:u_chk.u_hist.heat
-caps: cutpoint chk_formal/w:u_chk.u_hist.window_sum
+caps: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_heat
+caps: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_sum
 budget: cutpoint chk_formal/w:u_chk.mbt_chk_bound_s5
-budget: cutpoint chk_formal/w:u_chk.u_hist.heat
-budget: cutpoint chk_formal/w:u_chk.u_hist.slew_ref
+budget: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_heat
+budget: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_ref
 heat: cutpoint chk_formal/w:u_chk.u_bound.free_bound
-heat: cutpoint chk_formal/w:u_chk.u_hist.window_sum
-heat: cutpoint chk_formal/w:u_chk.u_hist.slew_ref
+heat: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_sum
+heat: cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_ref
 prep -top chk_formal
 memory_map
 opt_clean

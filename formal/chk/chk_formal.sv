@@ -393,7 +393,7 @@ module chk_formal (
   // Slew reference and the safe setpoint without the state caps
   always @(*) begin
     if (!first_cycle) begin
-      assert (u_chk.u_hist.slew_ref == ref_model);
+      assert (u_chk.u_hist.mbt_chk_ref == ref_model);
       assert (u_chk.mbt_chk_ref_d1 == ref_d1);
       assert (u_chk.mbt_chk_ref_d2 == ref_d2);
       assert (u_chk.mbt_chk_ref_d3 == ref_d3);
@@ -433,8 +433,8 @@ module chk_formal (
 
   always @(*) begin
     if (!first_cycle) begin
-      assert (u_chk.u_hist.fetch == ((age == MBT_CHK_LAT + 1) || load_d1));
-      assert (u_chk.u_hist.fetched == ((age == MBT_CHK_LAT + 2) || load_d2));
+      assert (u_chk.u_hist.mbt_chk_fetch == ((age == MBT_CHK_LAT + 1) || load_d1));
+      assert (u_chk.u_hist.mbt_chk_fetched == ((age == MBT_CHK_LAT + 2) || load_d2));
     end
     if (post) begin
       if (age >= 5'd2 && age <= MBT_CHK_LAT) begin
@@ -442,33 +442,33 @@ module chk_formal (
       end
       if (age >= 5'd4 && age <= MBT_CHK_LAT) assert (u_chk.mbt_chk_partial_s4 <= budget_cap);
       if (age >= 5'd5 && age <= MBT_CHK_LAT) assert (u_chk.mbt_chk_partial_s5 <= budget_cap);
-      assert (u_chk.u_hist.slot < SLOTS);
-      assert (u_chk.u_hist.written <= SLOTS);
-      if (u_chk.u_hist.written < SLOTS) assert (u_chk.u_hist.slot + u_chk.u_hist.written == SLOTS - 1);
+      assert (u_chk.u_hist.mbt_chk_slot < SLOTS);
+      assert (u_chk.u_hist.mbt_chk_written <= SLOTS);
+      if (u_chk.u_hist.mbt_chk_written < SLOTS) assert (u_chk.u_hist.mbt_chk_slot + u_chk.u_hist.mbt_chk_written == SLOTS - 1);
       for (j = 0; j < SLOTS; j = j + 1) begin
         assert (recent[j*16+:16] >= ma_min);
-        if (j >= u_chk.u_hist.written) assert (recent[j*16+:16] == ma_min);
+        if (j >= u_chk.u_hist.mbt_chk_written) assert (recent[j*16+:16] == ma_min);
       end
       for (i = 0; i < SLOTS; i = i + 1) begin
-        slot_age = i + SLOTS - 1 - u_chk.u_hist.slot[4:0];
+        slot_age = i + SLOTS - 1 - u_chk.u_hist.mbt_chk_slot[4:0];
         if (slot_age >= SLOTS) slot_age = slot_age - SLOTS;
-        if (slot_age < u_chk.u_hist.written) begin
+        if (slot_age < u_chk.u_hist.mbt_chk_written) begin
           assert (u_chk.u_hist.u_ring.g_model.mem[i] == recent[slot_age*16+:16]);
         end
       end
-      assert (u_chk.u_hist.window_sum == window_sum);
+      assert (u_chk.u_hist.mbt_chk_sum == window_sum);
       assert ({1'b0, window_sum} + {17'd0, ma_min} <= {1'b0, budget});
       for (n = 1; n <= SLOTS; n = n + 1) begin
         assert (prefix[(n-1)*32+:32] <= 32'hFFFF * n);
         if (n == 1) assert (prefix[31:0] == {16'd0, recent[15:0]});
         else assert (prefix[(n-1)*32+:32] == prefix[(n-2)*32+:32] + {16'd0, recent[(n-1)*16+:16]});
       end
-      if (!u_chk.u_hist.fetch && !u_chk.u_hist.fetched) begin
-        assert (u_chk.u_hist.leaving == recent[(SLOTS-1)*16+:16]);
+      if (!u_chk.u_hist.mbt_chk_fetch && !u_chk.u_hist.mbt_chk_fetched) begin
+        assert (u_chk.u_hist.mbt_chk_leaving == recent[(SLOTS-1)*16+:16]);
       end
-      if (u_chk.u_hist.fetched && u_chk.u_hist.written == SLOTS) begin
+      if (u_chk.u_hist.mbt_chk_fetched && u_chk.u_hist.mbt_chk_written == SLOTS) begin
         assert (u_chk.u_hist.u_ring.g_model.rdata_q ==
-                u_chk.u_hist.u_ring.g_model.mem[u_chk.u_hist.slot[RING_AW-1:0]]);
+                u_chk.u_hist.u_ring.g_model.mem[u_chk.u_hist.mbt_chk_slot[RING_AW-1:0]]);
       end
     end
   end
@@ -495,8 +495,8 @@ module chk_formal (
   always @(*) begin
     if (!first_cycle) begin
       `HEAT_CHECK(HEAT_STATE, chk_heat == ((since_fin >= 4'd1 && since_fin <= 4'd3) ? heat_before : heat_model))
-      `HEAT_CHECK(HEAT_STATE, u_chk.u_hist.heat_snap == snap_model)
-      `HEAT_CHECK(HEAT_STATE, u_chk.u_hist.fin_snap == fsnap_model)
+      `HEAT_CHECK(HEAT_STATE, u_chk.u_hist.mbt_chk_snap == snap_model)
+      `HEAT_CHECK(HEAT_STATE, u_chk.u_hist.mbt_chk_fsnap == fsnap_model)
       `HEAT_CHECK(HEAT_STATE, heat_model <= heat_limit)
       `HEAT_CHECK(HEAT_LEMMA, {8'd0, heat_decayed} + added(ma_min) <= {8'd0, heat_limit})
       `HEAT_CHECK(HEAT_LEMMA, {8'd0, heat_decayed} <= {8'd0, snap_model} + added(fsnap_model))
@@ -536,21 +536,21 @@ module chk_formal (
 
   always @(*) begin
     if (!first_cycle) begin
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.add_stage[0] == (since_fin == 4'd1))
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.add_stage[1] == (since_fin == 4'd2))
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.add_stage[2] == (since_fin == 4'd3))
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_add_stage[0] == (since_fin == 4'd1))
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_add_stage[1] == (since_fin == 4'd2))
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_add_stage[2] == (since_fin == 4'd3))
       if (since_fin >= 4'd1 && since_fin <= 4'd3) begin
         `HEAT_CHECK(HEAT_PIPE, heat_model == ((|heat_from_before[40:32]) ? 32'hFFFF_FFFF : heat_from_before[31:0]))
       end
-      if (since_fin == 4'd1) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.kv_ma_s1 == kv_fin)
+      if (since_fin == 4'd1) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_kv_ma_s1 == kv_fin)
       if (since_fin == 4'd2) begin
-        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.part_hi_s2 == kv_fin[23:12] * KHEAT)
-        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.part_lo_s2 == kv_fin[11:0] * KHEAT)
+        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_part_hi_s2 == kv_fin[23:12] * KHEAT)
+        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_part_lo_s2 == kv_fin[11:0] * KHEAT)
       end
-      if (since_fin == 4'd3) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.added_s3 == added(fsnap_model))
+      if (since_fin == 4'd3) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_added_s3 == added(fsnap_model))
       if (age == 5'd2) begin
-        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.part_hi_s2 == kv_cmd[23:12] * KHEAT)
-        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.part_lo_s2 == kv_cmd[11:0] * KHEAT)
+        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_part_hi_s2 == kv_cmd[23:12] * KHEAT)
+        `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_part_lo_s2 == kv_cmd[11:0] * KHEAT)
       end
       if (age == 5'd3) `HEAT_CHECK(HEAT_PIPE, u_chk.mbt_chk_cmd_heat_s3 == added(malim_held))
       if (age >= 5'd4 && age <= MBT_CHK_LAT) begin
@@ -567,8 +567,8 @@ module chk_formal (
 
   always @(*) begin
     if (!first_cycle) begin
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.kcool_seen == (second_cycle ? 32'd0 : KCOOL))
-      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.decay_step == ((since_heat <= 4'd7) ? (7'd1 << (since_heat - 4'd1)) : 7'd0))
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_kcool_seen == (second_cycle ? 32'd0 : KCOOL))
+      `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_decay_step == ((since_heat <= 4'd7) ? (7'd1 << (since_heat - 4'd1)) : 7'd0))
       `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_part_top_s1 == KCOOL[31:16] * decay_s1[31:16])
       `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_part_cross_a_s1 == KCOOL[15:0] * decay_s1[31:16])
       `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_part_cross_b_s1 == KCOOL[31:16] * decay_s1[15:0])
@@ -585,8 +585,8 @@ module chk_formal (
         `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.u_decay.mbt_chk_decay_heat_s3 ==
                 ((since_heat >= 4'd7 && since_heat <= 4'd9) ? decay(chk_decayed) : chk_decayed))
       end
-      if (since_heat >= 4'd5) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.heat_decayed == chk_decayed)
-      if (since_heat >= 4'd8) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.heat_decayed2 == decay(chk_decayed))
+      if (since_heat >= 4'd5) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_decayed == chk_decayed)
+      if (since_heat >= 4'd8) `HEAT_CHECK(HEAT_PIPE, u_chk.u_hist.mbt_chk_heat_decayed2 == decay(chk_decayed))
     end
   end
 
@@ -714,8 +714,8 @@ module chk_formal (
 
   always @(*) begin
     if (!first_cycle) begin
-      assert (u_chk.u_safe.have_angle == have_angle);
-      if (have_angle) assert (u_chk.u_safe.last_angle == last_angle);
+      assert (u_chk.u_safe.mbt_chk_have_angle == have_angle);
+      if (have_angle) assert (u_chk.u_safe.mbt_chk_last_angle == last_angle);
     end
   end
 

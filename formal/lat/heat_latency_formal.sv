@@ -196,7 +196,7 @@ module heat_latency_formal #(
   // uses the decay of the present H, so a record raises H by its own heat
   // at most.
   wire                  lim_add = u_lim.u_hist.mbt_lim_add_s3;
-  wire                  chk_add = u_chk.u_hist.add_stage[2];
+  wire                  chk_add = u_chk.u_hist.mbt_chk_add_stage[2];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -211,14 +211,14 @@ module heat_latency_formal #(
 
       // decay(H) is formed from the present H and k_cool
       assert (u_lim.u_hist.mbt_lim_decay_kcool == kcool_seen);
-      assert (u_chk.u_hist.kcool_seen == kcool_seen);
+      assert (u_chk.u_hist.mbt_chk_kcool_seen == kcool_seen);
       if (lim_add) begin
         assert (u_lim.u_hist.mbt_lim_decay_count > 3'd3);
         assert (u_lim.u_hist.mbt_lim_decay_kcool == kcool);
       end
       if (chk_add) begin
-        assert (u_chk.u_hist.decay_step[3:0] == 4'd0);
-        assert (u_chk.u_hist.kcool_seen == kcool);
+        assert (u_chk.u_hist.mbt_chk_decay_step[3:0] == 4'd0);
+        assert (u_chk.u_hist.mbt_chk_kcool_seen == kcool);
       end
     end
   end
@@ -230,8 +230,8 @@ module heat_latency_formal #(
 
   wire [AHEAT_W:0] lim_sum = {{(AHEAT_W - MBT_HEAT_W + 1) {1'b0}}, u_lim.u_hist.mbt_lim_heat_decayed} +
                              {1'b0, u_lim.u_hist.mbt_lim_add_heat_s3};
-  wire [AHEAT_W:0] chk_sum = {{(AHEAT_W - MBT_HEAT_W + 1) {1'b0}}, u_chk.u_hist.heat_decayed} +
-                             {1'b0, u_chk.u_hist.added_s3};
+  wire [AHEAT_W:0] chk_sum = {{(AHEAT_W - MBT_HEAT_W + 1) {1'b0}}, u_chk.u_hist.mbt_chk_decayed} +
+                             {1'b0, u_chk.u_hist.mbt_chk_added_s3};
   wire             lim_sat = |lim_sum[AHEAT_W:MBT_HEAT_W];
   wire             chk_sat = |chk_sum[AHEAT_W:MBT_HEAT_W];
 

@@ -17,33 +17,33 @@ module mbt_chk_hist #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire        enable,
-    input  wire        hist_clear,
-    input  wire        heat_init,
-    input  wire        cfg_load,
-    input  wire [12:0] cfg_nviews,
-    input  wire [23:0] cfg_view_period,
-    input  wire [ 7:0] cfg_kv,
-    input  wire [15:0] cfg_ma_min,
-    input  wire [31:0] cfg_kcool,
-    input  wire [15:0] cfg_kheat,
-    input  wire [ 5:0] cfg_shift,
-    input  wire [31:0] cfg_heat_init,
-    input  wire [15:0] fallback,
-    input  wire        safe,
-    input  wire        rec_seen,
-    input  wire        fin_valid,
-    input  wire [15:0] fin_ma,
-    input  wire        cmd_valid,
-    input  wire [15:0] cmd_ma,
-    output wire [23:0] cmd_power,
-    output wire [39:0] cmd_heat,
-    output wire [15:0] slew_ref,
-    output wire [31:0] window_sum,
-    output wire [31:0] heat,
-    output wire [31:0] heat_decayed,
-    output wire [31:0] heat_snap,
-    output wire [15:0] fin_snap
+    input  wire        mbt_reg_enable,
+    input  wire        mbt_reg_hist_clear,
+    input  wire        mbt_reg_heat_init,
+    input  wire        mbt_reg_cfg_load,
+    input  wire [12:0] mbt_reg_cfg_nviews,
+    input  wire [23:0] mbt_reg_cfg_view_period,
+    input  wire [ 7:0] mbt_reg_cfg_kv,
+    input  wire [15:0] mbt_reg_cfg_ma_min,
+    input  wire [31:0] mbt_reg_cfg_heat_kcool,
+    input  wire [15:0] mbt_reg_cfg_heat_kheat,
+    input  wire [ 5:0] mbt_reg_cfg_heat_shift,
+    input  wire [31:0] mbt_reg_cfg_heat_init,
+    input  wire [15:0] mbt_chk_act_fallback,
+    input  wire        mbt_chk_safe,
+    input  wire        mbt_mod_rec_valid,
+    input  wire        mbt_chk_fin_valid,
+    input  wire [15:0] mbt_chk_fin_ma,
+    input  wire        mbt_lim_rec_valid,
+    input  wire [15:0] mbt_chk_cmd,
+    output wire [23:0] mbt_chk_power_s1,
+    output wire [39:0] mbt_chk_cmd_heat_s3,
+    output wire [15:0] mbt_chk_ref,
+    output wire [31:0] mbt_chk_sum,
+    output wire [31:0] mbt_chk_heat,
+    output wire [31:0] mbt_chk_decayed,
+    output wire [31:0] mbt_chk_snap,
+    output wire [15:0] mbt_chk_fsnap
 );
 
   (* anyseq *) reg [15:0] free_ref;
@@ -53,24 +53,24 @@ module mbt_chk_hist #(
   (* anyseq *) reg [31:0] free_snap;
   (* anyseq *) reg [15:0] free_fin;
   (* anyseq *) reg [39:0] free_cmd_heat;
-  reg [23:0] kv_ma_s1;
+  reg [23:0] mbt_chk_kv_ma_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kv_ma_s1 <= 24'd0;
+      mbt_chk_kv_ma_s1 <= 24'd0;
     end else begin
-      kv_ma_s1 <= {8'd0, cfg_kv} * cmd_ma;
+      mbt_chk_kv_ma_s1 <= {8'd0, mbt_reg_cfg_kv} * mbt_chk_cmd;
     end
   end
 
-  assign cmd_power    = kv_ma_s1;
-  assign cmd_heat     = free_cmd_heat;
+  assign mbt_chk_power_s1    = mbt_chk_kv_ma_s1;
+  assign mbt_chk_cmd_heat_s3     = free_cmd_heat;
 
-  assign slew_ref     = free_ref;
-  assign window_sum   = free_sum;
-  assign heat         = free_heat;
-  assign heat_decayed = free_decayed;
-  assign heat_snap    = free_snap;
-  assign fin_snap     = free_fin;
+  assign mbt_chk_ref     = free_ref;
+  assign mbt_chk_sum   = free_sum;
+  assign mbt_chk_heat         = free_heat;
+  assign mbt_chk_decayed = free_decayed;
+  assign mbt_chk_snap    = free_snap;
+  assign mbt_chk_fsnap     = free_fin;
 
 endmodule

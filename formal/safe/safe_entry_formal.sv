@@ -322,12 +322,12 @@ module safe_entry_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       assert (u_chk.mbt_chk_act_power == m_power);
-      assert (u_chk.u_safe.have_angle == m_have);
-      if (m_have) assert (u_chk.u_safe.last_angle == m_angle);
-      if (settled) assert (u_chk.u_safe.limit_m1 == limit - 2'd2);
+      assert (u_chk.u_safe.mbt_chk_have_angle == m_have);
+      if (m_have) assert (u_chk.u_safe.mbt_chk_last_angle == m_angle);
+      if (settled) assert (u_chk.u_safe.mbt_chk_limit_m1 == limit - 2'd2);
       assert (quiet != 0 && quiet <= limit);
-      assert (u_chk.u_safe.count == quiet - 1'b1);
-      assert (u_chk.u_safe.timeout_enabled == wd_timeout);
+      assert (u_chk.u_safe.mbt_chk_count == quiet - 1'b1);
+      assert (u_chk.u_safe.mbt_chk_timeout_enabled == wd_timeout);
       assert (u_chk.mbt_chk_valid_s == rec_pipe[PIPE-2:0]);
       assert ((rec_pipe & (rec_pipe - 1'b1)) == 0);
       if (rec_pipe != 0) assert (since_rec <= PIPE);

@@ -71,9 +71,9 @@ module mbt_chk (
   input wire [MBT_KV_W-1:0] mbt_reg_cfg_kv;
   input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
   input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
-  input wire [31:0] mbt_reg_cfg_heat_kcool;
-  input wire [15:0] mbt_reg_cfg_heat_kheat;
-  input wire [5:0] mbt_reg_cfg_heat_shift;
+  input wire [MBT_LIM_KCOOL_W-1:0] mbt_reg_cfg_heat_kcool;
+  input wire [MBT_LIM_KHEAT_W-1:0] mbt_reg_cfg_heat_kheat;
+  input wire [MBT_LIM_SHIFT_W-1:0] mbt_reg_cfg_heat_shift;
   input wire [MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
   input wire [MBT_MA_W-1:0] mbt_reg_shd_slew_up;
   input wire [MBT_MA_W-1:0] mbt_reg_shd_slew_down;
@@ -159,35 +159,35 @@ module mbt_chk (
       .RING_DEPTH(RING_DEPTH),
       .RING_AW   (RING_AW)
   ) u_hist (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enable         (mbt_reg_enable),
-      .hist_clear     (mbt_reg_hist_clear),
-      .heat_init      (mbt_reg_heat_init),
-      .cfg_load       (mbt_reg_cfg_load),
-      .cfg_nviews     (mbt_reg_cfg_nviews),
-      .cfg_view_period(mbt_reg_cfg_view_period),
-      .cfg_kv         (mbt_reg_cfg_kv),
-      .cfg_ma_min     (mbt_reg_cfg_ma_min),
-      .cfg_kcool      (mbt_reg_cfg_heat_kcool),
-      .cfg_kheat      (mbt_reg_cfg_heat_kheat),
-      .cfg_shift      (mbt_reg_cfg_heat_shift),
-      .cfg_heat_init  (mbt_reg_cfg_heat_init),
-      .fallback       (mbt_chk_act_fallback),
-      .safe           (mbt_chk_safe),
-      .rec_seen       (mbt_mod_rec_valid),
-      .fin_valid      (mbt_chk_fin_valid),
-      .fin_ma         (mbt_chk_fin_ma),
-      .cmd_valid      (mbt_lim_rec_valid),
-      .cmd_ma         (mbt_chk_cmd),
-      .cmd_power      (mbt_chk_power_s1),
-      .cmd_heat       (mbt_chk_cmd_heat_s3),
-      .slew_ref       (mbt_chk_ref),
-      .window_sum     (mbt_chk_sum),
-      .heat           (mbt_chk_heat),
-      .heat_decayed   (mbt_chk_decayed),
-      .heat_snap      (mbt_chk_snap),
-      .fin_snap       (mbt_chk_fsnap)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_reg_enable         (mbt_reg_enable),
+      .mbt_reg_hist_clear     (mbt_reg_hist_clear),
+      .mbt_reg_heat_init      (mbt_reg_heat_init),
+      .mbt_reg_cfg_load       (mbt_reg_cfg_load),
+      .mbt_reg_cfg_nviews     (mbt_reg_cfg_nviews),
+      .mbt_reg_cfg_view_period(mbt_reg_cfg_view_period),
+      .mbt_reg_cfg_kv         (mbt_reg_cfg_kv),
+      .mbt_reg_cfg_ma_min     (mbt_reg_cfg_ma_min),
+      .mbt_reg_cfg_heat_kcool (mbt_reg_cfg_heat_kcool),
+      .mbt_reg_cfg_heat_kheat (mbt_reg_cfg_heat_kheat),
+      .mbt_reg_cfg_heat_shift (mbt_reg_cfg_heat_shift),
+      .mbt_reg_cfg_heat_init  (mbt_reg_cfg_heat_init),
+      .mbt_chk_act_fallback   (mbt_chk_act_fallback),
+      .mbt_chk_safe           (mbt_chk_safe),
+      .mbt_mod_rec_valid      (mbt_mod_rec_valid),
+      .mbt_chk_fin_valid      (mbt_chk_fin_valid),
+      .mbt_chk_fin_ma         (mbt_chk_fin_ma),
+      .mbt_lim_rec_valid      (mbt_lim_rec_valid),
+      .mbt_chk_cmd            (mbt_chk_cmd),
+      .mbt_chk_power_s1       (mbt_chk_power_s1),
+      .mbt_chk_cmd_heat_s3    (mbt_chk_cmd_heat_s3),
+      .mbt_chk_ref            (mbt_chk_ref),
+      .mbt_chk_sum            (mbt_chk_sum),
+      .mbt_chk_heat           (mbt_chk_heat),
+      .mbt_chk_decayed        (mbt_chk_decayed),
+      .mbt_chk_snap           (mbt_chk_snap),
+      .mbt_chk_fsnap          (mbt_chk_fsnap)
   );
 
   // Slew reference as the limiter read it in its loop stage, lowered to the
@@ -287,7 +287,8 @@ module mbt_chk (
       mbt_chk_window_s2 <= {(MBT_BUDGET_W + 1) {1'b0}};
       mbt_chk_fail_s2   <= {MBT_CHK_FAIL_W{1'b0}};
     end else if (mbt_chk_valid_s[0]) begin
-      mbt_chk_window_s2 <= {1'b0, mbt_chk_sum} + {{(MBT_BUDGET_W - MBT_MA_W + 1) {1'b0}}, mbt_chk_cmd_s1};
+      mbt_chk_window_s2 <= {1'b0, mbt_chk_sum} +
+          {{(MBT_BUDGET_W - MBT_MA_W + 1) {1'b0}}, mbt_chk_cmd_s1};
       mbt_chk_fail_s2 <= {MBT_CHK_FAIL_W{1'b0}};
       mbt_chk_fail_s2[MBT_CHK_FAIL_MIN] <= mbt_chk_cmd_s1 < mbt_reg_cfg_ma_min;
       mbt_chk_fail_s2[MBT_CHK_FAIL_MAX] <= mbt_chk_cmd_s1 > mbt_reg_cfg_ma_max;
@@ -410,15 +411,15 @@ module mbt_chk (
       .mbt_ing_skip_end       (mbt_ing_skip_end),
       .mbt_ing_busy           (mbt_ing_busy),
       .mbt_glk_cause          (mbt_glk_cause),
-      .cap_fail               (mbt_chk_failed),
-      .safe                   (mbt_chk_safe),
-      .safe_next              (mbt_chk_safe_next),
-      .cause                  (mbt_chk_cause),
-      .view_timeout           (mbt_chk_view_timeout),
-      .entry_valid            (mbt_chk_entry_valid),
-      .entry_bits             (mbt_chk_entry_bits),
-      .clear_valid            (mbt_chk_clear_valid),
-      .clear_bits             (mbt_chk_clear_bits)
+      .mbt_chk_failed         (mbt_chk_failed),
+      .mbt_chk_safe           (mbt_chk_safe),
+      .mbt_chk_safe_next      (mbt_chk_safe_next),
+      .mbt_chk_cause          (mbt_chk_cause),
+      .mbt_chk_view_timeout   (mbt_chk_view_timeout),
+      .mbt_chk_entry_valid    (mbt_chk_entry_valid),
+      .mbt_chk_entry_bits     (mbt_chk_entry_bits),
+      .mbt_chk_clear_valid    (mbt_chk_clear_valid),
+      .mbt_chk_clear_bits     (mbt_chk_clear_bits)
   );
 
   // A record that saw safe state at any time from its loop stage leaves safe
@@ -454,23 +455,27 @@ module mbt_chk (
   localparam EVT_CNT_W = 2;
   localparam EVT_SUM_W = 3;
 
-  reg [               MBT_SEQ_W-1:0] mbt_chk_last_seq;
-  reg [               EVT_CNT_W-1:0] mbt_chk_evt_count;
+  reg [MBT_SEQ_W-1:0] mbt_chk_last_seq;
+  reg [EVT_CNT_W-1:0] mbt_chk_evt_count;
   reg [EVT_DEPTH*MBT_EVT_CODE_W-1:0] mbt_chk_evt_codes;
-  reg [     EVT_DEPTH*MBT_SEQ_W-1:0] mbt_chk_evt_seqs;
+  reg [EVT_DEPTH*MBT_SEQ_W-1:0] mbt_chk_evt_seqs;
   reg [EVT_DEPTH*MBT_EVT_DATA_W-1:0] mbt_chk_evt_datas;
 
   wire [MBT_SEQ_W-1:0] mbt_chk_seq_s1 = mbt_chk_rec_s1[MBT_REC_SEQ_LSB+:MBT_SEQ_W];
-  wire [MBT_EVT_DATA_W-1:0] mbt_chk_clear_event =
-      {{(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_clear_bits};
-  wire [MBT_EVT_DATA_W-1:0] mbt_chk_entry_event =
-      {{(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_entry_bits};
-  wire [MBT_EVT_DATA_W-1:0] mbt_chk_fail_event =
-      {{(16 - MBT_CHK_FAIL_W) {1'b0}}, mbt_chk_fail_s5, mbt_chk_cmd_s1};
+  wire [MBT_EVT_DATA_W-1:0] mbt_chk_clear_event = {
+    {(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_clear_bits
+  };
+  wire [MBT_EVT_DATA_W-1:0] mbt_chk_entry_event = {
+    {(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_entry_bits
+  };
+  wire [MBT_EVT_DATA_W-1:0] mbt_chk_fail_event = {
+    {(16 - MBT_CHK_FAIL_W) {1'b0}}, mbt_chk_fail_s5, mbt_chk_cmd_s1
+  };
 
   // Head leaves, the rest move up one place
   wire mbt_chk_evt_pop = (mbt_chk_evt_count != {EVT_CNT_W{1'b0}});
-  wire [EVT_CNT_W-1:0] mbt_chk_evt_kept = mbt_chk_evt_count - {{(EVT_CNT_W - 1) {1'b0}}, mbt_chk_evt_pop};
+  wire [EVT_CNT_W-1:0] mbt_chk_evt_kept = mbt_chk_evt_count -
+      {{(EVT_CNT_W - 1) {1'b0}}, mbt_chk_evt_pop};
   wire [EVT_CNT_W-1:0] mbt_chk_evt_last = mbt_chk_evt_count - 1'b1;
   wire [MBT_EVT_CODE_W-1:0] mbt_chk_evt_tail = (mbt_chk_evt_kept != {EVT_CNT_W{1'b0}}) ?
       mbt_chk_evt_codes[mbt_chk_evt_last*MBT_EVT_CODE_W+:MBT_EVT_CODE_W] : MBT_EVT_NONE;
@@ -500,55 +505,56 @@ module mbt_chk (
     for (g = 0; g < EVT_DEPTH; g = g + 1) begin : g_slot
       localparam [EVT_SUM_W-1:0] SLOT = g;
 
-      wire [MBT_EVT_CODE_W-1:0] behind_code;
-      wire [MBT_SEQ_W-1:0] behind_seq;
-      wire [MBT_EVT_DATA_W-1:0] behind_data;
-      reg [MBT_EVT_CODE_W-1:0] code;
-      reg [MBT_SEQ_W-1:0] seq;
-      reg [MBT_EVT_DATA_W-1:0] data;
+      wire [MBT_EVT_CODE_W-1:0] mbt_chk_behind_code;
+      wire [MBT_SEQ_W-1:0] mbt_chk_behind_seq;
+      wire [MBT_EVT_DATA_W-1:0] mbt_chk_behind_data;
+      reg [MBT_EVT_CODE_W-1:0] mbt_chk_slot_code;
+      reg [MBT_SEQ_W-1:0] mbt_chk_slot_seq;
+      reg [MBT_EVT_DATA_W-1:0] mbt_chk_slot_data;
 
       if (g + 1 < EVT_DEPTH) begin : g_behind
-        assign behind_code = mbt_chk_evt_codes[(g+1)*MBT_EVT_CODE_W+:MBT_EVT_CODE_W];
-        assign behind_seq  = mbt_chk_evt_seqs[(g+1)*MBT_SEQ_W+:MBT_SEQ_W];
-        assign behind_data = mbt_chk_evt_datas[(g+1)*MBT_EVT_DATA_W+:MBT_EVT_DATA_W];
+        assign mbt_chk_behind_code = mbt_chk_evt_codes[(g+1)*MBT_EVT_CODE_W+:MBT_EVT_CODE_W];
+        assign mbt_chk_behind_seq  = mbt_chk_evt_seqs[(g+1)*MBT_SEQ_W+:MBT_SEQ_W];
+        assign mbt_chk_behind_data = mbt_chk_evt_datas[(g+1)*MBT_EVT_DATA_W+:MBT_EVT_DATA_W];
       end else begin : g_last
-        assign behind_code = MBT_EVT_NONE;
-        assign behind_seq  = {MBT_SEQ_W{1'b0}};
-        assign behind_data = {MBT_EVT_DATA_W{1'b0}};
+        assign mbt_chk_behind_code = MBT_EVT_NONE;
+        assign mbt_chk_behind_seq  = {MBT_SEQ_W{1'b0}};
+        assign mbt_chk_behind_data = {MBT_EVT_DATA_W{1'b0}};
       end
 
       always @(*) begin
-        code = MBT_EVT_NONE;
-        seq  = {MBT_SEQ_W{1'b0}};
-        data = {MBT_EVT_DATA_W{1'b0}};
+        mbt_chk_slot_code = MBT_EVT_NONE;
+        mbt_chk_slot_seq  = {MBT_SEQ_W{1'b0}};
+        mbt_chk_slot_data = {MBT_EVT_DATA_W{1'b0}};
         if (SLOT < {1'b0, mbt_chk_evt_kept}) begin
-          code = behind_code;
-          seq  = behind_seq;
-          data = behind_data;
+          mbt_chk_slot_code = mbt_chk_behind_code;
+          mbt_chk_slot_seq  = mbt_chk_behind_seq;
+          mbt_chk_slot_data = mbt_chk_behind_data;
           if (SLOT == mbt_chk_merge_slot && mbt_chk_clear_merge) begin
-            data = behind_data | mbt_chk_clear_event;
+            mbt_chk_slot_data = mbt_chk_behind_data | mbt_chk_clear_event;
           end
           if (SLOT == mbt_chk_merge_slot && mbt_chk_entry_merge) begin
-            data = behind_data | mbt_chk_entry_event;
+            mbt_chk_slot_data = mbt_chk_behind_data | mbt_chk_entry_event;
           end
         end else if (SLOT == {1'b0, mbt_chk_evt_kept} && mbt_chk_clear_push) begin
-          code = MBT_EVT_SAFE_CLEAR;
-          data = mbt_chk_clear_event;
+          mbt_chk_slot_code = MBT_EVT_SAFE_CLEAR;
+          mbt_chk_slot_data = mbt_chk_clear_event;
         end else if (SLOT == mbt_chk_fail_slot && mbt_chk_fail_push) begin
-          code = MBT_EVT_CHK_FAIL;
-          seq  = mbt_chk_seq_s1;
-          data = mbt_chk_fail_event;
+          mbt_chk_slot_code = MBT_EVT_CHK_FAIL;
+          mbt_chk_slot_seq  = mbt_chk_seq_s1;
+          mbt_chk_slot_data = mbt_chk_fail_event;
         end else if (SLOT == mbt_chk_entry_slot && mbt_chk_entry_push) begin
-          code = MBT_EVT_SAFE_ENTRY;
-          data = mbt_chk_entry_event;
+          mbt_chk_slot_code = MBT_EVT_SAFE_ENTRY;
+          mbt_chk_slot_data = mbt_chk_entry_event;
         end
       end
 
-      assign mbt_chk_evt_codes_next[g*MBT_EVT_CODE_W+:MBT_EVT_CODE_W] = code;
-      assign mbt_chk_evt_seqs_next[g*MBT_SEQ_W+:MBT_SEQ_W] = seq;
-      assign mbt_chk_evt_datas_next[g*MBT_EVT_DATA_W+:MBT_EVT_DATA_W] = data;
+      assign mbt_chk_evt_codes_next[g*MBT_EVT_CODE_W+:MBT_EVT_CODE_W] = mbt_chk_slot_code;
+      assign mbt_chk_evt_seqs_next[g*MBT_SEQ_W+:MBT_SEQ_W] = mbt_chk_slot_seq;
+      assign mbt_chk_evt_datas_next[g*MBT_EVT_DATA_W+:MBT_EVT_DATA_W] = mbt_chk_slot_data;
     end
   endgenerate
+
 
   // Three entries hold the longest backlog because clears come from APB
   // writes at least three cycles apart and records 16 apart. An event past

@@ -9,6 +9,7 @@ localparam MBT_LIM_LOOP = 11;  // final setpoint to the next final setpoint
 localparam MBT_LIM_RING_DEPTH = 8192;  // budget ring entries
 localparam MBT_LIM_RING_AW = 13;
 localparam MBT_LIM_K_W = 24;  // kV x k_heat
+localparam MBT_LIM_KHEAT_W = 16;  // k_heat
 localparam MBT_LIM_KCOOL_W = 32;  // k_cool, a fraction of 2^32
 localparam MBT_LIM_SHIFT_W = 6;  // heat product shift
 localparam MBT_LIM_LIMB_W = 16;  // operand half of a heat product

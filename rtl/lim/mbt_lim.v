@@ -59,9 +59,9 @@ module mbt_lim (
   input wire [MBT_KV_W-1:0] mbt_reg_cfg_kv;
   input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_min;
   input wire [MBT_MA_W-1:0] mbt_reg_cfg_ma_max;
-  input wire [31:0] mbt_reg_cfg_heat_kcool;
-  input wire [15:0] mbt_reg_cfg_heat_kheat;
-  input wire [5:0] mbt_reg_cfg_heat_shift;
+  input wire [MBT_LIM_KCOOL_W-1:0] mbt_reg_cfg_heat_kcool;
+  input wire [MBT_LIM_KHEAT_W-1:0] mbt_reg_cfg_heat_kheat;
+  input wire [MBT_LIM_SHIFT_W-1:0] mbt_reg_cfg_heat_shift;
   input wire [MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
   input wire [MBT_MA_W-1:0] mbt_reg_shd_slew_up;
   input wire [MBT_MA_W-1:0] mbt_reg_shd_slew_down;
@@ -140,7 +140,8 @@ module mbt_lim (
     if (!rst_n) begin
       mbt_lim_heat_k <= {MBT_LIM_K_W{1'b0}};
     end else begin
-      mbt_lim_heat_k <= {8'd0, mbt_reg_cfg_kv} * mbt_reg_cfg_heat_kheat;
+      mbt_lim_heat_k <= {{(MBT_LIM_KHEAT_W - MBT_KV_W) {1'b0}}, mbt_reg_cfg_kv} *
+          mbt_reg_cfg_heat_kheat;
     end
   end
 

@@ -24,12 +24,12 @@ gold-nomatch mbt_chk_fail_s5
 gold-nomatch mbt_chk_valid_s
 gold-nomatch mbt_chk_verdict_valid
 gold-nomatch mbt_chk_failed
-gold-nomatch u_safe.cap_fail
+gold-nomatch u_safe.mbt_chk_failed
 gate-nomatch mbt_chk_fail_s5
 gate-nomatch mbt_chk_valid_s
 gate-nomatch mbt_chk_verdict_valid
 gate-nomatch mbt_chk_failed
-gate-nomatch u_safe.cap_fail
+gate-nomatch u_safe.mbt_chk_failed
 
 [strategy sby]
 use sby
