@@ -14,24 +14,24 @@ module mbt_glk_sva (
     mbt_rb_tready,
     mbt_glk_cause,
     mbt_glk_evt_valid,
-    q_count,
-    q_push,
-    q_drop,
-    start_new,
-    start_resend,
-    tx_free,
-    start_seq,
-    start_target,
-    start_sp,
-    start_flags,
-    fallback,
+    mbt_glk_q_count,
+    mbt_glk_q_push,
+    mbt_glk_q_drop,
+    mbt_glk_start_new,
+    mbt_glk_start_resend,
+    mbt_glk_tx_free,
+    mbt_glk_start_seq,
+    mbt_glk_start_target,
+    mbt_glk_start_sp,
+    mbt_glk_start_flags,
+    mbt_glk_fallback,
     mbt_chk_fallback,
-    sp_in,
-    flags_in,
-    rec_seq,
-    give_up,
-    table_overflow,
-    rb_trip_s3
+    mbt_glk_sp_in,
+    mbt_glk_flags_in,
+    mbt_glk_rec_seq,
+    mbt_glk_give_up,
+    mbt_glk_table_overflow,
+    mbt_glk_rb_trip_s3
 );
 
   // Shared definitions are included whole, so most of them go unused here.
@@ -51,24 +51,24 @@ module mbt_glk_sva (
   input logic mbt_rb_tready;
   input logic [MBT_CAUSE_W-1:0] mbt_glk_cause;
   input logic mbt_glk_evt_valid;
-  input logic [MBT_GLK_QCOUNT_W-1:0] q_count;
-  input logic q_push;
-  input logic q_drop;
-  input logic start_new;
-  input logic start_resend;
-  input logic tx_free;
-  input logic [MBT_SEQ_W-1:0] start_seq;
-  input logic [MBT_VIEW_W-1:0] start_target;
-  input logic [MBT_MA_W-1:0] start_sp;
-  input logic [MBT_FLAGS_W-1:0] start_flags;
-  input logic [MBT_MA_W-1:0] fallback;
+  input logic [MBT_GLK_QCOUNT_W-1:0] mbt_glk_q_count;
+  input logic mbt_glk_q_push;
+  input logic mbt_glk_q_drop;
+  input logic mbt_glk_start_new;
+  input logic mbt_glk_start_resend;
+  input logic mbt_glk_tx_free;
+  input logic [MBT_SEQ_W-1:0] mbt_glk_start_seq;
+  input logic [MBT_VIEW_W-1:0] mbt_glk_start_target;
+  input logic [MBT_MA_W-1:0] mbt_glk_start_sp;
+  input logic [MBT_FLAGS_W-1:0] mbt_glk_start_flags;
+  input logic [MBT_MA_W-1:0] mbt_glk_fallback;
   input logic [MBT_MA_W-1:0] mbt_chk_fallback;
-  input logic [MBT_MA_W-1:0] sp_in;
-  input logic [MBT_FLAGS_W-1:0] flags_in;
-  input logic [MBT_SEQ_W-1:0] rec_seq;
-  input logic give_up;
-  input logic table_overflow;
-  input logic rb_trip_s3;
+  input logic [MBT_MA_W-1:0] mbt_glk_sp_in;
+  input logic [MBT_FLAGS_W-1:0] mbt_glk_flags_in;
+  input logic [MBT_SEQ_W-1:0] mbt_glk_rec_seq;
+  input logic mbt_glk_give_up;
+  input logic mbt_glk_table_overflow;
+  input logic mbt_glk_rb_trip_s3;
 
   localparam [MBT_CAUSE_W-1:0] LINK_CAUSES = (1 << MBT_CAUSE_READBACK) | (1 << MBT_CAUSE_ACK) |
       (1 << MBT_CAUSE_OVERFLOW);
@@ -105,28 +105,28 @@ module mbt_glk_sva (
   // Queue and start
   // ==========================================================================
   a_q_bound :
-  assert property (q_count <= MBT_GLK_QDEPTH);
+  assert property (mbt_glk_q_count <= MBT_GLK_QDEPTH);
   a_q_drop :
-  assert property (q_drop |-> q_count == MBT_GLK_QDEPTH && !start_new);
+  assert property (mbt_glk_q_drop |-> mbt_glk_q_count == MBT_GLK_QDEPTH && !mbt_glk_start_new);
   a_start_free :
-  assert property ((start_new || start_resend) |-> tx_free);
+  assert property ((mbt_glk_start_new || mbt_glk_start_resend) |-> mbt_glk_tx_free);
   a_start_one :
-  assert property (!(start_new && start_resend));
+  assert property (!(mbt_glk_start_new && mbt_glk_start_resend));
   a_new_first :
-  assert property ((tx_free && q_count != 0) |-> start_new);
+  assert property ((mbt_glk_tx_free && mbt_glk_q_count != 0) |-> mbt_glk_start_new);
   a_new_flag :
-  assert property (start_new |-> !start_flags[MBT_FLG_RESEND]);
+  assert property (mbt_glk_start_new |-> !mbt_glk_start_flags[MBT_FLG_RESEND]);
   a_resend_flag :
-  assert property (start_resend |-> start_flags[MBT_FLG_RESEND]);
+  assert property (mbt_glk_start_resend |-> mbt_glk_start_flags[MBT_FLG_RESEND]);
   a_safe_start :
-  assert property ((start_new || start_resend) && mbt_chk_safe |->
-                                 start_sp <= fallback && start_flags[MBT_FLG_SAFE]);
+  assert property ((mbt_glk_start_new || mbt_glk_start_resend) && mbt_chk_safe |->
+                                 mbt_glk_start_sp <= mbt_glk_fallback && mbt_glk_start_flags[MBT_FLG_SAFE]);
   // the link lowers with the checker's fallback of the same cycle, a record
   // that enters in safe state included
   a_fallback_checker :
-  assert property (fallback == mbt_chk_fallback);
+  assert property (mbt_glk_fallback == mbt_chk_fallback);
   a_safe_intake :
-  assert property (q_push && mbt_chk_safe |-> sp_in <= mbt_chk_fallback && flags_in[MBT_FLG_SAFE]);
+  assert property (mbt_glk_q_push && mbt_chk_safe |-> mbt_glk_sp_in <= mbt_chk_fallback && mbt_glk_flags_in[MBT_FLG_SAFE]);
   a_cause_bits :
   assert property ((mbt_glk_cause & ~LINK_CAUSES) == '0);
 
@@ -141,33 +141,33 @@ module mbt_glk_sva (
       shadow_wr <= 0;
       shadow_rd <= 0;
     end else begin
-      if (q_push) begin
-        shadow[shadow_wr%8] <= rec_seq;
+      if (mbt_glk_q_push) begin
+        shadow[shadow_wr%8] <= mbt_glk_rec_seq;
         shadow_wr <= shadow_wr + 1;
       end
-      if (start_new) shadow_rd <= shadow_rd + 1;
+      if (mbt_glk_start_new) shadow_rd <= shadow_rd + 1;
     end
   end
   a_in_order :
-  assert property (start_new |-> shadow_wr != shadow_rd && start_seq == shadow[shadow_rd%8]);
+  assert property (mbt_glk_start_new |-> shadow_wr != shadow_rd && mbt_glk_start_seq == shadow[shadow_rd%8]);
   a_no_loss :
-  assert property (shadow_wr - shadow_rd == q_count);
+  assert property (shadow_wr - shadow_rd == mbt_glk_q_count);
 
   // ==========================================================================
   // Causes, one cycle after detection
   // ==========================================================================
   a_cause_ack :
-  assert property (give_up |=> mbt_glk_cause[MBT_CAUSE_ACK]);
+  assert property (mbt_glk_give_up |=> mbt_glk_cause[MBT_CAUSE_ACK]);
   a_cause_overflow :
-  assert property (q_drop || table_overflow |=> mbt_glk_cause[MBT_CAUSE_OVERFLOW]);
+  assert property (mbt_glk_q_drop || mbt_glk_table_overflow |=> mbt_glk_cause[MBT_CAUSE_OVERFLOW]);
   a_cause_readback :
-  assert property (rb_trip_s3 |=> mbt_glk_cause[MBT_CAUSE_READBACK]);
+  assert property (mbt_glk_rb_trip_s3 |=> mbt_glk_cause[MBT_CAUSE_READBACK]);
 
   // ==========================================================================
   // A resend repeats its frame
   // ==========================================================================
   // Frames as sent, by table entry, lowered while safe like the table itself
-  wire  [MBT_GLK_SLOT_W-1:0] start_slot = start_seq[MBT_GLK_SLOT_W-1:0];
+  wire  [MBT_GLK_SLOT_W-1:0] start_slot = mbt_glk_start_seq[MBT_GLK_SLOT_W-1:0];
   logic [     MBT_SEQ_W-1:0] sent_seq   [MBT_GLK_SLOTS];
   logic [    MBT_VIEW_W-1:0] sent_target[MBT_GLK_SLOTS];
   logic [   MBT_FLAGS_W-1:0] sent_flags [MBT_GLK_SLOTS];
@@ -178,29 +178,29 @@ module mbt_glk_sva (
       foreach (sent_valid[i]) sent_valid[i] <= 1'b0;
     end else begin
       foreach (sent_valid[i]) begin
-        if (start_new && start_slot == i) begin
+        if (mbt_glk_start_new && start_slot == i) begin
           sent_valid[i]  <= 1'b1;
-          sent_seq[i]    <= start_seq;
-          sent_target[i] <= start_target;
-          sent_flags[i]  <= start_flags;
-          sent_sp[i]     <= start_sp;
+          sent_seq[i]    <= mbt_glk_start_seq;
+          sent_target[i] <= mbt_glk_start_target;
+          sent_flags[i]  <= mbt_glk_start_flags;
+          sent_sp[i]     <= mbt_glk_start_sp;
         end else if (mbt_chk_safe) begin
           sent_flags[i][MBT_FLG_SAFE] <= 1'b1;
-          if (sent_sp[i] > fallback) sent_sp[i] <= fallback;
+          if (sent_sp[i] > mbt_glk_fallback) sent_sp[i] <= mbt_glk_fallback;
         end
       end
     end
   end
   a_resend_repeats :
-  assert property (start_resend |-> sent_valid[start_slot] &&
-                   start_seq == sent_seq[start_slot] &&
-                   start_target == sent_target[start_slot] &&
-                   start_flags == (sent_flags[start_slot] | (MBT_FLAGS_W'(1) << MBT_FLG_RESEND) |
+  assert property (mbt_glk_start_resend |-> sent_valid[start_slot] &&
+                   mbt_glk_start_seq == sent_seq[start_slot] &&
+                   mbt_glk_start_target == sent_target[start_slot] &&
+                   mbt_glk_start_flags == (sent_flags[start_slot] | (MBT_FLAGS_W'(1) << MBT_FLG_RESEND) |
                                    (mbt_chk_safe ? MBT_FLAGS_W'(1) << MBT_FLG_SAFE : '0)) &&
-                   start_sp == ((mbt_chk_safe && sent_sp[start_slot] > fallback) ?
-                                fallback : sent_sp[start_slot]));
+                   mbt_glk_start_sp == ((mbt_chk_safe && sent_sp[start_slot] > mbt_glk_fallback) ?
+                                mbt_glk_fallback : sent_sp[start_slot]));
   a_internal_flags :
-  assert property ((start_new || start_resend) |-> (start_flags & ~MBT_FLG_SENT_MASK) == '0);
+  assert property ((mbt_glk_start_new || mbt_glk_start_resend) |-> (mbt_glk_start_flags & ~MBT_FLG_SENT_MASK) == '0);
 
   // ==========================================================================
   // Latency, record to first byte, ready held high
@@ -227,7 +227,7 @@ module mbt_glk_sva (
         age[i] <= age[i] + 1;
         if (!mbt_cmd_tready) void_bound[i] <= 1'b1;
       end
-      if (q_push) begin
+      if (mbt_glk_q_push) begin
         age[shadow_wr%8] <= 1;
         void_bound[shadow_wr%8] <= !mbt_cmd_tready || since_rec < MBT_MIN_BEATS || backlog_void;
       end
@@ -237,40 +237,40 @@ module mbt_glk_sva (
     end
   end
   a_latency :
-  assert property (start_new && !void_bound[shadow_rd%8] |-> age[shadow_rd%8] < MBT_GLK_LAT_BUSY);
+  assert property (mbt_glk_start_new && !void_bound[shadow_rd%8] |-> age[shadow_rd%8] < MBT_GLK_LAT_BUSY);
 
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
   c_flag_pred_only :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_PRED_ONLY]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_PRED_ONLY]);
   c_flag_ref_only :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_REF_ONLY]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_REF_ONLY]);
   c_flag_safe :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_SAFE]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_SAFE]);
   c_flag_cap_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_CAP_CUT]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_CAP_CUT]);
   c_flag_safe_reduced :
   cover property (@(posedge clk) disable iff (!rst_n)
-      start_new && start_flags[MBT_FLG_SAFE_REDUCED]);
+      mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_SAFE_REDUCED]);
   c_flag_resend :
-  cover property (@(posedge clk) disable iff (!rst_n) start_resend && start_flags[MBT_FLG_RESEND]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_resend && mbt_glk_start_flags[MBT_FLG_RESEND]);
   c_flag_crc_bad :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_CRC_BAD]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_CRC_BAD]);
   c_flag_frame_err :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_FRAME_ERR]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_FRAME_ERR]);
   c_flag_rot_start :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_ROT_START]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_ROT_START]);
   c_flag_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_COMMIT]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_COMMIT]);
   c_flag_opp_used :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_OPP_USED]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_OPP_USED]);
   c_flag_fit_used :
-  cover property (@(posedge clk) disable iff (!rst_n) start_new && start_flags[MBT_FLG_FIT_USED]);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_start_new && mbt_glk_start_flags[MBT_FLG_FIT_USED]);
   c_queue_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) q_drop);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_q_drop);
   c_safe_entry_mid_frame :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_safe) && !tx_free);
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(mbt_chk_safe) && !mbt_glk_tx_free);
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) mbt_cmd_tvalid && !mbt_cmd_tready);
 
@@ -282,13 +282,13 @@ endmodule
 module mbt_glk_rbmon_sva (
     input logic clk,
     input logic rst_n,
-    input logic wait_push,
-    input logic wait_pop,
-    input logic wait_full,
+    input logic mbt_glk_wait_push,
+    input logic mbt_glk_wait_pop,
+    input logic mbt_glk_wait_full,
     input logic mbt_glk_hist_we,
-    input logic hist_read,
-    input logic compare_s1,
-    input logic valid_s3
+    input logic mbt_glk_hist_read,
+    input logic mbt_glk_compare_s1,
+    input logic mbt_glk_valid_s3
 );
 
   localparam int WORD_BOUND = 5;
@@ -296,9 +296,9 @@ module mbt_glk_rbmon_sva (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n); a_wait_room :
-  assert property (wait_push |-> !wait_full || wait_pop);
+  assert property (mbt_glk_wait_push |-> !mbt_glk_wait_full || mbt_glk_wait_pop);
   a_port_one :
-  assert property (!(mbt_glk_hist_we && hist_read));
+  assert property (!(mbt_glk_hist_we && mbt_glk_hist_read));
 
   // a compared word reaches the count stage within WORD_BOUND cycles
   int unsigned cycle;
@@ -311,8 +311,8 @@ module mbt_glk_rbmon_sva (
       taken.delete();
     end else begin
       cycle <= cycle + 1;
-      if (valid_s3 && taken.size() != 0) void'(taken.pop_front());
-      if (compare_s1) taken.push_back(cycle);
+      if (mbt_glk_valid_s3 && taken.size() != 0) void'(taken.pop_front());
+      if (mbt_glk_compare_s1) taken.push_back(cycle);
     end
   end
   always @(*) begin
@@ -320,9 +320,9 @@ module mbt_glk_rbmon_sva (
     head_age  = have_word ? cycle - taken[0] : 0;
   end
   a_word_order :
-  assert property (valid_s3 |-> have_word);
+  assert property (mbt_glk_valid_s3 |-> have_word);
   a_word_bound :
-  assert property (valid_s3 |-> head_age <= WORD_BOUND);
+  assert property (mbt_glk_valid_s3 |-> head_age <= WORD_BOUND);
 
 endmodule
 
@@ -356,7 +356,7 @@ bind mbt_glk_acktab mbt_glk_acktab_sva u_mbt_glk_acktab_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .mbt_glk_rs_start(mbt_glk_rs_start),
-    .rs_state        (state[rs_slot_q])
+    .rs_state        (mbt_glk_state[mbt_glk_rs_slot_q])
 );
 bind mbt_glk_rbmon mbt_glk_rbmon_sva u_mbt_glk_rbmon_sva (.*);
 
@@ -439,18 +439,18 @@ endmodule
 bind mbt_glk mbt_glk_acktab_cov u_mbt_glk_acktab_cov (
     .clk        (clk),
     .rst_n      (rst_n),
-    .ack_hit    (u_acktab.ack_hit),
-    .ack_slot   (u_acktab.ack_slot),
-    .ack_state  (u_acktab.ack_state),
-    .ack_armed  (u_acktab.armed[u_acktab.ack_slot]),
-    .ack_timer  (u_acktab.timer[u_acktab.ack_slot]),
-    .expire     (u_acktab.expire),
-    .rs_valid   (u_acktab.rs_valid_q),
-    .rs_slot    (u_acktab.rs_slot_q),
-    .tx_free    (tx_free),
-    .q_empty    (q_count == 3'd0),
-    .overflow   (table_overflow),
-    .give_up    (give_up),
-    .ack_late   (ack_late_s1),
-    .ack_unknown(ack_unknown_s1)
+    .ack_hit    (u_acktab.mbt_glk_ack_hit),
+    .ack_slot   (u_acktab.mbt_glk_ack_slot),
+    .ack_state  (u_acktab.mbt_glk_ack_state),
+    .ack_armed  (u_acktab.mbt_glk_armed[u_acktab.mbt_glk_ack_slot]),
+    .ack_timer  (u_acktab.mbt_glk_timer[u_acktab.mbt_glk_ack_slot]),
+    .expire     (u_acktab.mbt_glk_expire),
+    .rs_valid   (u_acktab.mbt_glk_rs_valid_q),
+    .rs_slot    (u_acktab.mbt_glk_rs_slot_q),
+    .tx_free    (mbt_glk_tx_free),
+    .q_empty    (mbt_glk_q_count == 3'd0),
+    .overflow   (mbt_glk_table_overflow),
+    .give_up    (mbt_glk_give_up),
+    .ack_late   (mbt_glk_ack_late_s1),
+    .ack_unknown(mbt_glk_ack_unknown_s1)
 );

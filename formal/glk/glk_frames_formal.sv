@@ -136,9 +136,9 @@ module glk_frames_formal #(
 
   // Frame starts are taken from the link, which chooses them. What each one
   // carries, and when one must start, is checked against the model below.
-  wire                 start_new = u_glk.start_new;
-  wire                 start_resend = u_glk.start_resend;
-  wire [MBT_SEQ_W-1:0] resend_seq = u_glk.rs_seq;
+  wire                 start_new = u_glk.mbt_glk_start_new;
+  wire                 start_resend = u_glk.mbt_glk_start_resend;
+  wire [MBT_SEQ_W-1:0] resend_seq = u_glk.mbt_glk_rs_seq;
   wire [          3:0] resend_slot = resend_seq[3:0];
   wire                 transfer = cmd_tvalid && tready;
   wire                 link_free = !cmd_tvalid || (transfer && cmd_tlast);
@@ -415,9 +415,9 @@ module glk_frames_formal #(
       if (w_resend) assert (w_state == MBT_GLK_ST_PEND && !w_hit);
 
       // invariants of the watched entry
-      assert (u_glk.u_acktab.state[watch] == w_state);
-      assert (u_glk.u_acktab.armed[watch] == w_armed);
-      if (w_armed) assert (u_glk.u_acktab.timer[watch] == w_timer);
+      assert (u_glk.u_acktab.mbt_glk_state[watch] == w_state);
+      assert (u_glk.u_acktab.mbt_glk_armed[watch] == w_armed);
+      if (w_armed) assert (u_glk.u_acktab.mbt_glk_timer[watch] == w_timer);
       assert (w_state <= MBT_GLK_ST_GONE);
       if (w_armed) assert (w_state == MBT_GLK_ST_WAIT1 || w_state == MBT_GLK_ST_WAIT2);
       if ((w_state == MBT_GLK_ST_WAIT1 || w_state == MBT_GLK_ST_WAIT2) && !w_armed) begin
@@ -430,8 +430,8 @@ module glk_frames_formal #(
                                    w_state == MBT_GLK_ST_FREE);
         else assert (w_state == MBT_GLK_ST_WAIT1 || w_state == MBT_GLK_ST_FREE);
       end
-      assert (u_glk.ack_valid_s1 == ack_valid_d);
-      if (ack_valid_d) assert (u_glk.ack_seq_s1 == ack_seq_d);
+      assert (u_glk.mbt_glk_ack_valid_s1 == ack_valid_d);
+      if (ack_valid_d) assert (u_glk.mbt_glk_ack_seq_s1 == ack_seq_d);
     end
   end
 
@@ -445,32 +445,32 @@ module glk_frames_formal #(
     if (rst_n) begin
       assert (m_count <= QD);
       assert (m_wr == m_rd + m_count[1:0]);
-      assert (u_glk.q_rd == m_rd);
-      assert (u_glk.q_wr == m_wr);
-      assert (u_glk.q_count == m_count);
-      assert (u_glk.fallback == m_fallback);
+      assert (u_glk.mbt_glk_q_rd == m_rd);
+      assert (u_glk.mbt_glk_q_wr == m_wr);
+      assert (u_glk.mbt_glk_q_count == m_count);
+      assert (u_glk.mbt_glk_fallback == m_fallback);
       for (i = 0; i < QD; i = i + 1) begin
-        assert (u_glk.q_seq[i] == m_q_seq[i]);
-        assert (u_glk.q_target[i] == m_q_target[i]);
-        assert (u_glk.q_flags[i] == m_q_flags[i]);
-        assert (u_glk.q_sp[i] == m_q_sp[i]);
+        assert (u_glk.mbt_glk_q_seq[i] == m_q_seq[i]);
+        assert (u_glk.mbt_glk_q_target[i] == m_q_target[i]);
+        assert (u_glk.mbt_glk_q_flags[i] == m_q_flags[i]);
+        assert (u_glk.mbt_glk_q_sp[i] == m_q_sp[i]);
         assert ((m_q_flags[i] & ~MBT_FLG_SENT_MASK) == 0 && !m_q_flags[i][MBT_FLG_RESEND]);
       end
       for (i = 0; i < SLOTS; i = i + 1) begin
-        assert (u_glk.u_acktab.entry_seq[i] == m_sent_seq[i]);
-        assert (u_glk.u_acktab.entry_target[i] == m_sent_target[i]);
-        assert (u_glk.u_acktab.entry_flags[i] == m_sent_flags[i]);
-        assert (u_glk.u_acktab.entry_sp[i] == m_sent_sp[i]);
-        if (u_glk.u_acktab.state[i] != MBT_GLK_ST_FREE) assert (m_sent_valid[i]);
+        assert (u_glk.u_acktab.mbt_glk_entry_seq[i] == m_sent_seq[i]);
+        assert (u_glk.u_acktab.mbt_glk_entry_target[i] == m_sent_target[i]);
+        assert (u_glk.u_acktab.mbt_glk_entry_flags[i] == m_sent_flags[i]);
+        assert (u_glk.u_acktab.mbt_glk_entry_sp[i] == m_sent_sp[i]);
+        if (u_glk.u_acktab.mbt_glk_state[i] != MBT_GLK_ST_FREE) assert (m_sent_valid[i]);
         if (m_sent_valid[i]) assert (m_sent_seq[i][3:0] == i);
         assert ((m_sent_flags[i] & ~MBT_FLG_SENT_MASK) == 0 && !m_sent_flags[i][MBT_FLG_RESEND]);
       end
-      if (u_glk.u_acktab.rs_valid_q) assert (m_sent_valid[u_glk.u_acktab.rs_slot_q]);
+      if (u_glk.u_acktab.mbt_glk_rs_valid_q) assert (m_sent_valid[u_glk.u_acktab.mbt_glk_rs_slot_q]);
       if (m_busy) begin
-        assert (u_glk.u_tx.payload == m_frame);
-        assert (u_glk.u_tx.byte_idx == m_byte);
-        assert (u_glk.tx_slot == m_frame[MBT_GLK_SLOT_W-1:0]);
-        assert (u_glk.tx_resend == m_frame[MBT_SEQ_W+MBT_FLG_RESEND]);
+        assert (u_glk.u_tx.mbt_glk_payload == m_frame);
+        assert (u_glk.u_tx.mbt_glk_byte_idx == m_byte);
+        assert (u_glk.mbt_glk_tx_slot == m_frame[MBT_GLK_SLOT_W-1:0]);
+        assert (u_glk.mbt_glk_tx_resend == m_frame[MBT_SEQ_W+MBT_FLG_RESEND]);
       end
     end
   end

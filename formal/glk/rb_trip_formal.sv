@@ -112,9 +112,9 @@ module rb_trip_formal #(
   // most BOUND cycles after it is taken, in the order taken. One word, picked
   // freely, is followed with the number of words ahead of it, which proves
   // the bound for every word.
-  wire             compare = u_rbmon.compare_s1;
-  wire             at_count = u_rbmon.valid_s3;
-  wire [      3:0] in_flight = u_rbmon.u_wait.fill + u_rbmon.valid_s2 + u_rbmon.valid_s3;
+  wire             compare = u_rbmon.mbt_glk_compare_s1;
+  wire             at_count = u_rbmon.mbt_glk_valid_s3;
+  wire [      3:0] in_flight = u_rbmon.u_wait.fill + u_rbmon.mbt_glk_valid_s2 + u_rbmon.mbt_glk_valid_s3;
   reg              watched;
   reg  [      3:0] ahead;
   reg  [AGE_W-1:0] age;

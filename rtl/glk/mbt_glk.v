@@ -60,7 +60,7 @@ module mbt_glk #(
   /* verilator lint_on UNUSEDSIGNAL */
   output wire mbt_cmd_tvalid;
   input wire mbt_cmd_tready;
-  output wire [7:0] mbt_cmd_tdata;
+  output wire [MBT_GLK_BYTE_W-1:0] mbt_cmd_tdata;
   output wire mbt_cmd_tlast;
   input wire mbt_rb_tvalid;
   output wire mbt_rb_tready;
@@ -85,64 +85,66 @@ module mbt_glk #(
   // ==========================================================================
   // Record fields
   // ==========================================================================
-  wire [       MBT_SEQ_W-1:0] rec_seq = mbt_chk_rec[MBT_REC_SEQ_LSB+:MBT_SEQ_W];
-  wire [      MBT_VIEW_W-1:0] rec_target = mbt_chk_rec[MBT_REC_TARGET_LSB+:MBT_VIEW_W];
-  wire [     MBT_FLAGS_W-1:0] rec_flags = mbt_chk_rec[MBT_REC_FLAGS_LSB+:MBT_FLAGS_W];
-  wire [        MBT_MA_W-1:0] rec_sp = mbt_chk_rec[MBT_REC_MAFIN_LSB+:MBT_MA_W];
+  wire [MBT_SEQ_W-1:0] mbt_glk_rec_seq = mbt_chk_rec[MBT_REC_SEQ_LSB+:MBT_SEQ_W];
+  wire [MBT_VIEW_W-1:0] mbt_glk_rec_target = mbt_chk_rec[MBT_REC_TARGET_LSB+:MBT_VIEW_W];
+  wire [MBT_FLAGS_W-1:0] mbt_glk_rec_flags = mbt_chk_rec[MBT_REC_FLAGS_LSB+:MBT_FLAGS_W];
+  wire [MBT_MA_W-1:0] mbt_glk_rec_sp = mbt_chk_rec[MBT_REC_MAFIN_LSB+:MBT_MA_W];
 
   // ==========================================================================
   // Active copies
   // ==========================================================================
   // The fallback is the checker's active copy, so that limiter, checker and
   // link switch to a new fallback in the same cycle.
-  wire [        MBT_MA_W-1:0] fallback = mbt_chk_fallback;
-  reg  [        MBT_MA_W-1:0] rb_tol;
-  reg  [MBT_GLK_RB_CNT_W-1:0] rb_count;
-  wire                        commit_in;
-  wire                        load_now;
+  wire [MBT_MA_W-1:0] mbt_glk_fallback = mbt_chk_fallback;
+  reg [MBT_MA_W-1:0] mbt_glk_rb_tol;
+  reg [MBT_GLK_RB_CNT_W-1:0] mbt_glk_rb_count;
+  wire mbt_glk_commit_in;
+  wire mbt_glk_load_now;
 
-  assign commit_in = mbt_chk_rec_valid && rec_flags[MBT_FLG_COMMIT];
-  assign load_now  = mbt_reg_cfg_load || commit_in;
+  assign mbt_glk_commit_in = mbt_chk_rec_valid && mbt_glk_rec_flags[MBT_FLG_COMMIT];
+  assign mbt_glk_load_now  = mbt_reg_cfg_load || mbt_glk_commit_in;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rb_tol   <= {MBT_MA_W{1'b0}};
-      rb_count <= {MBT_GLK_RB_CNT_W{1'b0}};
-    end else if (load_now) begin
-      rb_tol   <= mbt_reg_shd_rb_tol;
-      rb_count <= mbt_reg_shd_rb_count;
+      mbt_glk_rb_tol   <= {MBT_MA_W{1'b0}};
+      mbt_glk_rb_count <= {MBT_GLK_RB_CNT_W{1'b0}};
+    end else if (mbt_glk_load_now) begin
+      mbt_glk_rb_tol   <= mbt_reg_shd_rb_tol;
+      mbt_glk_rb_count <= mbt_reg_shd_rb_count;
     end
   end
 
   // ==========================================================================
   // Record intake
   // ==========================================================================
-  reg  [MBT_GLK_RX_W-1:0] rx_count;
-  reg  [   MBT_SEQ_W-1:0] newest_seq;
-  wire [    MBT_MA_W-1:0] sp_in;
-  wire [ MBT_FLAGS_W-1:0] flags_in;
-  wire                    ref_ok_in;
+  reg [MBT_GLK_RX_W-1:0] mbt_glk_rx_count;
+  reg [MBT_SEQ_W-1:0] mbt_glk_newest_seq;
+  wire [MBT_MA_W-1:0] mbt_glk_sp_in;
+  wire [MBT_FLAGS_W-1:0] mbt_glk_flags_in;
+  wire mbt_glk_ref_ok_in;
 
-  assign sp_in = (mbt_chk_safe && (rec_sp > fallback)) ? fallback : rec_sp;
-  assign flags_in = (rec_flags & MBT_FLG_SENT_MASK & ~RESEND_MASK) | (mbt_chk_safe ? SAFE_MASK : {MBT_FLAGS_W{1'b0}});
-  assign ref_ok_in = (rx_count >= {1'b0, mbt_reg_cfg_loop_latency});
+  assign mbt_glk_sp_in = (mbt_chk_safe && (mbt_glk_rec_sp > mbt_glk_fallback)) ?
+      mbt_glk_fallback : mbt_glk_rec_sp;
+  assign mbt_glk_flags_in = (mbt_glk_rec_flags & MBT_FLG_SENT_MASK & ~RESEND_MASK) |
+      (mbt_chk_safe ? SAFE_MASK : {MBT_FLAGS_W{1'b0}});
+  assign mbt_glk_ref_ok_in = (mbt_glk_rx_count >= {1'b0, mbt_reg_cfg_loop_latency});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_count            <= {MBT_GLK_RX_W{1'b0}};
-      newest_seq          <= {MBT_SEQ_W{1'b0}};
+      mbt_glk_rx_count    <= {MBT_GLK_RX_W{1'b0}};
+      mbt_glk_newest_seq  <= {MBT_SEQ_W{1'b0}};
       mbt_glk_seq_next    <= {MBT_SEQ_W{1'b0}};
       mbt_glk_commit_done <= 1'b0;
     end else begin
-      mbt_glk_commit_done <= commit_in;
+      mbt_glk_commit_done <= mbt_glk_commit_in;
       if (mbt_reg_cfg_load) begin
-        rx_count <= {MBT_GLK_RX_W{1'b0}};
-      end else if (mbt_chk_rec_valid && (rx_count != MBT_GLK_RX_SAT)) begin
-        rx_count <= rx_count + 1'b1;
+        mbt_glk_rx_count <= {MBT_GLK_RX_W{1'b0}};
+      end else if (mbt_chk_rec_valid && (mbt_glk_rx_count != MBT_GLK_RX_SAT)) begin
+        mbt_glk_rx_count <= mbt_glk_rx_count + 1'b1;
       end
       if (mbt_chk_rec_valid) begin
-        newest_seq       <= rec_seq;
-        mbt_glk_seq_next <= rec_seq + 1'b1;
+        mbt_glk_newest_seq <= mbt_glk_rec_seq;
+        mbt_glk_seq_next   <= mbt_glk_rec_seq + 1'b1;
       end
     end
   end
@@ -152,40 +154,40 @@ module mbt_glk #(
   // ==========================================================================
   // Entries are lowered in place while the block is safe, so a clear never
   // releases a setpoint that was waiting at the safe entry.
-  reg  [       MBT_SEQ_W-1:0] q_seq        [0:MBT_GLK_QDEPTH-1];
-  reg  [      MBT_VIEW_W-1:0] q_target     [0:MBT_GLK_QDEPTH-1];
-  reg  [     MBT_FLAGS_W-1:0] q_flags      [0:MBT_GLK_QDEPTH-1];
-  reg  [        MBT_MA_W-1:0] q_sp         [0:MBT_GLK_QDEPTH-1];
-  reg                         q_ref_ok     [0:MBT_GLK_QDEPTH-1];
-  reg  [  MBT_GLK_QPTR_W-1:0] q_rd;
-  reg  [  MBT_GLK_QPTR_W-1:0] q_wr;
-  reg  [MBT_GLK_QCOUNT_W-1:0] q_count;
-  wire                        q_push;
-  wire                        q_drop;
-  wire                        start_new;
-  wire                        start_resend;
-  wire                        tx_free;
+  reg [MBT_SEQ_W-1:0] mbt_glk_q_seq[0:MBT_GLK_QDEPTH-1];
+  reg [MBT_VIEW_W-1:0] mbt_glk_q_target[0:MBT_GLK_QDEPTH-1];
+  reg [MBT_FLAGS_W-1:0] mbt_glk_q_flags[0:MBT_GLK_QDEPTH-1];
+  reg [MBT_MA_W-1:0] mbt_glk_q_sp[0:MBT_GLK_QDEPTH-1];
+  reg mbt_glk_q_ref_ok[0:MBT_GLK_QDEPTH-1];
+  reg [MBT_GLK_QPTR_W-1:0] mbt_glk_q_rd;
+  reg [MBT_GLK_QPTR_W-1:0] mbt_glk_q_wr;
+  reg [MBT_GLK_QCOUNT_W-1:0] mbt_glk_q_count;
+  wire mbt_glk_q_push;
+  wire mbt_glk_q_drop;
+  wire mbt_glk_start_new;
+  wire mbt_glk_start_resend;
+  wire mbt_glk_tx_free;
 
-  assign q_push = mbt_chk_rec_valid &&
-      ((q_count != MBT_GLK_QDEPTH[MBT_GLK_QCOUNT_W-1:0]) || start_new);
-  assign q_drop = mbt_chk_rec_valid && !q_push;
+  assign mbt_glk_q_push = mbt_chk_rec_valid &&
+      ((mbt_glk_q_count != MBT_GLK_QDEPTH[MBT_GLK_QCOUNT_W-1:0]) || mbt_glk_start_new);
+  assign mbt_glk_q_drop = mbt_chk_rec_valid && !mbt_glk_q_push;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_rd    <= {MBT_GLK_QPTR_W{1'b0}};
-      q_wr    <= {MBT_GLK_QPTR_W{1'b0}};
-      q_count <= {MBT_GLK_QCOUNT_W{1'b0}};
+      mbt_glk_q_rd    <= {MBT_GLK_QPTR_W{1'b0}};
+      mbt_glk_q_wr    <= {MBT_GLK_QPTR_W{1'b0}};
+      mbt_glk_q_count <= {MBT_GLK_QCOUNT_W{1'b0}};
     end else begin
-      if (q_push) begin
-        q_wr <= q_wr + 1'b1;
+      if (mbt_glk_q_push) begin
+        mbt_glk_q_wr <= mbt_glk_q_wr + 1'b1;
       end
-      if (start_new) begin
-        q_rd <= q_rd + 1'b1;
+      if (mbt_glk_start_new) begin
+        mbt_glk_q_rd <= mbt_glk_q_rd + 1'b1;
       end
-      if (q_push && !start_new) begin
-        q_count <= q_count + 1'b1;
-      end else if (start_new && !q_push) begin
-        q_count <= q_count - 1'b1;
+      if (mbt_glk_q_push && !mbt_glk_start_new) begin
+        mbt_glk_q_count <= mbt_glk_q_count + 1'b1;
+      end else if (mbt_glk_start_new && !mbt_glk_q_push) begin
+        mbt_glk_q_count <= mbt_glk_q_count - 1'b1;
       end
     end
   end
@@ -195,26 +197,26 @@ module mbt_glk #(
     for (qi = 0; qi < MBT_GLK_QDEPTH; qi = qi + 1) begin : g_queue
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          q_seq[qi]    <= {MBT_SEQ_W{1'b0}};
-          q_target[qi] <= {MBT_VIEW_W{1'b0}};
-          q_flags[qi]  <= {MBT_FLAGS_W{1'b0}};
-          q_sp[qi]     <= {MBT_MA_W{1'b0}};
-          q_ref_ok[qi] <= 1'b0;
-        end else if (q_push && (q_wr == qi)) begin
-          q_seq[qi]    <= rec_seq;
-          q_target[qi] <= rec_target;
-          q_flags[qi]  <= flags_in;
-          q_sp[qi]     <= sp_in;
-          q_ref_ok[qi] <= ref_ok_in && !mbt_reg_cfg_load;
+          mbt_glk_q_seq[qi]    <= {MBT_SEQ_W{1'b0}};
+          mbt_glk_q_target[qi] <= {MBT_VIEW_W{1'b0}};
+          mbt_glk_q_flags[qi]  <= {MBT_FLAGS_W{1'b0}};
+          mbt_glk_q_sp[qi]     <= {MBT_MA_W{1'b0}};
+          mbt_glk_q_ref_ok[qi] <= 1'b0;
+        end else if (mbt_glk_q_push && (mbt_glk_q_wr == qi)) begin
+          mbt_glk_q_seq[qi]    <= mbt_glk_rec_seq;
+          mbt_glk_q_target[qi] <= mbt_glk_rec_target;
+          mbt_glk_q_flags[qi]  <= mbt_glk_flags_in;
+          mbt_glk_q_sp[qi]     <= mbt_glk_sp_in;
+          mbt_glk_q_ref_ok[qi] <= mbt_glk_ref_ok_in && !mbt_reg_cfg_load;
         end else begin
           if (mbt_chk_safe) begin
-            q_flags[qi][MBT_FLG_SAFE] <= 1'b1;
-            if (q_sp[qi] > fallback) begin
-              q_sp[qi] <= fallback;
+            mbt_glk_q_flags[qi][MBT_FLG_SAFE] <= 1'b1;
+            if (mbt_glk_q_sp[qi] > mbt_glk_fallback) begin
+              mbt_glk_q_sp[qi] <= mbt_glk_fallback;
             end
           end
           if (mbt_reg_cfg_load) begin
-            q_ref_ok[qi] <= 1'b0;
+            mbt_glk_q_ref_ok[qi] <= 1'b0;
           end
         end
       end
@@ -224,47 +226,52 @@ module mbt_glk #(
   // ==========================================================================
   // Frame start
   // ==========================================================================
-  wire                      rs_ready;
-  wire [     MBT_SEQ_W-1:0] rs_seq;
-  wire [    MBT_VIEW_W-1:0] rs_target;
-  wire [   MBT_FLAGS_W-1:0] rs_flags;
-  wire [      MBT_MA_W-1:0] rs_sp;
-  reg  [MBT_GLK_SLOT_W-1:0] next_new_slot;
-  reg  [MBT_GLK_SLOT_W-1:0] tx_slot;
-  reg                       tx_resend;
-  wire                      tx_done;
-  wire                      tx_first;
-  wire [     MBT_SEQ_W-1:0] start_seq;
-  wire [    MBT_VIEW_W-1:0] start_target;
-  wire [   MBT_FLAGS_W-1:0] start_flags_src;
-  wire [      MBT_MA_W-1:0] start_sp_src;
-  wire [      MBT_MA_W-1:0] start_sp;
-  wire [   MBT_FLAGS_W-1:0] start_flags;
+  wire mbt_glk_rs_ready;
+  wire [MBT_SEQ_W-1:0] mbt_glk_rs_seq;
+  wire [MBT_VIEW_W-1:0] mbt_glk_rs_target;
+  wire [MBT_FLAGS_W-1:0] mbt_glk_rs_flags;
+  wire [MBT_MA_W-1:0] mbt_glk_rs_sp;
+  reg [MBT_GLK_SLOT_W-1:0] mbt_glk_next_new_slot;
+  reg [MBT_GLK_SLOT_W-1:0] mbt_glk_tx_slot;
+  reg mbt_glk_tx_resend;
+  wire mbt_glk_tx_done;
+  wire mbt_glk_tx_first;
+  wire [MBT_SEQ_W-1:0] mbt_glk_start_seq;
+  wire [MBT_VIEW_W-1:0] mbt_glk_start_target;
+  wire [MBT_FLAGS_W-1:0] mbt_glk_start_flags_src;
+  wire [MBT_MA_W-1:0] mbt_glk_start_sp_src;
+  wire [MBT_MA_W-1:0] mbt_glk_start_sp;
+  wire [MBT_FLAGS_W-1:0] mbt_glk_start_flags;
 
-  assign start_new = tx_free && (q_count != {MBT_GLK_QCOUNT_W{1'b0}});
-  assign start_resend = tx_free && (q_count == {MBT_GLK_QCOUNT_W{1'b0}}) && rs_ready;
+  assign mbt_glk_start_new = mbt_glk_tx_free && (mbt_glk_q_count != {MBT_GLK_QCOUNT_W{1'b0}});
+  assign mbt_glk_start_resend = mbt_glk_tx_free &&
+      (mbt_glk_q_count == {MBT_GLK_QCOUNT_W{1'b0}}) && mbt_glk_rs_ready;
 
-  assign start_seq = start_new ? q_seq[q_rd] : rs_seq;
-  assign start_target = start_new ? q_target[q_rd] : rs_target;
-  assign start_flags_src = start_new ? q_flags[q_rd] : rs_flags;
-  assign start_sp_src = start_new ? q_sp[q_rd] : rs_sp;
+  assign mbt_glk_start_seq = mbt_glk_start_new ? mbt_glk_q_seq[mbt_glk_q_rd] : mbt_glk_rs_seq;
+  assign mbt_glk_start_target = mbt_glk_start_new ? mbt_glk_q_target[mbt_glk_q_rd] :
+      mbt_glk_rs_target;
+  assign mbt_glk_start_flags_src = mbt_glk_start_new ? mbt_glk_q_flags[mbt_glk_q_rd] :
+      mbt_glk_rs_flags;
+  assign mbt_glk_start_sp_src = mbt_glk_start_new ? mbt_glk_q_sp[mbt_glk_q_rd] : mbt_glk_rs_sp;
 
-  assign start_sp = (mbt_chk_safe && (start_sp_src > fallback)) ? fallback : start_sp_src;
-  assign start_flags = start_flags_src | (mbt_chk_safe ? SAFE_MASK : {MBT_FLAGS_W{1'b0}}) |
-      (start_resend ? RESEND_MASK : {MBT_FLAGS_W{1'b0}});
+  assign mbt_glk_start_sp = (mbt_chk_safe && (mbt_glk_start_sp_src > mbt_glk_fallback)) ?
+      mbt_glk_fallback : mbt_glk_start_sp_src;
+  assign mbt_glk_start_flags = mbt_glk_start_flags_src |
+      (mbt_chk_safe ? SAFE_MASK : {MBT_FLAGS_W{1'b0}}) |
+      (mbt_glk_start_resend ? RESEND_MASK : {MBT_FLAGS_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_new_slot <= {MBT_GLK_SLOT_W{1'b0}};
-      tx_slot       <= {MBT_GLK_SLOT_W{1'b0}};
-      tx_resend     <= 1'b0;
+      mbt_glk_next_new_slot <= {MBT_GLK_SLOT_W{1'b0}};
+      mbt_glk_tx_slot       <= {MBT_GLK_SLOT_W{1'b0}};
+      mbt_glk_tx_resend     <= 1'b0;
     end else begin
-      if (start_new) begin
-        next_new_slot <= start_seq[MBT_GLK_SLOT_W-1:0] + 1'b1;
+      if (mbt_glk_start_new) begin
+        mbt_glk_next_new_slot <= mbt_glk_start_seq[MBT_GLK_SLOT_W-1:0] + 1'b1;
       end
-      if (start_new || start_resend) begin
-        tx_slot   <= start_seq[MBT_GLK_SLOT_W-1:0];
-        tx_resend <= start_resend;
+      if (mbt_glk_start_new || mbt_glk_start_resend) begin
+        mbt_glk_tx_slot   <= mbt_glk_start_seq[MBT_GLK_SLOT_W-1:0];
+        mbt_glk_tx_resend <= mbt_glk_start_resend;
       end
     end
   end
@@ -272,13 +279,13 @@ module mbt_glk #(
   mbt_glk_tx u_tx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .mbt_glk_tx_load (start_new || start_resend),
-      .mbt_glk_tx_word0({start_flags, start_seq}),
-      .mbt_glk_tx_word1(start_target),
-      .mbt_glk_tx_word2({16'h0000, start_sp}),
-      .mbt_glk_tx_free (tx_free),
-      .mbt_glk_tx_done (tx_done),
-      .mbt_glk_tx_first(tx_first),
+      .mbt_glk_tx_load (mbt_glk_start_new || mbt_glk_start_resend),
+      .mbt_glk_tx_word0({mbt_glk_start_flags, mbt_glk_start_seq}),
+      .mbt_glk_tx_word1(mbt_glk_start_target),
+      .mbt_glk_tx_word2({{(MBT_GLK_WORD_W - MBT_MA_W) {1'b0}}, mbt_glk_start_sp}),
+      .mbt_glk_tx_free (mbt_glk_tx_free),
+      .mbt_glk_tx_done (mbt_glk_tx_done),
+      .mbt_glk_tx_first(mbt_glk_tx_first),
       .mbt_cmd_tvalid  (mbt_cmd_tvalid),
       .mbt_cmd_tready  (mbt_cmd_tready),
       .mbt_cmd_tdata   (mbt_cmd_tdata),
@@ -288,9 +295,9 @@ module mbt_glk #(
   // ==========================================================================
   // Readback input
   // ==========================================================================
-  reg                 ack_valid_s1;
-  reg [MBT_SEQ_W-1:0] ack_seq_s1;
-  reg [ MBT_MA_W-1:0] ack_meas_s1;
+  reg mbt_glk_ack_valid_s1;
+  reg [MBT_SEQ_W-1:0] mbt_glk_ack_seq_s1;
+  reg [MBT_MA_W-1:0] mbt_glk_ack_meas_s1;
 
   // Ready follows the synchronized reset, which is a flop, so a word offered
   // in the first cycle after reset is taken in that cycle.
@@ -298,14 +305,14 @@ module mbt_glk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ack_valid_s1 <= 1'b0;
-      ack_seq_s1   <= {MBT_SEQ_W{1'b0}};
-      ack_meas_s1  <= {MBT_MA_W{1'b0}};
+      mbt_glk_ack_valid_s1 <= 1'b0;
+      mbt_glk_ack_seq_s1   <= {MBT_SEQ_W{1'b0}};
+      mbt_glk_ack_meas_s1  <= {MBT_MA_W{1'b0}};
     end else begin
-      ack_valid_s1 <= mbt_rb_tvalid && mbt_rb_tready;
+      mbt_glk_ack_valid_s1 <= mbt_rb_tvalid && mbt_rb_tready;
       if (mbt_rb_tvalid && mbt_rb_tready) begin
-        ack_seq_s1  <= mbt_rb_tuser;
-        ack_meas_s1 <= mbt_rb_tdata;
+        mbt_glk_ack_seq_s1  <= mbt_rb_tuser;
+        mbt_glk_ack_meas_s1 <= mbt_rb_tdata;
       end
     end
   end
@@ -313,12 +320,12 @@ module mbt_glk #(
   // ==========================================================================
   // Ack table
   // ==========================================================================
-  wire ack_first_s1;
-  wire ack_ref_ok_s1;
-  wire ack_late_s1;
-  wire ack_unknown_s1;
-  wire table_overflow;
-  wire give_up;
+  wire mbt_glk_ack_first_s1;
+  wire mbt_glk_ack_ref_ok_s1;
+  wire mbt_glk_ack_late_s1;
+  wire mbt_glk_ack_unknown_s1;
+  wire mbt_glk_table_overflow;
+  wire mbt_glk_give_up;
 
   mbt_glk_acktab u_acktab (
       .clk                     (clk),
@@ -326,70 +333,72 @@ module mbt_glk #(
       .mbt_reg_cfg_load        (mbt_reg_cfg_load),
       .mbt_reg_cfg_ack_deadline(mbt_reg_cfg_ack_deadline),
       .mbt_glk_safe            (mbt_chk_safe),
-      .mbt_glk_fallback        (fallback),
-      .mbt_glk_next_slot       (next_new_slot),
-      .mbt_glk_alloc           (start_new),
-      .mbt_glk_alloc_seq       (start_seq),
-      .mbt_glk_alloc_target    (start_target),
-      .mbt_glk_alloc_flags     (start_flags),
-      .mbt_glk_alloc_sp        (start_sp),
-      .mbt_glk_alloc_ref_ok    (q_ref_ok[q_rd]),
-      .mbt_glk_rs_start        (start_resend),
-      .mbt_glk_rs_ready        (rs_ready),
-      .mbt_glk_rs_seq          (rs_seq),
-      .mbt_glk_rs_target       (rs_target),
-      .mbt_glk_rs_flags        (rs_flags),
-      .mbt_glk_rs_sp           (rs_sp),
-      .mbt_glk_tx_done         (tx_done),
-      .mbt_glk_tx_slot         (tx_slot),
-      .mbt_glk_tx_resend       (tx_resend),
-      .mbt_glk_ack_valid_s1    (ack_valid_s1),
-      .mbt_glk_ack_seq_s1      (ack_seq_s1),
-      .mbt_glk_ack_first_s1    (ack_first_s1),
-      .mbt_glk_ack_ref_ok_s1   (ack_ref_ok_s1),
-      .mbt_glk_ack_late_s1     (ack_late_s1),
-      .mbt_glk_ack_unknown_s1  (ack_unknown_s1),
-      .mbt_glk_overflow        (table_overflow),
-      .mbt_glk_give_up         (give_up)
+      .mbt_glk_fallback        (mbt_glk_fallback),
+      .mbt_glk_next_slot       (mbt_glk_next_new_slot),
+      .mbt_glk_alloc           (mbt_glk_start_new),
+      .mbt_glk_alloc_seq       (mbt_glk_start_seq),
+      .mbt_glk_alloc_target    (mbt_glk_start_target),
+      .mbt_glk_alloc_flags     (mbt_glk_start_flags),
+      .mbt_glk_alloc_sp        (mbt_glk_start_sp),
+      .mbt_glk_alloc_ref_ok    (mbt_glk_q_ref_ok[mbt_glk_q_rd]),
+      .mbt_glk_rs_start        (mbt_glk_start_resend),
+      .mbt_glk_rs_ready        (mbt_glk_rs_ready),
+      .mbt_glk_rs_seq          (mbt_glk_rs_seq),
+      .mbt_glk_rs_target       (mbt_glk_rs_target),
+      .mbt_glk_rs_flags        (mbt_glk_rs_flags),
+      .mbt_glk_rs_sp           (mbt_glk_rs_sp),
+      .mbt_glk_tx_done         (mbt_glk_tx_done),
+      .mbt_glk_tx_slot         (mbt_glk_tx_slot),
+      .mbt_glk_tx_resend       (mbt_glk_tx_resend),
+      .mbt_glk_ack_valid_s1    (mbt_glk_ack_valid_s1),
+      .mbt_glk_ack_seq_s1      (mbt_glk_ack_seq_s1),
+      .mbt_glk_ack_first_s1    (mbt_glk_ack_first_s1),
+      .mbt_glk_ack_ref_ok_s1   (mbt_glk_ack_ref_ok_s1),
+      .mbt_glk_ack_late_s1     (mbt_glk_ack_late_s1),
+      .mbt_glk_ack_unknown_s1  (mbt_glk_ack_unknown_s1),
+      .mbt_glk_overflow        (mbt_glk_table_overflow),
+      .mbt_glk_give_up         (mbt_glk_give_up)
   );
 
   // ==========================================================================
   // Readback monitor
   // ==========================================================================
-  wire rb_trip_s3;
-  wire rb_bad_s3;
+  wire mbt_glk_rb_trip_s3;
+  wire mbt_glk_rb_bad_s3;
 
   generate
     if (READBACK_ON != 0) begin : g_rbmon
-      wire [MBT_GLK_HIST_AW-1:0] hist_seq;
+      wire [MBT_GLK_HIST_AW-1:0] mbt_glk_hist_seq;
 
-      assign hist_seq = start_new ? start_seq[MBT_GLK_HIST_AW-1:0] : rec_seq[MBT_GLK_HIST_AW-1:0];
+      assign mbt_glk_hist_seq = mbt_glk_start_new ? mbt_glk_start_seq[MBT_GLK_HIST_AW-1:0] :
+          mbt_glk_rec_seq[MBT_GLK_HIST_AW-1:0];
 
       mbt_glk_rbmon u_rbmon (
           .clk                     (clk),
           .rst_n                   (rst_n),
           .mbt_reg_cfg_load        (mbt_reg_cfg_load),
           .mbt_reg_cfg_loop_latency(mbt_reg_cfg_loop_latency),
-          .mbt_glk_rb_tol          (rb_tol),
-          .mbt_glk_rb_count        (rb_count),
-          .mbt_glk_newest_seq      (newest_seq),
-          .mbt_glk_hist_we         (start_new || q_drop),
-          .mbt_glk_hist_seq        (hist_seq),
-          .mbt_glk_hist_sp         (start_new ? start_sp : sp_in),
-          .mbt_glk_word_valid_s1   (ack_first_s1),
-          .mbt_glk_word_seq_s1     (ack_seq_s1),
-          .mbt_glk_word_meas_s1    (ack_meas_s1),
-          .mbt_glk_word_ref_ok_s1  (ack_ref_ok_s1),
-          .mbt_glk_rb_bad_s3       (rb_bad_s3),
-          .mbt_glk_rb_trip_s3      (rb_trip_s3)
+          .mbt_glk_rb_tol          (mbt_glk_rb_tol),
+          .mbt_glk_rb_count        (mbt_glk_rb_count),
+          .mbt_glk_newest_seq      (mbt_glk_newest_seq),
+          .mbt_glk_hist_we         (mbt_glk_start_new || mbt_glk_q_drop),
+          .mbt_glk_hist_seq        (mbt_glk_hist_seq),
+          .mbt_glk_hist_sp         (mbt_glk_start_new ? mbt_glk_start_sp : mbt_glk_sp_in),
+          .mbt_glk_word_valid_s1   (mbt_glk_ack_first_s1),
+          .mbt_glk_word_seq_s1     (mbt_glk_ack_seq_s1),
+          .mbt_glk_word_meas_s1    (mbt_glk_ack_meas_s1),
+          .mbt_glk_word_ref_ok_s1  (mbt_glk_ack_ref_ok_s1),
+          .mbt_glk_rb_bad_s3       (mbt_glk_rb_bad_s3),
+          .mbt_glk_rb_trip_s3      (mbt_glk_rb_trip_s3)
       );
     end else begin : g_no_rbmon
       // Read only by the monitor
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_rb = |{rb_tol, rb_count, newest_seq, ack_meas_s1, ack_ref_ok_s1, ack_first_s1};
+      wire mbt_glk_unused_rb = |{mbt_glk_rb_tol, mbt_glk_rb_count, mbt_glk_newest_seq,
+          mbt_glk_ack_meas_s1, mbt_glk_ack_ref_ok_s1, mbt_glk_ack_first_s1};
       /* verilator lint_on UNUSEDSIGNAL */
-      assign rb_bad_s3  = 1'b0;
-      assign rb_trip_s3 = 1'b0;
+      assign mbt_glk_rb_bad_s3  = 1'b0;
+      assign mbt_glk_rb_trip_s3 = 1'b0;
     end
   endgenerate
 
@@ -401,9 +410,9 @@ module mbt_glk #(
       mbt_glk_cause <= {MBT_CAUSE_W{1'b0}};
     end else begin
       mbt_glk_cause                     <= {MBT_CAUSE_W{1'b0}};
-      mbt_glk_cause[MBT_CAUSE_OVERFLOW] <= q_drop || table_overflow;
-      mbt_glk_cause[MBT_CAUSE_ACK]      <= give_up;
-      mbt_glk_cause[MBT_CAUSE_READBACK] <= rb_trip_s3;
+      mbt_glk_cause[MBT_CAUSE_OVERFLOW] <= mbt_glk_q_drop || mbt_glk_table_overflow;
+      mbt_glk_cause[MBT_CAUSE_ACK]      <= mbt_glk_give_up;
+      mbt_glk_cause[MBT_CAUSE_READBACK] <= mbt_glk_rb_trip_s3;
     end
   end
 
@@ -412,21 +421,21 @@ module mbt_glk #(
   // ==========================================================================
   // An ack event leaves in the cycle after it is found. A resend event waits
   // in its own register for a cycle without an ack event.
-  reg                  rs_evt_pending;
-  reg  [MBT_SEQ_W-1:0] rs_evt_seq;
-  wire                 ack_evt;
+  reg mbt_glk_rs_evt_pending;
+  reg [MBT_SEQ_W-1:0] mbt_glk_rs_evt_seq;
+  wire mbt_glk_ack_evt;
 
-  assign ack_evt = ack_late_s1 || ack_unknown_s1;
+  assign mbt_glk_ack_evt = mbt_glk_ack_late_s1 || mbt_glk_ack_unknown_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_evt_pending <= 1'b0;
-      rs_evt_seq     <= {MBT_SEQ_W{1'b0}};
-    end else if (start_resend) begin
-      rs_evt_pending <= 1'b1;
-      rs_evt_seq     <= rs_seq;
-    end else if (!ack_evt) begin
-      rs_evt_pending <= 1'b0;
+      mbt_glk_rs_evt_pending <= 1'b0;
+      mbt_glk_rs_evt_seq     <= {MBT_SEQ_W{1'b0}};
+    end else if (mbt_glk_start_resend) begin
+      mbt_glk_rs_evt_pending <= 1'b1;
+      mbt_glk_rs_evt_seq     <= mbt_glk_rs_seq;
+    end else if (!mbt_glk_ack_evt) begin
+      mbt_glk_rs_evt_pending <= 1'b0;
     end
   end
 
@@ -437,15 +446,15 @@ module mbt_glk #(
       mbt_glk_evt_seq   <= {MBT_SEQ_W{1'b0}};
       mbt_glk_evt_data  <= {MBT_EVT_DATA_W{1'b0}};
     end else begin
-      mbt_glk_evt_valid <= ack_evt || rs_evt_pending;
-      if (ack_evt) begin
-        mbt_glk_evt_code <= ack_late_s1 ? MBT_EVT_ACK_LATE : MBT_EVT_ACK_UNKNOWN;
-        mbt_glk_evt_seq  <= ack_seq_s1;
-        mbt_glk_evt_data <= {16'h0000, ack_seq_s1};
-      end else if (rs_evt_pending) begin
+      mbt_glk_evt_valid <= mbt_glk_ack_evt || mbt_glk_rs_evt_pending;
+      if (mbt_glk_ack_evt) begin
+        mbt_glk_evt_code <= mbt_glk_ack_late_s1 ? MBT_EVT_ACK_LATE : MBT_EVT_ACK_UNKNOWN;
+        mbt_glk_evt_seq  <= mbt_glk_ack_seq_s1;
+        mbt_glk_evt_data <= {{(MBT_EVT_DATA_W - MBT_SEQ_W) {1'b0}}, mbt_glk_ack_seq_s1};
+      end else if (mbt_glk_rs_evt_pending) begin
         mbt_glk_evt_code <= MBT_EVT_RESEND;
-        mbt_glk_evt_seq  <= rs_evt_seq;
-        mbt_glk_evt_data <= {16'h0000, rs_evt_seq};
+        mbt_glk_evt_seq  <= mbt_glk_rs_evt_seq;
+        mbt_glk_evt_data <= {{(MBT_EVT_DATA_W - MBT_SEQ_W) {1'b0}}, mbt_glk_rs_evt_seq};
       end
     end
   end
@@ -455,8 +464,8 @@ module mbt_glk #(
   // ==========================================================================
   // A frame counts when its first byte is transferred. The ack and readback
   // strobes are registered like the events and the cause they go with.
-  assign mbt_glk_frame_new    = tx_first && !tx_resend;
-  assign mbt_glk_frame_resend = tx_first && tx_resend;
+  assign mbt_glk_frame_new    = mbt_glk_tx_first && !mbt_glk_tx_resend;
+  assign mbt_glk_frame_resend = mbt_glk_tx_first && mbt_glk_tx_resend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,9 +473,9 @@ module mbt_glk #(
       mbt_glk_ack_unknown <= 1'b0;
       mbt_glk_rb_mismatch <= 1'b0;
     end else begin
-      mbt_glk_ack_late    <= ack_late_s1;
-      mbt_glk_ack_unknown <= ack_unknown_s1;
-      mbt_glk_rb_mismatch <= rb_bad_s3;
+      mbt_glk_ack_late    <= mbt_glk_ack_late_s1;
+      mbt_glk_ack_unknown <= mbt_glk_ack_unknown_s1;
+      mbt_glk_rb_mismatch <= mbt_glk_rb_bad_s3;
     end
   end
 

@@ -27,63 +27,64 @@ module mbt_glk_tx (
   input wire clk;
   input wire rst_n;
   input wire mbt_glk_tx_load;
-  input wire [31:0] mbt_glk_tx_word0;
-  input wire [31:0] mbt_glk_tx_word1;
-  input wire [31:0] mbt_glk_tx_word2;
+  input wire [MBT_GLK_WORD_W-1:0] mbt_glk_tx_word0;
+  input wire [MBT_GLK_WORD_W-1:0] mbt_glk_tx_word1;
+  input wire [MBT_GLK_WORD_W-1:0] mbt_glk_tx_word2;
   output wire mbt_glk_tx_free;
   output wire mbt_glk_tx_done;
   output wire mbt_glk_tx_first;
   output reg mbt_cmd_tvalid;
   input wire mbt_cmd_tready;
-  output reg [7:0] mbt_cmd_tdata;
+  output reg [MBT_GLK_BYTE_W-1:0] mbt_cmd_tdata;
   output reg mbt_cmd_tlast;
 
   localparam CRC_STEPS = 3;
+  localparam PHASE_W = 2;
 
-  reg  [                  95:0] payload;
-  reg  [                  31:0] crc;
-  reg  [                   1:0] crc_phase;
-  reg  [MBT_GLK_BYTE_IDX_W-1:0] byte_idx;
-  reg  [                  31:0] crc_data;
-  wire [                  31:0] crc_next;
-  wire                          transfer;
-  wire [MBT_GLK_BYTE_IDX_W-1:0] byte_next;
-  wire [                 127:0] frame;
+  reg [MBT_GLK_PAYLOAD_W-1:0] mbt_glk_payload;
+  reg [MBT_GLK_CRC_W-1:0] mbt_glk_crc;
+  reg [PHASE_W-1:0] mbt_glk_crc_phase;
+  reg [MBT_GLK_BYTE_IDX_W-1:0] mbt_glk_byte_idx;
+  reg [MBT_GLK_CRC_W-1:0] mbt_glk_crc_data;
+  wire [MBT_GLK_CRC_W-1:0] mbt_glk_crc_next;
+  wire mbt_glk_transfer;
+  wire [MBT_GLK_BYTE_IDX_W-1:0] mbt_glk_byte_next;
+  wire [MBT_GLK_FRAME_W-1:0] mbt_glk_frame;
 
-  assign transfer         = mbt_cmd_tvalid && mbt_cmd_tready;
-  assign mbt_glk_tx_done  = transfer && mbt_cmd_tlast;
-  assign mbt_glk_tx_first = transfer && (byte_idx == {MBT_GLK_BYTE_IDX_W{1'b0}});
-  assign mbt_glk_tx_free  = !mbt_cmd_tvalid || mbt_glk_tx_done;
-  assign byte_next        = byte_idx + 1'b1;
-  assign frame            = {~crc, payload};
+  assign mbt_glk_transfer  = mbt_cmd_tvalid && mbt_cmd_tready;
+  assign mbt_glk_tx_done   = mbt_glk_transfer && mbt_cmd_tlast;
+  assign mbt_glk_tx_first  = mbt_glk_transfer && (mbt_glk_byte_idx == {MBT_GLK_BYTE_IDX_W{1'b0}});
+  assign mbt_glk_tx_free   = !mbt_cmd_tvalid || mbt_glk_tx_done;
+  assign mbt_glk_byte_next = mbt_glk_byte_idx + 1'b1;
+  assign mbt_glk_frame     = {~mbt_glk_crc, mbt_glk_payload};
 
   // --------------------------------------------------------------------------
   // CRC, one payload word per cycle after the load
   // --------------------------------------------------------------------------
   always @(*) begin
-    case (crc_phase)
-      2'd0:    crc_data = payload[31:0];
-      2'd1:    crc_data = payload[63:32];
-      default: crc_data = payload[95:64];
+    case (mbt_glk_crc_phase)
+      2'd0:    mbt_glk_crc_data = mbt_glk_payload[0*MBT_GLK_WORD_W+:MBT_GLK_WORD_W];
+      2'd1:    mbt_glk_crc_data = mbt_glk_payload[1*MBT_GLK_WORD_W+:MBT_GLK_WORD_W];
+      default: mbt_glk_crc_data = mbt_glk_payload[2*MBT_GLK_WORD_W+:MBT_GLK_WORD_W];
     endcase
   end
 
   mbt_crc32_step u_crc_step (
-      .crc_in (crc),
-      .data   (crc_data),
-      .crc_out(crc_next)
+      .crc_in (mbt_glk_crc),
+      .data   (mbt_glk_crc_data),
+      .crc_out(mbt_glk_crc_next)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc       <= MBT_GLK_CRC_INIT;
-      crc_phase <= CRC_STEPS[1:0];
+      mbt_glk_crc       <= MBT_GLK_CRC_INIT;
+      mbt_glk_crc_phase <= CRC_STEPS[PHASE_W-1:0];
     end else if (mbt_glk_tx_load) begin
-      crc       <= MBT_GLK_CRC_INIT;
-      crc_phase <= 2'd0;
-    end else if (crc_phase != CRC_STEPS[1:0]) begin
-      crc       <= crc_next;
-      crc_phase <= crc_phase + 1'b1;
+      mbt_glk_crc       <= MBT_GLK_CRC_INIT;
+      mbt_glk_crc_phase <= {PHASE_W{1'b0}};
+    end else if (mbt_glk_crc_phase != CRC_STEPS[PHASE_W-1:0]) begin
+      mbt_glk_crc       <= mbt_glk_crc_next;
+      mbt_glk_crc_phase <= mbt_glk_crc_phase + 1'b1;
     end
   end
 
@@ -94,25 +95,25 @@ module mbt_glk_tx (
   // by which time the three steps have long finished.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_cmd_tvalid <= 1'b0;
-      mbt_cmd_tdata  <= 8'h00;
-      mbt_cmd_tlast  <= 1'b0;
-      byte_idx       <= {MBT_GLK_BYTE_IDX_W{1'b0}};
-      payload        <= 96'h0;
+      mbt_cmd_tvalid   <= 1'b0;
+      mbt_cmd_tdata <= {MBT_GLK_BYTE_W{1'b0}};
+      mbt_cmd_tlast    <= 1'b0;
+      mbt_glk_byte_idx <= {MBT_GLK_BYTE_IDX_W{1'b0}};
+      mbt_glk_payload  <= {MBT_GLK_PAYLOAD_W{1'b0}};
     end else if (mbt_glk_tx_load) begin
-      mbt_cmd_tvalid <= 1'b1;
-      mbt_cmd_tdata  <= mbt_glk_tx_word0[7:0];
-      mbt_cmd_tlast  <= 1'b0;
-      byte_idx       <= {MBT_GLK_BYTE_IDX_W{1'b0}};
-      payload        <= {mbt_glk_tx_word2, mbt_glk_tx_word1, mbt_glk_tx_word0};
-    end else if (transfer) begin
+      mbt_cmd_tvalid   <= 1'b1;
+      mbt_cmd_tdata    <= mbt_glk_tx_word0[MBT_GLK_BYTE_W-1:0];
+      mbt_cmd_tlast    <= 1'b0;
+      mbt_glk_byte_idx <= {MBT_GLK_BYTE_IDX_W{1'b0}};
+      mbt_glk_payload  <= {mbt_glk_tx_word2, mbt_glk_tx_word1, mbt_glk_tx_word0};
+    end else if (mbt_glk_transfer) begin
       if (mbt_cmd_tlast) begin
         mbt_cmd_tvalid <= 1'b0;
         mbt_cmd_tlast  <= 1'b0;
       end else begin
-        mbt_cmd_tdata <= frame[{byte_next, 3'b000}+:8];
-        mbt_cmd_tlast <= (byte_next == MBT_GLK_BYTES[MBT_GLK_BYTE_IDX_W-1:0] - 1'b1);
-        byte_idx      <= byte_next;
+        mbt_cmd_tdata    <= mbt_glk_frame[mbt_glk_byte_next*MBT_GLK_BYTE_W+:MBT_GLK_BYTE_W];
+        mbt_cmd_tlast    <= (mbt_glk_byte_next == MBT_GLK_BYTES[MBT_GLK_BYTE_IDX_W-1:0] - 1'b1);
+        mbt_glk_byte_idx <= mbt_glk_byte_next;
       end
     end
   end

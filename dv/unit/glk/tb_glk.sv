@@ -767,8 +767,8 @@ module tb_glk;
   int n_compared = 0;
   if (READBACK_ON != 0) begin : g_wait_count
     always @(posedge clk) begin
-      if (rst_n && dut.g_rbmon.u_rbmon.wait_push) n_wait <= n_wait + 1;
-      if (rst_n && dut.g_rbmon.u_rbmon.valid_s3) n_compared <= n_compared + 1;
+      if (rst_n && dut.g_rbmon.u_rbmon.mbt_glk_wait_push) n_wait <= n_wait + 1;
+      if (rst_n && dut.g_rbmon.u_rbmon.mbt_glk_valid_s3) n_compared <= n_compared + 1;
     end
   end
 
