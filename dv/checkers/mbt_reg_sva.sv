@@ -364,7 +364,7 @@ bind mbt_reg mbt_reg_sva #(
     .armed_state(u_ctl.armed),
     .heat_refused(u_ctl.heat_refused),
     .refused(u_ctl.refused),
-    .val_slot_valid(u_evt.val_slot_valid),
+    .val_slot_valid(u_evt.mbt_reg_val_slot_valid),
     .heat_margin(u_valid.heat_margin),
     .mul_load(u_valid.mul_load),
     .mul_left(u_valid.mul_left),
@@ -423,9 +423,9 @@ bind mbt_reg mbt_reg_sva #(
     .derived_bus({
       mbt_reg_drv_pcap_ma, mbt_reg_drv_heat_recip, mbt_reg_drv_nom_incr, mbt_reg_drv_window
     }),
-    .src_valid(u_evt.src_valid),
-    .src_full(u_evt.src_full),
-    .src_pop(u_evt.src_pop),
+    .src_valid(u_evt.mbt_reg_src_valid),
+    .src_full(u_evt.mbt_reg_src_full),
+    .src_pop(u_evt.mbt_reg_src_pop),
     .evt_pop(evt_pop),
     .evt_empty(evt_empty),
     .mbt_chk_rec_valid(mbt_chk_rec_valid)
@@ -646,6 +646,6 @@ bind mbt_reg mbt_reg_stats_sva #(
     .apb_read_decided (u_apb.decide && !mbt_pwrite && !u_apb.refuse),
     .stat_word        (rd_word >= MBT_RA_STAT_ROTATIONS && rd_word <= MBT_RA_STAT_METRIC_SUM &&
                        mbt_paddr[15:12] == 4'h0),
-    .close_event_drop (u_evt.rot_slot_drop),
-    .close_queue_count(u_evt.rot_count)
+    .close_event_drop (u_evt.mbt_reg_rot_slot_drop),
+    .close_queue_count(u_evt.mbt_reg_rot_count)
 );

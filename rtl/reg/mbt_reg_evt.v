@@ -50,6 +50,8 @@ module mbt_reg_evt (
   `include "mbt_reg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam DROPS_W = 32;
+
   input wire clk;
   input wire rst_n;
 
@@ -93,7 +95,7 @@ module mbt_reg_evt (
   output wire [MBT_EVT_CODE_W-1:0] mbt_reg_evt_head_code;
   output wire [MBT_SEQ_W-1:0] mbt_reg_evt_head_seq;
   output wire [MBT_EVT_DATA_W-1:0] mbt_reg_evt_head_data;
-  output reg [31:0] mbt_reg_evt_drops;
+  output reg [DROPS_W-1:0] mbt_reg_evt_drops;
   output wire mbt_reg_evt_dropped;
 
   localparam UNITS = MBT_EVT_UNIT_SOURCES;
@@ -103,16 +105,18 @@ module mbt_reg_evt (
   // ==========================================================================
   // Unit source queues
   // ==========================================================================
-  wire [          UNITS-1:0] src_valid;
-  wire [MBT_EVT_W*UNITS-1:0] src_event;
-  wire [          UNITS-1:0] src_empty;
-  wire [          UNITS-1:0] src_full;
-  wire [          UNITS-1:0] src_pop;
-  wire [MBT_EVT_W*UNITS-1:0] src_head;
-  wire [          UNITS-1:0] src_drop;
+  wire [UNITS-1:0] mbt_reg_src_valid;
+  wire [MBT_EVT_W*UNITS-1:0] mbt_reg_src_event;
+  wire [UNITS-1:0] mbt_reg_src_empty;
+  wire [UNITS-1:0] mbt_reg_src_full;
+  wire [UNITS-1:0] mbt_reg_src_pop;
+  wire [MBT_EVT_W*UNITS-1:0] mbt_reg_src_head;
+  wire [UNITS-1:0] mbt_reg_src_drop;
 
-  assign src_valid = {mbt_glk_evt_valid, mbt_chk_evt_valid, mbt_lim_evt_valid, mbt_ing_evt_valid};
-  assign src_event = {
+  assign mbt_reg_src_valid = {
+    mbt_glk_evt_valid, mbt_chk_evt_valid, mbt_lim_evt_valid, mbt_ing_evt_valid
+  };
+  assign mbt_reg_src_event = {
     mbt_glk_evt_data,
     mbt_glk_evt_seq,
     mbt_glk_evt_code,
@@ -129,7 +133,7 @@ module mbt_reg_evt (
 
   // Fill levels are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MBT_EVT_SRC_CNT_W*UNITS-1:0] src_count;
+  wire [MBT_EVT_SRC_CNT_W*UNITS-1:0] mbt_reg_src_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
@@ -142,87 +146,90 @@ module mbt_reg_evt (
       ) u_queue (
           .clk      (clk),
           .rst_n    (rst_n),
-          .push     (src_valid[g]),
-          .push_data(src_event[g*MBT_EVT_W+:MBT_EVT_W]),
-          .pop      (src_pop[g]),
-          .pop_data (src_head[g*MBT_EVT_W+:MBT_EVT_W]),
-          .empty    (src_empty[g]),
-          .full     (src_full[g]),
-          .count    (src_count[g*MBT_EVT_SRC_CNT_W+:MBT_EVT_SRC_CNT_W])
+          .push     (mbt_reg_src_valid[g]),
+          .push_data(mbt_reg_src_event[g*MBT_EVT_W+:MBT_EVT_W]),
+          .pop      (mbt_reg_src_pop[g]),
+          .pop_data (mbt_reg_src_head[g*MBT_EVT_W+:MBT_EVT_W]),
+          .empty    (mbt_reg_src_empty[g]),
+          .full     (mbt_reg_src_full[g]),
+          .count    (mbt_reg_src_count[g*MBT_EVT_SRC_CNT_W+:MBT_EVT_SRC_CNT_W])
       );
 
-      assign src_drop[g] = src_valid[g] && src_full[g] && !src_pop[g];
+      assign mbt_reg_src_drop[g] = mbt_reg_src_valid[g] && mbt_reg_src_full[g] &&
+          !mbt_reg_src_pop[g];
     end
   endgenerate
 
   // ==========================================================================
   // Own event slots
   // ==========================================================================
-  reg                  apb_slot_valid;
-  reg  [MBT_EVT_W-1:0] apb_slot;
-  reg                  val_slot_valid;
-  reg  [MBT_EVT_W-1:0] val_slot;
-  reg                  done_slot_valid;
-  reg  [MBT_EVT_W-1:0] done_slot;
-  wire                 rot_slot_valid;
-  wire [MBT_EVT_W-1:0] rot_slot;
-  wire                 rot_slot_full;
-  wire                 apb_slot_take;
-  wire                 val_slot_take;
-  wire                 done_slot_take;
-  wire                 done_slot_drop;
-  wire                 rot_slot_take;
-  wire                 rot_slot_drop;
+  reg mbt_reg_apb_slot_valid;
+  reg [MBT_EVT_W-1:0] mbt_reg_apb_slot;
+  reg mbt_reg_val_slot_valid;
+  reg [MBT_EVT_W-1:0] mbt_reg_val_slot;
+  reg mbt_reg_done_slot_valid;
+  reg [MBT_EVT_W-1:0] mbt_reg_done_slot;
+  wire mbt_reg_rot_slot_valid;
+  wire [MBT_EVT_W-1:0] mbt_reg_rot_slot;
+  wire mbt_reg_rot_slot_full;
+  wire mbt_reg_apb_slot_take;
+  wire mbt_reg_val_slot_take;
+  wire mbt_reg_done_slot_take;
+  wire mbt_reg_done_slot_drop;
+  wire mbt_reg_rot_slot_take;
+  wire mbt_reg_rot_slot_drop;
 
-  assign done_slot_drop = mbt_reg_done_evt_push && done_slot_valid && !done_slot_take;
-  assign rot_slot_drop  = mbt_reg_rot_evt_push && rot_slot_full && !rot_slot_take;
+  assign mbt_reg_done_slot_drop = mbt_reg_done_evt_push && mbt_reg_done_slot_valid &&
+      !mbt_reg_done_slot_take;
+  assign mbt_reg_rot_slot_drop  = mbt_reg_rot_evt_push && mbt_reg_rot_slot_full &&
+      !mbt_reg_rot_slot_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_slot_valid  <= 1'b0;
-      val_slot_valid  <= 1'b0;
-      done_slot_valid <= 1'b0;
+      mbt_reg_apb_slot_valid  <= 1'b0;
+      mbt_reg_val_slot_valid  <= 1'b0;
+      mbt_reg_done_slot_valid <= 1'b0;
     end else begin
-      if (mbt_reg_apb_evt_push && !apb_slot_valid) begin
-        apb_slot_valid <= 1'b1;
-      end else if (apb_slot_take) begin
-        apb_slot_valid <= 1'b0;
+      if (mbt_reg_apb_evt_push && !mbt_reg_apb_slot_valid) begin
+        mbt_reg_apb_slot_valid <= 1'b1;
+      end else if (mbt_reg_apb_slot_take) begin
+        mbt_reg_apb_slot_valid <= 1'b0;
       end
 
-      if (mbt_reg_val_evt_push && !val_slot_valid) begin
-        val_slot_valid <= 1'b1;
-      end else if (val_slot_take) begin
-        val_slot_valid <= 1'b0;
+      if (mbt_reg_val_evt_push && !mbt_reg_val_slot_valid) begin
+        mbt_reg_val_slot_valid <= 1'b1;
+      end else if (mbt_reg_val_slot_take) begin
+        mbt_reg_val_slot_valid <= 1'b0;
       end
 
-      if (mbt_reg_done_evt_push && (!done_slot_valid || done_slot_take)) begin
-        done_slot_valid <= 1'b1;
-      end else if (done_slot_take) begin
-        done_slot_valid <= 1'b0;
+      if (mbt_reg_done_evt_push && (!mbt_reg_done_slot_valid || mbt_reg_done_slot_take)) begin
+        mbt_reg_done_slot_valid <= 1'b1;
+      end else if (mbt_reg_done_slot_take) begin
+        mbt_reg_done_slot_valid <= 1'b0;
       end
     end
   end
 
   // Slot contents are data only.
   always @(posedge clk) begin
-    if (mbt_reg_apb_evt_push && !apb_slot_valid) begin
-      apb_slot <= {mbt_reg_apb_evt_data, mbt_reg_own_seq, MBT_EVT_APB_REF};
+    if (mbt_reg_apb_evt_push && !mbt_reg_apb_slot_valid) begin
+      mbt_reg_apb_slot <= {mbt_reg_apb_evt_data, mbt_reg_own_seq, MBT_EVT_APB_REF};
     end
-    if (mbt_reg_val_evt_push && !val_slot_valid) begin
-      val_slot <= {mbt_reg_val_evt_data, mbt_reg_own_seq, mbt_reg_val_evt_code};
+    if (mbt_reg_val_evt_push && !mbt_reg_val_slot_valid) begin
+      mbt_reg_val_slot <= {mbt_reg_val_evt_data, mbt_reg_own_seq, mbt_reg_val_evt_code};
     end
-    if (mbt_reg_done_evt_push && (!done_slot_valid || done_slot_take)) begin
-      done_slot <= {mbt_reg_done_evt_data, mbt_reg_own_seq, MBT_EVT_COMMIT_DONE};
+    if (mbt_reg_done_evt_push && (!mbt_reg_done_slot_valid || mbt_reg_done_slot_take)) begin
+      mbt_reg_done_slot <= {mbt_reg_done_evt_data, mbt_reg_own_seq, MBT_EVT_COMMIT_DONE};
     end
   end
 
   // A rotation close can follow the previous one by 15 cycles at the end of a
   // scan, while the unit queues may hold the FIFO for as long, so closes wait
   // in a queue of two.
-  wire rot_empty;
+  wire mbt_reg_rot_empty;
   // Fill level is watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MBT_EVT_ROT_CNT_W-1:0] rot_count;
+  wire [MBT_EVT_ROT_CNT_W-1:0] mbt_reg_rot_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mbt_fifo #(
@@ -234,90 +241,93 @@ module mbt_reg_evt (
       .rst_n    (rst_n),
       .push     (mbt_reg_rot_evt_push),
       .push_data({mbt_reg_rot_evt_data, mbt_reg_own_seq, MBT_EVT_ROT_CLOSE}),
-      .pop      (rot_slot_take),
-      .pop_data (rot_slot),
-      .empty    (rot_empty),
-      .full     (rot_slot_full),
-      .count    (rot_count)
+      .pop      (mbt_reg_rot_slot_take),
+      .pop_data (mbt_reg_rot_slot),
+      .empty    (mbt_reg_rot_empty),
+      .full     (mbt_reg_rot_slot_full),
+      .count    (mbt_reg_rot_count)
   );
 
-  assign rot_slot_valid = !rot_empty;
+  assign mbt_reg_rot_slot_valid = !mbt_reg_rot_empty;
 
-  assign mbt_reg_apb_evt_free = !apb_slot_valid;
-  assign mbt_reg_val_evt_free = !val_slot_valid;
+  assign mbt_reg_apb_evt_free   = !mbt_reg_apb_slot_valid;
+  assign mbt_reg_val_evt_free   = !mbt_reg_val_slot_valid;
 
   // ==========================================================================
   // Arbiter, unit queues round robin ahead of the slots
   // ==========================================================================
-  reg     [    SEL_W-1:0] rr_next;
-  reg                     unit_grant;
-  reg     [    SEL_W-1:0] unit_sel;
-  reg     [    UNITS-1:0] unit_onehot;
-  reg                     move_valid;
-  reg     [MBT_EVT_W-1:0] move_event;
+  reg     [    SEL_W-1:0] mbt_reg_rr_next;
+  reg                     mbt_reg_unit_grant;
+  reg     [    SEL_W-1:0] mbt_reg_unit_sel;
+  reg     [    UNITS-1:0] mbt_reg_unit_onehot;
+  reg                     mbt_reg_move_valid;
+  reg     [MBT_EVT_W-1:0] mbt_reg_move_event;
   integer                 k;
-  reg     [    SEL_W-1:0] idx;
+  reg     [    SEL_W-1:0] mbt_reg_idx;
 
   always @(*) begin
-    unit_grant  = 1'b0;
-    unit_sel    = {SEL_W{1'b0}};
-    unit_onehot = {UNITS{1'b0}};
+    mbt_reg_unit_grant  = 1'b0;
+    mbt_reg_unit_sel    = {SEL_W{1'b0}};
+    mbt_reg_unit_onehot = {UNITS{1'b0}};
     for (k = 0; k < UNITS; k = k + 1) begin
-      idx = rr_next + k[SEL_W-1:0];
-      if (!unit_grant && !src_empty[idx]) begin
-        unit_grant = 1'b1;
-        unit_sel   = idx;
+      mbt_reg_idx = mbt_reg_rr_next + k[SEL_W-1:0];
+      if (!mbt_reg_unit_grant && !mbt_reg_src_empty[mbt_reg_idx]) begin
+        mbt_reg_unit_grant = 1'b1;
+        mbt_reg_unit_sel   = mbt_reg_idx;
       end
     end
-    if (unit_grant) begin
-      unit_onehot[unit_sel] = 1'b1;
+    if (mbt_reg_unit_grant) begin
+      mbt_reg_unit_onehot[mbt_reg_unit_sel] = 1'b1;
     end
   end
 
-  assign src_pop = unit_onehot;
-  assign done_slot_take = !unit_grant && done_slot_valid;
-  assign rot_slot_take = !unit_grant && !done_slot_valid && rot_slot_valid;
-  assign val_slot_take = !unit_grant && !done_slot_valid && !rot_slot_valid && val_slot_valid;
-  assign apb_slot_take  = !unit_grant && !done_slot_valid && !rot_slot_valid && !val_slot_valid &&
-      apb_slot_valid;
+  assign mbt_reg_src_pop = mbt_reg_unit_onehot;
+  assign mbt_reg_done_slot_take = !mbt_reg_unit_grant && mbt_reg_done_slot_valid;
+  assign mbt_reg_rot_slot_take = !mbt_reg_unit_grant && !mbt_reg_done_slot_valid &&
+      mbt_reg_rot_slot_valid;
+  assign mbt_reg_val_slot_take = !mbt_reg_unit_grant && !mbt_reg_done_slot_valid &&
+      !mbt_reg_rot_slot_valid && mbt_reg_val_slot_valid;
+  assign mbt_reg_apb_slot_take  = !mbt_reg_unit_grant && !mbt_reg_done_slot_valid &&
+      !mbt_reg_rot_slot_valid && !mbt_reg_val_slot_valid &&
+      mbt_reg_apb_slot_valid;
 
   always @(*) begin
-    move_valid = 1'b1;
-    if (unit_grant) begin
-      case (unit_sel)
-        2'd0:    move_event = src_head[0*MBT_EVT_W+:MBT_EVT_W];
-        2'd1:    move_event = src_head[1*MBT_EVT_W+:MBT_EVT_W];
-        2'd2:    move_event = src_head[2*MBT_EVT_W+:MBT_EVT_W];
-        default: move_event = src_head[3*MBT_EVT_W+:MBT_EVT_W];
+    mbt_reg_move_valid = 1'b1;
+    if (mbt_reg_unit_grant) begin
+      case (mbt_reg_unit_sel)
+        2'd0:    mbt_reg_move_event = mbt_reg_src_head[0*MBT_EVT_W+:MBT_EVT_W];
+        2'd1:    mbt_reg_move_event = mbt_reg_src_head[1*MBT_EVT_W+:MBT_EVT_W];
+        2'd2:    mbt_reg_move_event = mbt_reg_src_head[2*MBT_EVT_W+:MBT_EVT_W];
+        default: mbt_reg_move_event = mbt_reg_src_head[3*MBT_EVT_W+:MBT_EVT_W];
       endcase
-    end else if (done_slot_valid) begin
-      move_event = done_slot;
-    end else if (rot_slot_valid) begin
-      move_event = rot_slot;
-    end else if (val_slot_valid) begin
-      move_event = val_slot;
+    end else if (mbt_reg_done_slot_valid) begin
+      mbt_reg_move_event = mbt_reg_done_slot;
+    end else if (mbt_reg_rot_slot_valid) begin
+      mbt_reg_move_event = mbt_reg_rot_slot;
+    end else if (mbt_reg_val_slot_valid) begin
+      mbt_reg_move_event = mbt_reg_val_slot;
     end else begin
-      move_event = apb_slot;
-      move_valid = apb_slot_valid;
+      mbt_reg_move_event = mbt_reg_apb_slot;
+      mbt_reg_move_valid = mbt_reg_apb_slot_valid;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_next <= {SEL_W{1'b0}};
-    end else if (unit_grant) begin
-      rr_next <= unit_sel + 1'b1;
+      mbt_reg_rr_next <= {SEL_W{1'b0}};
+    end else if (mbt_reg_unit_grant) begin
+      mbt_reg_rr_next <= mbt_reg_unit_sel + 1'b1;
     end
   end
 
   // ==========================================================================
   // Event FIFO
   // ==========================================================================
-  wire                          fifo_full;
-  wire                          fifo_empty;
-  wire [         MBT_EVT_W-1:0] fifo_head;
-  wire                          fifo_drop;
-  wire [MBT_EVT_FIFO_CNT_W-1:0] fifo_count;
+  wire mbt_reg_fifo_full;
+  wire mbt_reg_fifo_empty;
+  wire [MBT_EVT_W-1:0] mbt_reg_fifo_head;
+  wire mbt_reg_fifo_drop;
+  wire [MBT_EVT_FIFO_CNT_W-1:0] mbt_reg_fifo_count;
 
   mbt_fifo #(
       .WIDTH  (MBT_EVT_W),
@@ -326,43 +336,52 @@ module mbt_reg_evt (
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (move_valid),
-      .push_data(move_event),
+      .push     (mbt_reg_move_valid),
+      .push_data(mbt_reg_move_event),
       .pop      (mbt_reg_evt_pop),
-      .pop_data (fifo_head),
-      .empty    (fifo_empty),
-      .full     (fifo_full),
-      .count    (fifo_count)
+      .pop_data (mbt_reg_fifo_head),
+      .empty    (mbt_reg_fifo_empty),
+      .full     (mbt_reg_fifo_full),
+      .count    (mbt_reg_fifo_count)
   );
 
-  assign fifo_drop = move_valid && fifo_full && !mbt_reg_evt_pop;
+  assign mbt_reg_fifo_drop = mbt_reg_move_valid && mbt_reg_fifo_full && !mbt_reg_evt_pop;
 
   // ==========================================================================
   // Drop count
   // ==========================================================================
-  wire [DROP_W-1:0] drops_now;
-  wire [      32:0] drops_sum;
+  wire [DROP_W-1:0] mbt_reg_drops_now;
+  wire [ DROPS_W:0] mbt_reg_drops_sum;
 
-  assign drops_now = {2'b00, fifo_drop} + {2'b00, done_slot_drop} + {2'b00, rot_slot_drop} +
-      {2'b00, src_drop[0]} + {2'b00, src_drop[1]} + {2'b00, src_drop[2]} + {2'b00, src_drop[3]};
-  assign drops_sum = {1'b0, mbt_reg_evt_drops} + {30'd0, drops_now};
+  assign mbt_reg_drops_now = {{(DROP_W - 1) {1'b0}}, mbt_reg_fifo_drop} +
+      {{(DROP_W - 1) {1'b0}}, mbt_reg_done_slot_drop} +
+      {{(DROP_W - 1) {1'b0}}, mbt_reg_rot_slot_drop} +
+      {{(DROP_W - 1) {1'b0}}, mbt_reg_src_drop[0]} +
+          {{(DROP_W - 1) {1'b0}}, mbt_reg_src_drop[1]} +
+          {{(DROP_W - 1) {1'b0}}, mbt_reg_src_drop[2]} +
+          {{(DROP_W - 1) {1'b0}}, mbt_reg_src_drop[3]};
+  assign mbt_reg_drops_sum = {1'b0, mbt_reg_evt_drops} +
+      {{(DROPS_W + 1 - DROP_W) {1'b0}}, mbt_reg_drops_now};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_reg_evt_drops <= 32'd0;
+      mbt_reg_evt_drops <= {DROPS_W{1'b0}};
     end else if (mbt_reg_evt_drops_clear) begin
-      mbt_reg_evt_drops <= {{(32 - DROP_W) {1'b0}}, drops_now};
-    end else if (drops_now != {DROP_W{1'b0}}) begin
-      mbt_reg_evt_drops <= drops_sum[32] ? 32'hFFFF_FFFF : drops_sum[31:0];
+      mbt_reg_evt_drops <= {{(DROPS_W - DROP_W) {1'b0}}, mbt_reg_drops_now};
+    end else if (mbt_reg_drops_now != {DROP_W{1'b0}}) begin
+      mbt_reg_evt_drops <= mbt_reg_drops_sum[DROPS_W] ? {DROPS_W{1'b1}} :
+          mbt_reg_drops_sum[DROPS_W-1:0];
     end
   end
 
-  assign mbt_reg_evt_dropped = (drops_now != {DROP_W{1'b0}});
-  assign mbt_reg_evt_empty = fifo_empty;
-  assign mbt_reg_evt_count = fifo_count;
-  assign mbt_reg_evt_head_code = fifo_empty ? {MBT_EVT_CODE_W{1'b0}} : fifo_head[MBT_EVT_CODE_W-1:0];
-  assign mbt_reg_evt_head_seq  = fifo_empty ? {MBT_SEQ_W{1'b0}} : fifo_head[MBT_EVT_CODE_W+:MBT_SEQ_W];
-  assign mbt_reg_evt_head_data = fifo_empty ? {MBT_EVT_DATA_W{1'b0}} :
-      fifo_head[MBT_EVT_CODE_W+MBT_SEQ_W+:MBT_EVT_DATA_W];
+  assign mbt_reg_evt_dropped = (mbt_reg_drops_now != {DROP_W{1'b0}});
+  assign mbt_reg_evt_empty = mbt_reg_fifo_empty;
+  assign mbt_reg_evt_count = mbt_reg_fifo_count;
+  assign mbt_reg_evt_head_code = mbt_reg_fifo_empty ? {MBT_EVT_CODE_W{1'b0}} :
+      mbt_reg_fifo_head[MBT_EVT_CODE_W-1:0];
+  assign mbt_reg_evt_head_seq  = mbt_reg_fifo_empty ? {MBT_SEQ_W{1'b0}} :
+      mbt_reg_fifo_head[MBT_EVT_CODE_W+:MBT_SEQ_W];
+  assign mbt_reg_evt_head_data = mbt_reg_fifo_empty ? {MBT_EVT_DATA_W{1'b0}} :
+      mbt_reg_fifo_head[MBT_EVT_CODE_W+MBT_SEQ_W+:MBT_EVT_DATA_W];
 
 endmodule
