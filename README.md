@@ -310,10 +310,8 @@ view and error in the test log.
   `mbt_fit_solve`, the shared multipliers of `mbt_mod`, the shared heat
   pipelines of limiter and checker); the limiter's path for an
   outstanding record at a snapshot cannot be taken.
-- Names outside the house style. Module-local names without the `mbt_`
-  prefix remain in the limiter and checker history, the checker's
-  safe-state block, the link (about 130) and the register unit's event
-  block, and literal widths in the heat bound modules. In the rest of the
+- Names outside the house style. Literal widths remain in the heat bound
+  modules of limiter and checker. In the rest of the
   register unit 32 names keep their old form because the bound checker
   `mbt_reg_sva` reaches them by name (`attached`, `val_busy`, `val_done`,
   `val_pass`, `val_reasons`, `int_status`, `int_enable`, `evt_pop`,
@@ -340,9 +338,13 @@ view and error in the test log.
   of 88 proved), so that unit is not proved by eqy. Its only changed
   module, the organ window, is proved alone, and a Yosys `equiv_struct`,
   `equiv_simple` and `equiv_induct` run of the whole unit against the code
-  before found all of its 3,496 equivalence points equal.
-- `make format-check` fails on the limiter, checker and link sources and on
-  their include files, which are not formatted with the project's
-  flags, so it is not part of `make lint`.
+  before found all of its 3,496 equivalence points equal. The pass over
+  the limiter and checker history, the checker's safe-state block, the
+  link and the register unit's event block was proved in every partition
+  for the limiter (793), the checker (1,695), the link (1,945) and the event
+  block (650). The limiter and checker runs cut the budget ring to 16
+  entries, as the mutant proofs do.
+- `make format-check` passes on every design file and include. It is not
+  part of `make lint`.
 - The fit's solve uses four shared multipliers, not three, because three
   would need 17 steps against the initiation interval of 16.
