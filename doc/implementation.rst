@@ -558,7 +558,7 @@ endpoints fell short of the larger margin. Its detailed routing was stopped
 once to leave the memory to ``mbt_reg`` and resumed with three threads. It
 routed without a router violation in 29 min and passes at both corners. Its
 worst hold paths at BC (3.9 ps) end on registers of the readback tolerance
-(``rb_tol``), and no macro input is among the five worst. The table gives
+(``mbt_glk_rb_tol``), and no macro input is among the five worst. The table gives
 the third run. Its peak was measured from detailed routing on, because the
 run was resumed there, and the earlier steps stay under 1.2 GB.
 
