@@ -16,7 +16,7 @@ import sys
 
 import heat_check
 import stats
-from packets import FLG_RESEND, FLG_SAFE, decode_frame
+from packets import FLG_RESEND, FLG_SAFE, decode_frame, encode_frame
 
 failures = []
 
@@ -104,6 +104,23 @@ def check_cap_fault(config, new):
         fail("no frame of the faulty command, seq %d" % fault["seq"])
 
 
+def check_exact(config, new):
+    """Every new frame once, in order and byte for byte as the model made
+    it, none in safe state."""
+    frames = config["frames"]
+    if len(new) != len(frames):
+        fail("%d new frames, the model made %d" % (len(new), len(frames)))
+    differing = 0
+    for f, m in zip(new, frames):
+        data = encode_frame(m["seq"], m["flags"], m["target"], m["setpoint"]).hex()
+        if f["hex"] != data:
+            differing += 1
+            fail("seq %d frame %s, model %s" % (f["seq"], f["hex"], data))
+        elif f["safe_at_start"]:
+            fail("seq %d started in safe state" % f["seq"])
+    print("compared %d frames with the model, %d differ" % (min(len(new), len(frames)), differing))
+
+
 def check_prediction(config, new):
     pred = config["prediction"]
     regs = config["regs"]
@@ -182,6 +199,8 @@ def main():
     if "resends" in config and sorted(set(resent)) != sorted(config["resends"]):
         fail("resent %s, expected %s" % (sorted(set(resent)), config["resends"]))
     check_limits(config, new)
+    if config.get("exact_frames"):
+        check_exact(config, new)
     if "prediction" in config:
         check_prediction(config, new)
     if "cap_fault" in config:

@@ -133,3 +133,31 @@ test-top_cap_fault_$(1): $(TOP_FAULT_DIR)/$(1)/Vtb_top $(TOP_MODEL)
 	     test $$$$sim -eq 0 -a $$$$frames -eq 0; }'
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call TOP_FAULT_RULE,$(b))))
+
+# ----------------------------------------------------------------------------
+# Full-size runs outside CI
+# ----------------------------------------------------------------------------
+# Each case runs alone, because the scans of 1,024 x 8 take tens of minutes
+# and their view files fill hundreds of megabytes in the build folder.
+FULL_TESTS   := full_axial_600 full_helical_600 full_prediction_1024 full_axial_4800 \
+                full_helical_4800 full_axial_4800_minimum
+FULL_DIR     := $(BUILD)/full
+FULL_RESULTS := $(FULL_DIR)/results
+FULL_TIMEOUT ?= 10800
+
+.PHONY: test-full
+test-full: $(TOP_DIR)/default/Vtb_top $(TOP_DIR)/minimum/Vtb_top
+	@rm -rf $(FULL_RESULTS) && mkdir -p $(FULL_RESULTS)
+	@$(MAKE) --no-print-directory -k -j1 $(addprefix test-,$(FULL_TESTS)) || true
+	@$(PYTHON) dv/scripts/summarize.py $(FULL_RESULTS) dv/known_issues.txt $(FULL_TESTS) \
+	    > $(FULL_DIR)/summary.txt; rc=$$?; cat $(FULL_DIR)/summary.txt; exit $$rc
+
+define FULL_TEST_RULE
+.PHONY: test-$(1)
+test-$(1): $(TOP_DIR)/$(2)/Vtb_top $(TOP_MODEL)
+	@$(RUN_TEST) $(1) $(FULL_RESULTS) $(FULL_TIMEOUT) dv/scripts/full_case.sh $(1) \
+	    $(TOP_DIR)/$(2)/Vtb_top $(FULL_DIR)/$(1) $(PYTHON) $(VL_RUN)
+	@grep -h "^PASS\|^FAIL" $(FULL_RESULTS)/$(1).log | tail -1
+endef
+$(foreach t,$(filter-out %_minimum,$(FULL_TESTS)),$(eval $(call FULL_TEST_RULE,$(t),default)))
+$(foreach t,$(filter %_minimum,$(FULL_TESTS)),$(eval $(call FULL_TEST_RULE,$(t),minimum)))
