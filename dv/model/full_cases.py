@@ -240,8 +240,8 @@ def case_helical(t, nviews, lookahead, couch_step, binding, **limits):
     run_scan(t, helical_scan(nviews, 82, couch_step), values, binding, helical_table())
 
 
-# Axial: max, budget and floor. Helical: power, heat and floor. The budget
-# allows a mean of 406 mA, and the heat settles at its limit near 400 mA.
+# The budget allows a mean of 406 mA over a rotation, and the heat limit is
+# the equilibrium heat of a steady 373 mA.
 def full_axial_4800(t):
     case_axial(t, 4800, 48, (BOUND_MAX, BOUND_BUDGET, BOUND_FLOOR),
                SLEW_UP=24, SLEW_DOWN=40, BUDGET=4800 * 6500)
