@@ -233,6 +233,11 @@ below min
 fallback with ``SAFE``
 6: slew reference drops to the fallback on entry,     ``chk_safe``, ``glk_safe``
 first frames after a clear rise within the slew
+6: consecutive new frames within the up slew across   ``a_cmd_slew_up`` (section 3.3) in every
+every safe entry and clear, frames started in safe    top-level test, ``top_safe_offsets``,
+state at most the fallback in force                   ``top_safe_offsets_ready_low``,
+                                                      ``top_safe_dr17``,
+                                                      ``top_safe_dr17_ready_low``
 6: other errors logged without safe state             ``top_errors``, ``glk_unknown``,
                                                       ``glk_late``, ``reg_apb``
 7: static and table writes only when disabled and     ``reg_apb``, ``top_disable_drain``
@@ -487,6 +492,142 @@ The following assumptions remain outside these proofs.
   first, and ``lat:heat_latency:heat`` proves that the add uses the decay
   of the present H, but decay(H) <= H itself is not proved here.
 
+3.3 Command link slew and fallback
+----------------------------------
+
+The bound checker ``mbt_cmd_slew_sva`` is bound to ``mbt_top`` and runs in
+every top-level test. It decodes every frame on the command stream and
+checks the two rules below, which hold at the ports whatever cycle a safe
+entry or a clear falls in.
+
+A new frame is a frame with ``RESEND`` clear. Its setpoint may exceed the
+setpoint of the previous new frame by at most the up slew in force for its
+own record, when its sequence number follows that of the previous new frame
+and no history clear came between the two records. The first new frame of
+the first record limited after a history clear may carry at most min plus
+the up slew, because the clear sets the slew reference to min. The up slew
+in force for a record is ``SLEW_UP`` of the set that limiter and checker
+apply to it, which is the set loaded by the latest enable or carried by the
+latest record with ``COMMIT`` up to and including the record itself. A
+resend is not compared. A gap in the sequence numbers, which only a record
+dropped on queue overflow leaves, restarts the comparison, so the step over
+a dropped record is not checked.
+
+Every frame that starts in a cycle in which ``mbt_safe_state`` is high, new
+or resent, must have ``SAFE`` set and a setpoint at most the fallback in
+force in that cycle. A frame starts in the cycle before its first byte is
+offered. The fallback in force is ``FALLBACK`` of the set loaded by the
+latest enable or by the latest record with ``COMMIT`` to enter the checker,
+which is the cycle in which limiter, checker and link load it. A frame that
+starts in the cycle of such a load may carry the value before or after it.
+
+The following table lists the assertions and cover points of the checker.
+
+=========================  ====================================================
+Name                       Checks or counts
+=========================  ====================================================
+``a_cmd_slew_up``          up slew between consecutive new frames, and min plus
+                           up slew for the first frame after a history clear
+``a_cmd_safe_fallback``    ``SAFE`` and the fallback of a frame started in safe
+                           state
+``a_cmd_tagged``           every new frame belongs to a record seen entering
+                           the checker
+``c_cmd_step_follows``     new frames compared with the one before
+``c_cmd_epoch_first``      first frames after a history clear
+``c_cmd_safe_start``       frames started in safe state
+``c_cmd_safe_resend``      resends started in safe state
+=========================  ====================================================
+
+3.4 Safe state placed in cycles
+-------------------------------
+
+Whether a record leaves the checker as a safe record, and which fallback its
+frame gets, depends on the cycles of the safe entries and clears around it.
+The safe-state cases therefore place every view, entry and clear in cycles,
+counted from the trailer of the first view of the case. A view of 21 beats
+whose last sample is taken in cycle t leaves the checker in t + 87 in the
+default build and t + 83 in the minimum build (specification, registers
+section 11.5.1), was in the limiter's stage s5 nine cycles earlier, and
+starts its frame in the cycle after it leaves on an idle link. A clear
+written to ``CMD`` in an access whose setup phase is cycle c pulses
+``mbt_reg_safe_clear`` in c + 2. The model (``dv/model/safe_timing.py``)
+then decides every record from the cycles in which safe state is high:
+
+* the slew reference read in s5 is the lower of the reference and the
+  fallback when safe state is high in that cycle or was high in a cycle
+  since the reference was written,
+* a record is a safe record when safe state is high in any cycle from s5
+  to the cycle in which it leaves the checker,
+* the safe setpoint takes the reference as it stands in stage c3, lowered by
+  every safe cycle up to then,
+* the link lowers a record for good in every safe cycle from its arrival to
+  its start, with the checker's fallback of that cycle, which a record with
+  ``COMMIT`` changes at the edge that ends the cycle it enters the checker.
+
+The testbench checks that every entry and every clear falls in the cycle the
+case placed it in, and compares every frame byte for byte, including the
+frames that start in safe state. The entry cycles follow from the
+specification: a watchdog timeout in the cycle its count passes the bound,
+a backward angle one cycle after the record leaves ingest, an ack table
+overflow two cycles after the evicting frame starts, an ack missing after
+the resend D + 3 cycles after the resend's last byte, a readback trip five
+cycles after the readback beat that completes the count, and a check
+failure in the cycle the failing record leaves the checker.
+
+A stall leaves a backlog in the link queue that delays every record behind
+it, also after ready has risen again. The simulation assertion
+``a_latency`` of ``mbt_glk_sva`` therefore drops the bound of 17 cycles for
+a record queued behind one whose bound is void, as it does for a record
+that arrives while ready is low.
+
+The following table lists the cases.
+
+================================  ==================================================
+Test                              Stimulus
+================================  ==================================================
+``top_safe_offsets``              for each cause, 32 safe entries, each followed by
+                                  a clear at an offset of 0 to 31 cycles (1 to 32 for
+                                  the watchdog, whose timeout cycle keeps the block
+                                  in safe state), with the records in flight 21
+                                  cycles apart around the entry and the clear and
+                                  the phase of the entry varied. For clears up to
+                                  8 cycles after a BACKWARD, ACK or READBACK entry
+                                  the entry falls in stage s5 of a record in
+                                  flight, which then leaves after the clear.
+                                  The causes are WATCHDOG, BACKWARD, ACK, OVERFLOW
+                                  and, in the default build, READBACK on the
+                                  design, and CAP on the limiter fault copy of
+                                  ``top_cap_fault``, whose command climbs by the up
+                                  slew past max after every clear
+``top_safe_offsets_ready_low``    the same with ``mbt_cmd_tready`` low from up to
+                                  45 cycles before each entry to 8 cycles after its
+                                  clear, so that records which left the checker
+                                  before the entry wait in the queue across the
+                                  entry and the clear. Ready falls after the cycles
+                                  that decide the entry (2 cycles before an
+                                  OVERFLOW entry, 13 before a READBACK entry)
+``top_safe_dr17``                 up slew 640, fallback 1,600, a record P leaving
+                                  at 4,000 waits behind a resend, the next record C
+                                  starts a rotation and carries a commit raising the
+                                  fallback to 3,000, a backward angle enters safe
+                                  state in the cycle after C's stage s5, and the
+                                  clear comes four cycles later, before C leaves.
+                                  P must go out at 1,600 and C at 2,240. One
+                                  rotation later a commit lowers the fallback to
+                                  1,600 and the frame of the record before that
+                                  rotation start (4,000) starts in the first safe
+                                  cycle, one cycle after the commit record entered
+                                  the checker. It must go out at 1,600
+``top_safe_dr17_ready_low``       the same with P and the second record queued
+                                  behind a stalled frame
+``top_safe_dr18``                 a check failure decided in stage c5 of the failing
+                                  record (limiter fault copy), then in the next
+                                  cycle a clear and the expiry of a resend deadline.
+                                  The event FIFO must read CHK_FAIL, SAFE_ENTRY
+                                  (CAP), SAFE_CLEAR (CAP), SAFE_ENTRY (ACK), with
+                                  safe state high and ACK the only cause
+================================  ==================================================
+
 4 Unit rules
 ============
 
@@ -651,8 +792,8 @@ references. The unit model covers every rule. A second reference covers the
 view watchdog and the cooling hold (``limchk_rules_pkg``), and the testbench
 compares the watchdog timeout, the watchdog cause and the heat of both units
 with it in every cycle. The tests named for these two rules below take their expectations from
-the second reference alone. ``lim_random`` and ``lim_random_rules`` run the
-same stimulus, and both fail on any difference from the second reference.
+the second reference alone. ``lim_random`` fails on any difference from the
+second reference as well as from the unit model.
 
 A third reference (``limchk_safe_pkg``) covers the safe state, the cause set,
 the events of section 10.9.7, the final setpoint and the checker's slew
@@ -660,13 +801,27 @@ reference. The ``chk_safe_`` tests with a suffix take their expectations from
 it alone and compare safe state, causes and every record in every cycle.
 Their records enter the checker directly, and heat and budget are kept far
 from their caps, so only the min, max, power and slew checks can fail. The
-reference decides a check failure in stage c5 and lets every event leave in
-the cycle after it is raised, one per cycle in the order raised, with up to
-two cycles of delay accepted, because the specification gives no event
-latency. It reads two rules where the specification leaves a choice. The
-clear in the detection cycle of CAP is taken as a clear in stage c5, the
-cycle in which the failure is decided. The slew reference is at or below the
-fallback in the first cycle of safe state.
+reference decides a check failure in stage c5 and puts every event on the
+port in the earliest cycle that the specification allows, two cycles after
+it is raised, one per cycle in the order in which the events take effect.
+Up to two cycles of further delay are accepted, because the specification
+gives no latest cycle. Where the specification leaves a choice, the clear in
+the detection cycle of CAP is taken as a clear in stage c5, the cycle in
+which the failure is decided. The reference also forms MALIM of every record
+that enters the limiter from the limiter's own slew reference and fallback,
+so that a test can drive a limiter record beside each checker record and
+compare both slew references.
+
+Every ``chk_safe_`` test also checks the event order rule on the events that
+leave the checker. Each event must be one event raised by the reference, or a
+merge of events of one code raised one after the other. An entry must carry
+only causes that the log shows clear, and a clear only causes that it shows
+set, so no clear leaves ahead of the entry of a cause that it clears.
+Whenever no raised event is waiting, the causes that the log shows set must
+equal ``mbt_chk_cause``, so the last safe event agrees with the safe state.
+``chk_safe_event_order`` relies on this check alone for the events, because
+the cycle up to which two events can still merge depends on the event
+latency.
 
 ====================================================  ===========================================
 Rule                                                  Tests
@@ -683,7 +838,7 @@ since the last due step, and written with k_cool
 10.8.4: view period written equal to or below the     ``lim_cool_period_equal``,
 count since the last due step, or in the cycle of a   ``lim_cool_period_below``,
 due step                                              ``lim_cool_period_due_cycle``,
-                                                      ``lim_random``, ``lim_random_rules``
+                                                      ``lim_random``
 10.8.4: view period below 5 written while disabled    ``lim_cool_short_period``,
                                                       ``lim_cool_period_one``,
                                                       ``lim_cool_period_zero``
@@ -738,11 +893,27 @@ reset
 10.9.3, 10.8.4: final setpoint and slew reference in  ``chk_safe_setpoint``
 safe state and after the clear, reduced safe
 setpoint, records in flight over a cause and a clear
-10.8.4, 10.9.2: record with stage s5 in the first     ``chk_safe_setpoint_entry`` (known issue)
+10.8.4, 10.9.2: record with stage s5 in the first     ``chk_safe_setpoint_entry``
 cycle of safe state
-10.9.4, 10.9.7: 40,000 cycles of random causes,       ``chk_safe_random`` (known issue)
+10.9.4, 10.9.7: 40,000 cycles of random causes,       ``chk_safe_random``
 clears, records, views, enables and busy periods,
 spans without views in which the watchdog expires
+10.8.4, 10.9.3: safe entry by WATCHDOG, BACKWARD,     ``chk_safe_sweep``
+READBACK, ACK and OVERFLOW, and a clear after each
+of these or CAP, in every cycle from two before a
+record's stage s5 to two after it leaves, entry by
+the record's own failing command, up and down
+commands from references of 3,600 and 800, both
+slew references checked after every case
+10.9.3, 10.10.7: commit raising the fallback from     ``chk_safe_dr17``
+1,600 to 3,000 in flight, safe state rising in every
+cycle from four before the record's stage s5 to one
+after it leaves, no final setpoint more than the up
+slew above the lowered reference
+10.9.4, 10.9.7: check failure with a clear and a new  ``chk_safe_event_order``
+cause 0 to 4 cycles later, then 60,000 cycles of
+random causes and clears at every spacing, clears at
+least three cycles apart, against the order rule
 10.9.5: watchdog restarts and repeats                 ``chk_watchdog``, ``top_watchdog_idle``
 10.9.5: every restart one cycle before the bound, a   ``chk_watchdog_bound``
 view in the timeout cycle, view periods 400, 401, 5,
@@ -756,14 +927,22 @@ clears, enables with a new view period and busy
 periods
 10.9.6: backward angle, bad views skipped             ``chk_safe``, ``top_safe_backward``
 10.9.6: angle steps at the sign bit, bad views not    ``chk_safe_backward_edges``
-taken as the previous angle, previous angle kept over
-clears and forgotten at enable
+taken as the previous angle, previous angle kept
+over clears and forgotten at enable
 10.9.7: event order and merging, a failure decided    ``chk_safe``, assertions ``a_evt_*``
 in cycle t with a clear and an ACK cause in t + 1
 10.9.7: every raised event finds room in the          ``safe:safe_entry:events`` (proof)
 three-entry queue
 10.9.7: clear with a new cause, merging into a        ``chk_safe_events``
 waiting entry, SEQ of every event
+10.8.4, 10.9.2, 10.9.3: safe state in any cycle       ``top_safe_offsets``,
+from s5 to leaving the checker makes a safe record,   ``top_safe_offsets_ready_low``
+clears at every offset after every cause
+10.9.3: slew term of the safe setpoint from the       ``top_safe_dr17``,
+present reference, a commit raising the fallback      ``top_safe_dr17_ready_low``
+next to a safe entry
+10.9.4, 10.9.7: clear and a new cause in the cycle    ``top_safe_dr18``
+after a check failure, events in take-effect order
 ====================================================  ===========================================
 
 4.9 Link
@@ -778,7 +957,10 @@ Rule                                                  Tests
 10.10.2: frame words and CRC                          ``glk_crc``
 10.10.3: queue overflow, drop counted                 ``glk_overflow``, ``top_safe_queue``
 10.10.3: latency 2 idle and at most 17                ``glk_latency``
-10.10.4: safe reduction of queue and ack table        ``glk_safe``
+10.10.4: safe reduction of queue and ack table        ``glk_safe``, ``top_safe_offsets_ready_low``
+10.10.4, 10.10.7: fallback of a queued record loaded  ``top_safe_dr17``,
+with the checker's, in the cycle a commit record      ``top_safe_dr17_ready_low``
+enters the checker
 10.10.5: ack states, deadline cycle, late and         ``glk_deadline``, ``glk_late``,
 unknown acks                                          ``glk_unknown``
 10.10.5: table overflow, evicted frame's ack          ``glk_overflow``, ``top_safe_overflow``
@@ -1344,6 +1526,161 @@ The heat proofs leave the following open:
   which the harnesses do not drive (one reset, enable held high, no
   commit).
 
+4.13 Safe setpoint proof
+------------------------
+
+The safe-state rules of the limiter and checker sections (10.8.4 and
+10.9.3) are proved on both units together, connected as in ``mbt_top``, by
+``safe:safe_setpoint:setpoint`` (``formal/safe/safe_setpoint_formal.sv``).
+The harness keeps three values of the specification:
+
+* the fallback in force F, loaded by ``mbt_reg_cfg_load`` and in the cycle
+  in which a commit record enters the checker,
+* the up slew of a record, taken from its own register set, which for a
+  commit record is the new set,
+* the slew reference R, which is the previous final setpoint, min after a
+  history clear, and min(R, F) after every cycle in which safe state is
+  high. A record reads R already lowered when safe state is high in the
+  cycle of the read.
+
+R is lowered in the same cycles and to the same value as the link lowers
+its queued and outstanding frames (10.10.4), so a bound against R is a bound
+against the frame sent before. The following table lists what the run proves
+for every record that leaves the checker with final setpoint f.
+
+==================  ==========================================================
+Property            Statement
+==================  ==========================================================
+Upward slew         f <= R + up, with R as read in the cycle in which the
+                    record leaves, and f <= f' + up for the previous final
+                    setpoint f' when no history clear came after it
+Safe record         a record for which ``mbt_chk_safe`` is high in any cycle
+                    from its loop stage s5 to the cycle in which it leaves
+                    carries ``FLAGS.SAFE`` and f <= F, also when a clear comes
+                    before it leaves
+Other records       every other record leaves with MAFIN = MALIM and without
+                    ``FLAGS.SAFE``
+==================  ==========================================================
+
+The link's causes (``READBACK``, ``ACK``, ``OVERFLOW``), angle taps with a
+good or bad CRC, skipped view ends, ``mbt_ing_busy``, ``mbt_reg_enable`` and
+the safe-state clear are free in every cycle, so a link cause or a
+backward angle can be raised in any cycle and the watchdog whenever its
+period has run out. The heat bound and S of both
+units and the checker's heat after the command are cut into free values, so
+every record can fail any check, and the limiter's state caps take any
+value. Records come at least ``MBT_LIM_II`` cycles apart with a free
+request, ``CAP_CUT`` and ``COMMIT``. The shadow set is free within what the
+register unit validates and is held only while a commit record travels from
+the limiter's input to the checker's input. Loads and history clears come
+only with no record between the limiter's input and its final setpoint,
+because the register unit waits for the drain (11.2.3), and a record waits
+eight cycles after them. Static fields are held and the block is reset once.
+
+The following table gives this run and the link run of section 4.13.3.
+Each time is the wall time of one run while other proofs ran on the
+machine.
+
+=================================  ============  ===========================  ========  ========
+Run                                Engine        Depth                        Result    Time (s)
+=================================  ============  ===========================  ========  ========
+``safe:safe_setpoint:setpoint``    smtbmc yices  k-induction, depth 30, the   proved    57 to 83
+                                                 step closes at 15
+``glk:glk_frames:lowered``         smtbmc        k-induction, depth 4         proved    60
+                                   bitwuzla
+=================================  ============  ===========================  ========  ========
+
+The bound checker ``mbt_chk_sva`` states the safe-record rules and the slew
+against the previous final setpoint as ``a_saw_safe_leaves_safe``,
+``a_unseen_not_safe`` and ``a_final_slew``, which run in Verilator. The
+bound against the lowered reference R has no concurrent counterpart.
+
+4.13.1 Why the earlier proofs passed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier proofs missed the fault because of their properties, not their
+environment. ``lim:lim_caps:caps`` asserts that the limited setpoint is at
+most ``ref_d3`` plus the up slew, and ``chk:chk:caps`` that the final
+setpoint is at most ``ref_held`` plus the up slew, where both are the
+reference three cycles before the checker's input. That reference came from
+``spec_history.svh``, which lowered it only in the cycle after a safe cycle,
+as the RTL did, so the reference read in the first safe cycle was the
+unlowered one in harness and design alike. No harness related a final
+setpoint to the one before it or to the reference lowered since it was
+read. Nor did any harness assert that a record which saw safe state leaves
+as a safe record. ``chk_formal.sv`` asserts ``FLAGS.SAFE`` only for a record
+that fails a check, and the bounds of the safe setpoint only as pipeline
+invariants, so a record that passes and meets a clear before it leaves
+satisfies every assertion. ``safe:safe_entry:entry`` replaces the slew
+history by a free value and proves only the entry, cause and clear timing.
+
+The environment admitted the failing sequence. The mask
+``(glk_cause & 8'hC7) == 0`` of ``chk_formal.sv`` leaves free exactly the
+three cause bits that the link drives, clears and taps are free in every
+cycle, and the limiter harness takes safe state as a free input. One reset,
+enable held high and records 16 cycles apart do not exclude a record, a
+cause in its stage s5 and a clear before it leaves. Two restrictions hide
+the part of the fault that involves a commit (the fallback raised while a
+record is in flight). Every earlier harness holds the register set, and
+limiter and checker were proved apart, the limiter with a free final
+setpoint and the checker with a free limited setpoint.
+
+4.13.2 Counterexample on the earlier RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the RTL before the fix the run fails in its base case. The shortest
+trace has 25 cycles. The block is reset in cycle 0 and enabled in cycle 1
+(min 12,906, fallback 37,102). The first record enters the limiter in cycle
+10 with a commit (up 32,949, fallback 39,507), and its request of 37,888 is
+limited to 13,567 by the free state caps. In its stage s5, cycle 15,
+safe state is still high from the reset, and a clear in cycle 15 lowers it
+from cycle 16 on. The record leaves in cycle 24 with MAFIN = MALIM = 13,567
+and without ``FLAGS.SAFE``.
+
+The same run with f <= F for a safe record as its only property finds a
+trace of the same length that leaves above the fallback. With min 19,918 and a
+fallback of 41,708, a commit record requests 49,152 in cycle 10 with an up
+slew of 55,554 and is limited to 49,152. Safe state is high in its stage s5
+and in four later cycles, each ended by a clear, and the commit lowers the
+fallback to 36,651 in cycle 19. The last clear comes in cycle 23, the
+cycle of the verdict, and the record leaves in cycle 24 at 49,152, 12,501
+above the fallback in force, without ``FLAGS.SAFE``. With only the slew
+property, the run fails at cycle 40, where a record limited against a
+reference of 30,207 leaves at 49,651 after a commit lowered the fallback to
+8,640 in a safe cycle and a clear followed, above R + up = 8,640 + 32,559.
+Both reduced runs were made on copies of the harness and are not in
+``make formal``.
+
+4.13.3 Link
+~~~~~~~~~~~
+
+The link's side of the rule is proved by ``glk:glk_frames:lowered``, a task
+of ``glk_frames.sby`` that runs the harness of ``glk:glk_frames:order``
+with its model and invariants and adds the assertions below. The active
+fallback is the checker's copy (``mbt_chk_fallback``), free in every cycle,
+so a new fallback may be loaded in any cycle, the cycle in which limiter and
+checker load theirs included. ``glk:glk_frames:order`` already proved every
+frame equal to a model that lowers its queue and ack table in place while
+safe state is high, so the rule followed from that model, but no assertion
+stated it. The task keeps for each queue entry and each ack table entry the
+lowest fallback of the safe cycles since the entry was written (all ones
+when there was none) and proves the following:
+
+* every queued and every outstanding setpoint is at or below the bound of
+  its entry in every cycle, so a setpoint lowered at a safe entry is never
+  raised again after a clear, whatever fallback is loaded later,
+* every frame carries at most the bound of its entry,
+* a frame that starts in a cycle in which safe state is high carries at
+  most the fallback of that cycle and ``FLAGS.SAFE``.
+
+The frame is read from the serializer's payload, which the invariants of
+the order task tie to the bytes on the stream. In ``mbt_glk_sva`` the same
+rules are ``a_safe_start``, ``a_safe_intake``, ``a_resend_repeats`` for the
+ack table and ``a_lowered_kept`` for the queue. In a copy of the link in
+which a queued setpoint is no longer lowered in safe state, the task fails
+in its base case on the queue bound (and on the model's equality), and
+``a_lowered_kept`` fails in ``glk_safe``.
+
 5 Requirements without a test
 =============================
 
@@ -1501,6 +1838,9 @@ CP-GLK-22  ``mbt_glk_acktab_cov.c_given_up``                resend deadline expi
 CP-GLK-23  ``mbt_glk_acktab_cov.c_table_overflow``          ack table overflow
 CP-GLK-24  ``mbt_glk_acktab_cov.c_ack_late``                ack after the frame was given up
 CP-GLK-25  ``mbt_glk_acktab_cov.c_ack_unknown``             ack that matches no entry
+CP-GLK-26  ``mbt_cmd_slew_sva.c_cmd_step_follows``          new frame compared with the new frame before it
+CP-GLK-27  ``mbt_cmd_slew_sva.c_cmd_epoch_first``           first new frame after a history clear
+CP-GLK-28  ``mbt_cmd_slew_sva.c_cmd_safe_start``            frame started in safe state
 =========  ===============================================  ==================================================
 
 Registers:

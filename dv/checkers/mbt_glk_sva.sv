@@ -25,6 +25,9 @@ module mbt_glk_sva (
     start_sp,
     start_flags,
     fallback,
+    mbt_chk_fallback,
+    sp_in,
+    flags_in,
     rec_seq,
     give_up,
     table_overflow,
@@ -59,6 +62,9 @@ module mbt_glk_sva (
   input logic [MBT_MA_W-1:0] start_sp;
   input logic [MBT_FLAGS_W-1:0] start_flags;
   input logic [MBT_MA_W-1:0] fallback;
+  input logic [MBT_MA_W-1:0] mbt_chk_fallback;
+  input logic [MBT_MA_W-1:0] sp_in;
+  input logic [MBT_FLAGS_W-1:0] flags_in;
   input logic [MBT_SEQ_W-1:0] rec_seq;
   input logic give_up;
   input logic table_overflow;
@@ -115,6 +121,12 @@ module mbt_glk_sva (
   a_safe_start :
   assert property ((start_new || start_resend) && mbt_chk_safe |->
                                  start_sp <= fallback && start_flags[MBT_FLG_SAFE]);
+  // the link lowers with the checker's fallback of the same cycle, a record
+  // that enters in safe state included
+  a_fallback_checker :
+  assert property (fallback == mbt_chk_fallback);
+  a_safe_intake :
+  assert property (q_push && mbt_chk_safe |-> sp_in <= mbt_chk_fallback && flags_in[MBT_FLG_SAFE]);
   a_cause_bits :
   assert property ((mbt_glk_cause & ~LINK_CAUSES) == '0);
 
@@ -140,6 +152,20 @@ module mbt_glk_sva (
   assert property (start_new |-> shadow_wr != shadow_rd && start_seq == shadow[shadow_rd%8]);
   a_no_loss :
   assert property (shadow_wr - shadow_rd == q_count);
+
+  // Lowest fallback of the safe cycles since each queued record entered. A
+  // record lowered at a safe entry stays lowered after the clear, whatever
+  // fallback is loaded later.
+  wire  [MBT_MA_W-1:0] safe_bound = mbt_chk_safe ? fallback : {MBT_MA_W{1'b1}};
+  logic [MBT_MA_W-1:0] shadow_bound[8];
+  always @(posedge clk) begin
+    foreach (shadow_bound[i]) begin
+      if (q_push && i == shadow_wr % 8) shadow_bound[i] <= safe_bound;
+      else if (shadow_bound[i] > safe_bound) shadow_bound[i] <= safe_bound;
+    end
+  end
+  a_lowered_kept :
+  assert property (start_new |-> start_sp <= shadow_bound[shadow_rd%8] && start_sp <= safe_bound);
 
   // ==========================================================================
   // Causes, one cycle after detection
@@ -198,6 +224,13 @@ module mbt_glk_sva (
   int age[8];
   bit void_bound[8];
   int since_rec;
+
+  // A record queued behind one whose bound is void waits for it too
+  logic backlog_void;
+  always_comb begin
+    backlog_void = 1'b0;
+    for (int unsigned k = shadow_rd; k != shadow_wr; k++) backlog_void |= void_bound[k%8];
+  end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_rec <= MBT_MIN_BEATS;
@@ -210,7 +243,7 @@ module mbt_glk_sva (
       end
       if (q_push) begin
         age[shadow_wr%8] <= 1;
-        void_bound[shadow_wr%8] <= !mbt_cmd_tready || since_rec < MBT_MIN_BEATS;
+        void_bound[shadow_wr%8] <= !mbt_cmd_tready || since_rec < MBT_MIN_BEATS || backlog_void;
       end
       if (mbt_chk_rec_valid && since_rec < MBT_MIN_BEATS) begin
         foreach (void_bound[i]) void_bound[i] <= 1'b1;

@@ -11,7 +11,7 @@ module glk_frames_formal #(
     tready,
     safe,
     cfg_load,
-    shd_fallback,
+    chk_fallback,
     deadline,
     loop_latency,
     rb_tvalid,
@@ -43,7 +43,7 @@ module glk_frames_formal #(
   input wire tready;
   input wire safe;
   input wire cfg_load;
-  input wire [MBT_MA_W-1:0] shd_fallback;
+  input wire [MBT_MA_W-1:0] chk_fallback;
   input wire [MBT_DEADLINE_W-1:0] deadline;
   input wire [MBT_LOOP_LAT_W-1:0] loop_latency;
   input wire rb_tvalid;
@@ -111,10 +111,10 @@ module glk_frames_formal #(
       .mbt_reg_cfg_load        (cfg_load),
       .mbt_reg_cfg_ack_deadline(deadline),
       .mbt_reg_cfg_loop_latency(loop_latency),
-      .mbt_reg_shd_fallback    (shd_fallback),
       .mbt_reg_shd_rb_tol      (16'd16),
       .mbt_reg_shd_rb_count    (8'd2),
       .mbt_chk_safe            (safe),
+      .mbt_chk_fallback        (chk_fallback),
       .mbt_chk_rec_valid       (rec_valid),
       .mbt_chk_rec             (rec),
       .mbt_cmd_tvalid          (cmd_tvalid),
@@ -146,9 +146,8 @@ module glk_frames_formal #(
   // ==========================================================================
   // Reference model of the queue, the frames sent and the link
   // ==========================================================================
-  reg  [MBT_MA_W-1:0] m_fallback;
-  wire                m_load = cfg_load || (rec_valid && rec_flags[MBT_FLG_COMMIT]);
-  wire [MBT_MA_W-1:0] m_fallback_in = m_load ? shd_fallback : m_fallback;
+  // The active fallback is the checker's, free in every cycle
+  wire [MBT_MA_W-1:0] m_fallback = chk_fallback;
 
   // queue
   reg  [   MBT_SEQ_W-1:0] m_q_seq     [0:QD-1];
@@ -188,7 +187,7 @@ module glk_frames_formal #(
       (safe ? SAFE_MASK : 16'd0);
 
   // a record as it enters the queue
-  wire [    MBT_MA_W-1:0] in_sp = (safe && rec_sp > m_fallback_in) ? m_fallback_in : rec_sp;
+  wire [    MBT_MA_W-1:0] in_sp = (safe && rec_sp > m_fallback) ? m_fallback : rec_sp;
   wire [ MBT_FLAGS_W-1:0] in_flags = (rec_flags & MBT_FLG_SENT_MASK & ~RESEND_MASK) |
       (safe ? SAFE_MASK : 16'd0);
 
@@ -198,7 +197,6 @@ module glk_frames_formal #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_fallback  <= {MBT_MA_W{1'b0}};
       m_rd        <= 2'd0;
       m_wr        <= 2'd0;
       m_count     <= 3'd0;
@@ -221,7 +219,6 @@ module glk_frames_formal #(
         m_sent_sp[i]     <= {MBT_MA_W{1'b0}};
       end
     end else begin
-      m_fallback  <= m_fallback_in;
       m_drop_last <= m_drop;
 
       // queue, lowered in place while safe
@@ -477,5 +474,60 @@ module glk_frames_formal #(
       end
     end
   end
+
+`ifdef LOWERED_PROOF
+  // ==========================================================================
+  // Safe lowering kept for good
+  // ==========================================================================
+  // Each queue entry and each ack table entry has a bound, all ones when it
+  // is written outside safe state, lowered to the fallback of every safe
+  // cycle since. An entry stays at or below its bound whatever the fallback
+  // and the safe state do later, and a frame carries at most the bound of
+  // its entry and, when it starts in a safe cycle, that cycle's fallback.
+  localparam [MBT_MA_W-1:0] NO_BOUND = {MBT_MA_W{1'b1}};
+
+  function automatic [MBT_MA_W-1:0] lower(input [MBT_MA_W-1:0] a, input [MBT_MA_W-1:0] b);
+    lower = (a < b) ? a : b;
+  endfunction
+
+  reg  [MBT_MA_W-1:0] q_bound       [0:QD-1];
+  reg  [MBT_MA_W-1:0] sent_bound    [0:SLOTS-1];
+  reg  [MBT_MA_W-1:0] frame_bound;
+  reg  [MBT_MA_W-1:0] frame_fallback;
+  reg                 frame_safe;
+
+  wire [MBT_MA_W-1:0] safe_bound = safe ? m_fallback : NO_BOUND;
+  wire [MBT_MA_W-1:0] head_bound = lower(q_bound[m_rd], safe_bound);
+  wire [MBT_MA_W-1:0] resend_bound = lower(sent_bound[resend_slot], safe_bound);
+  wire [MBT_MA_W-1:0] frame_sp = u_glk.u_tx.payload[64+:MBT_MA_W];
+  wire                frame_flag = u_glk.u_tx.payload[MBT_SEQ_W+MBT_FLG_SAFE];
+
+  always @(posedge clk) begin
+    for (i = 0; i < QD; i = i + 1) begin
+      if (m_push && m_wr == i) q_bound[i] <= safe_bound;
+      else q_bound[i] <= lower(q_bound[i], safe_bound);
+    end
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (start_new && new_slot == i) sent_bound[i] <= head_bound;
+      else sent_bound[i] <= lower(sent_bound[i], safe_bound);
+    end
+    if (start_new || start_resend) begin
+      frame_bound    <= start_new ? head_bound : resend_bound;
+      frame_fallback <= m_fallback;
+      frame_safe     <= safe;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (i = 0; i < QD; i = i + 1) assert (u_glk.q_sp[i] <= q_bound[i]);
+      for (i = 0; i < SLOTS; i = i + 1) assert (u_glk.u_acktab.entry_sp[i] <= sent_bound[i]);
+      if (m_busy) begin
+        assert (frame_sp <= frame_bound);
+        if (frame_safe) assert (frame_sp <= frame_fallback && frame_flag);
+      end
+    end
+  end
+`endif
 
 endmodule
