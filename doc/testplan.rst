@@ -22,15 +22,16 @@ by SymbiYosys (``make formal``).
 
 The following table lists the make targets that carry the verification.
 
-=================  ==========================================================
-Target             Content
-=================  ==========================================================
-``make test``      every unit and top-level test, both builds
-``make coverage``  line, branch and cover point coverage of ``make test``
-``make formal``    proofs of ``formal/*`` at small sizes
-``make mutants``   one-line RTL faults, each run against the test that
-                   catches it
-=================  ==========================================================
+==================  ==========================================================
+Target              Content
+==================  ==========================================================
+``make test``       every unit and top-level test, both builds
+``make coverage``   line, branch and cover point coverage of ``make test``
+``make formal``     proofs of ``formal/*`` at small sizes
+``make mutants``    one-line RTL faults, each run against the test that
+                    catches it
+``make test-full``  full-size top-level cases outside CI (section 2.2)
+==================  ==========================================================
 
 Test names are the make targets without the ``test-`` prefix. A top-level
 case runs in both builds as ``top_<case>_default`` and
@@ -85,9 +86,11 @@ Figure                                   Value                                  
 =======================================  ============================================  ==========================================
 channels and row groups                  16 to 1,024 by 1 to 8                         ``ing_full`` (1,024 x 8, back to back),
                                                                                        ``ing_small``, ``top_large``,
-                                                                                       ``reg_valid`` (static ranges)
+                                                                                       ``reg_valid`` (static ranges),
+                                                                                       ``full_*`` (section 2.2)
 views per rotation                       600 to 4,800, even                            ``reg_valid``, ``ang_unit`` (600 and
-                                                                                       4,800), ``top_random1`` to 3 (drawn)
+                                                                                       4,800), ``top_random1`` to 3 (drawn),
+                                                                                       ``full_*`` (600 and 4,800)
 lookahead                                1 to 256 views                                ``top_lookahead_wrap`` (256),
                                                                                        ``ang_unit``, ``zrf_unit``,
                                                                                        ``reg_valid``
@@ -137,7 +140,8 @@ budget ring                              8,192 entries                          
 prediction                               within 0.05 for 95 % of views after the       ``top_prediction_default`` (each of
                                          first half rotation, 1,200 views, d = 8,      twelve ellipses),
                                          axis ratio 1.0 to 2.5, anywhere in the field  ``top_prediction_long_default`` (four
-                                                                                       of them, section 2.1)
+                                                                                       of them, section 2.1),
+                                                                                       ``full_prediction_1024`` (section 2.2)
 ingest ready                             never low at one sample per cycle             ``ing_full``, every top-level test
 =======================================  ============================================  ==========================================
 
@@ -188,6 +192,86 @@ and 2.5 near the 95 % of the target. The other eight ellipses of
 ``top_prediction_default`` and the second half of the rotation that it
 measures are left out, so that the case runs in about twice the simulated
 cycles of ``top_prediction_default``.
+
+2.2 Full-size runs
+------------------
+
+Apart from the ten views of ``top_large``, the top-level tests of
+``make test`` run small detectors. ``make test-full`` runs 1,024 channels by
+8 row groups over one and a half rotations, and the prediction figure on a
+1,024-channel detector, outside CI. A scan of 7,200 views of 8,197 beats
+simulates about 59 million cycles, so the cases run one at a time. The model
+writes the view files under ``build/full`` in segments of 48 views, which the
+DAS model loads one after the other, and a passing case removes them.
+
+Every frame is compared byte for byte with the model by the scoreboard and
+again by ``check.py``, which also checks current, power, upward slew and the
+budget over every N consecutive frames. No case enters safe state after the
+first clear. The case generator fails before the simulation when the model
+shows that the fit window never filled, that the opposite view or its
+correction was never used (default build), that the budget ring never
+wrapped, or that a limit chosen for the case never bound. The scans use a
+2.2 ellipse at (30, -20) mm with channel offsets, gains and six bad channels
+(axial), or a tapered 2.0 ellipse at (-25, 30) mm with couch feed, z
+reference, organ window and beam-hardening correction (helical, leading row
+group along the couch). The wall time and the peak memory of the model and
+the simulator are printed in each test log.
+
+The following table lists the cases.
+
+===========================  =======  =====  ======  ===  ===========================
+Test                         Build    N      Views   d    Limits chosen to bind
+===========================  =======  =====  ======  ===  ===========================
+``full_axial_600``           default  600    900     16   max, heat, floor, slew
+``full_helical_600``         default  600    900     32   power, budget, floor, slew
+``full_prediction_1024``     default  1,200  21,600  8    none
+``full_axial_4800``          default  4,800  7,200   48   max, budget, floor, slew
+``full_helical_4800``        default  4,800  7,200   128  power, heat, floor, slew
+``full_axial_4800_minimum``  minimum  4,800  7,200   48   max, budget, floor, slew
+===========================  =======  =====  ======  ===  ===========================
+
+The following table gives the results of the cases of ``make test-full``,
+each run once. Every frame of every case equalled the model's, and the
+latency is the largest over all views of the case, measured with the
+command link ready. The bound counts are the model's bound codes of the
+frames (max, power, heat, budget, floor), and the slew counts are the
+requests that lay above or below the slew window.
+
+===========================  ======  ========  =====================  ===========  ==============
+Test                         Frames  Latency   Bound codes            Slew cut     Peak memory,
+                                     (cycles)  max/pow/heat/bud/flr   up/down      model/sim (MB)
+===========================  ======  ========  =====================  ===========  ==============
+``full_axial_600``           900     89        22/0/127/0/479         213/442      68/17
+``full_helical_600``         900     89        0/108/0/206/312        345/301      68/17
+``full_prediction_1024``     21,600  89        not counted            not counted  131/66
+``full_axial_4800``          7,200   89        565/0/0/652/3,826      1,755/3,907  71/18
+``full_helical_4800``        7,200   89        0/254/1,778/0/2,503    2,543/2,505  71/18
+``full_axial_4800_minimum``  7,200   85        192/0/0/662/3,793      844/3,766    72/18
+===========================  ======  ========  =====================  ===========  ==============
+
+In the 4,800-view scans the fit window of 2,400 views fills at view 2,400,
+and in the default build the opposite view is used from there and its
+correction from view 2,400 + d. The budget ring wraps after 4,799 views and
+the fit ring after 4,096.
+
+The following table gives the share of views within 0.05 after the first
+half rotation on each of the twelve ellipses of ``full_prediction_1024``,
+1,192 views each (1,200 views per rotation, d = 8, one row group).
+
+=====  ========  ============  ============
+Ratio  Centred   (34, -20) mm  (-28, 28) mm
+=====  ========  ============  ============
+1.0    100.0 %   100.0 %       100.0 %
+1.5    100.0 %   99.3 %        99.3 %
+2.0    100.0 %   99.7 %        100.0 %
+2.5    100.0 %   99.8 %        99.3 %
+=====  ========  ============  ============
+
+Every phantom meets the target, 99.8 % of all views (14,274 of 14,304). All
+30 misses fall in views 600 to 607, the first d views after the first half
+rotation, where the entries that the odd-part correction reads are not yet
+written and the plain opposite view is used. Their errors reach 0.27 at ratio
+1.5 and 0.60 at ratio 2.5 off centre.
 
 3 Block rules
 =============
