@@ -230,12 +230,12 @@ Test                         Build    N      Views   d    Limits chosen to bind
 ``full_axial_4800_minimum``  minimum  4,800  7,200   48   max, budget, floor, slew
 ===========================  =======  =====  ======  ===  ===========================
 
-The following table gives the results of the cases of ``make test-full``,
-each run once. Every frame of every case equalled the model's, and the
-latency is the largest over all views of the case, measured with the
-command link ready. The bound counts are the model's bound codes of the
-frames (max, power, heat, budget, floor), and the slew counts are the
-requests that lay above or below the slew window.
+The following table gives the results of the cases of ``make test-full``.
+Every frame of every case equalled the model's, and the latency is the
+largest over all views of the case, measured with the command link ready.
+The bound counts are the model's bound codes of the frames (max, power,
+heat, budget, floor), and the slew counts are the requests that lay above
+or below the slew window.
 
 ===========================  ======  ========  =====================  ===========  ==============
 Test                         Frames  Latency   Bound codes            Slew cut     Peak memory,
@@ -243,7 +243,7 @@ Test                         Frames  Latency   Bound codes            Slew cut  
 ===========================  ======  ========  =====================  ===========  ==============
 ``full_axial_600``           900     89        22/0/127/0/479         213/442      68/17
 ``full_helical_600``         900     89        0/108/0/206/312        345/301      68/17
-``full_prediction_1024``     21,600  89        not counted            not counted  131/66
+``full_prediction_1024``     21,600  89        not counted            not counted  131/67
 ``full_axial_4800``          7,200   89        565/0/0/652/3,826      1,755/3,907  71/18
 ``full_helical_4800``        7,200   89        0/254/1,778/0/2,503    2,543/2,505  71/18
 ``full_axial_4800_minimum``  7,200   85        192/0/0/662/3,793      844/3,766    72/18
