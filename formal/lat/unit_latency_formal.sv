@@ -439,7 +439,6 @@ module unit_latency_formal #(
   localparam QUEUE_DEPTH = `REC_DEPTH;
   integer k;
   reg [3:0] in_queue;
-  reg [LAT:1] older_seen;
   reg [MBT_SEQ_W-1:0] first_seq;
   reg [MBT_SEQ_W-1:0] second_seq;
   reg [3:0] found;
