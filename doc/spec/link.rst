@@ -126,10 +126,10 @@ a frame on the link, ``mbt_cmd_tready`` held high          at most 17
 =========================================================  ==========
 
 The second figure is 2 plus the 15 remaining bytes of a resend that started
-in the record's arrival cycle. With records at least 21 cycles apart and the
+in the record's arrival cycle. With records at least 20 cycles apart and the
 ready held high, no record waits behind more than one frame, so 17 bounds
 every record. The link sends one frame per 16 cycles (initiation interval
-16), which is below the 21-cycle record spacing.
+16), which is below the record spacing.
 
 10.10.4 Safe state
 ~~~~~~~~~~~~~~~~~~
@@ -439,7 +439,7 @@ through the states, deadlines and acks of 10.10.5, with the deadline held,
 and proves that a resend starts only for a PEND entry whose ack does not
 take effect in that cycle, and that an expired resend deadline pulses
 ``MBT_CAUSE_ACK`` and a table overflow ``MBT_CAUSE_OVERFLOW`` in the next
-cycle. The ``latency`` task holds ready high and spaces records by 21
+cycle. The ``latency`` task holds ready high and spaces records by 20
 cycles, and proves that at most one record waits in the queue and that its
 first byte is offered at most 17 cycles after it arrives. Neither task
 proves that a frame is eventually sent while ready may stay low.

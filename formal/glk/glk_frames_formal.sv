@@ -27,7 +27,7 @@ module glk_frames_formal #(
   localparam SLOTS = MBT_GLK_SLOTS;
   localparam [MBT_FLAGS_W-1:0] SAFE_MASK = 1 << MBT_FLG_SAFE;
   localparam [MBT_FLAGS_W-1:0] RESEND_MASK = 1 << MBT_FLG_RESEND;
-  localparam GAP = 21;
+  localparam GAP = 20;
   localparam AGE_W = 6;
 
   // ==========================================================================
@@ -36,7 +36,8 @@ module glk_frames_formal #(
   // Every input is free in every cycle, apart from the sequence field of the
   // record, which counts records from a free start, and the static deadline
   // and the watched table entry, which hold a free value. The latency task
-  // holds ready high and spaces records by the shortest view.
+  // holds ready high and spaces records by 20 cycles, the closest that the
+  // join can emit views in the minimum build.
   input wire clk;
   input wire rec_valid;
   input wire [MBT_REC_W-1:0] rec_free;
