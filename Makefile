@@ -134,7 +134,7 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                lat:unit_latency:lim lat:unit_latency:chk lat:ing_latency:stream \
                lat:join_latency:pair lat:unit_latency:log_min lat:unit_latency:zrf_min \
                lat:unit_latency:fit_min lat:unit_latency:mod_min lat:ing_latency:close \
-               lat:heat_latency:heat \
+               lat:heat_latency:heat lat:top_latency:bound lat:top_latency:bound_min \
                lat:unit_latency:log_cover lat:unit_latency:red_cover lat:unit_latency:ang_cover \
                lat:unit_latency:zrf_cover lat:unit_latency:fit_cover lat:unit_latency:mod_cover \
                lat:unit_latency:lim_cover lat:unit_latency:chk_cover \
@@ -142,6 +142,7 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:rb_trip:trip \
                lat:unit_latency:fit_min_cover lat:unit_latency:mod_min_cover \
                lat:join_latency:pair_cover lat:ing_latency:stream_cover \
                lat:ing_latency:close_cover lat:heat_latency:heat_cover \
+               lat:top_latency:bound_cover lat:top_latency:bound_min_cover \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
                fit:fit_terms:c fit:fit_terms:s fit:fit_terms:cc fit:fit_terms:ss \
                fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \

@@ -62,7 +62,7 @@ their build option left out (tasks ``log_min``, ``zrf_min``, ``fit_min``
 and ``mod_min``), which gives the same figures except for the z reference.
 Stored values and operands are left free in these proofs, and only
 the valid pipelines decide the result. The link proof holds the command
-ready high, spaces records by 21 cycles and leaves acks, resends and the
+ready high, spaces records by 20 cycles and leaves acks, resends and the
 safe state free.
 
 From the last sample beat of a view in cycle t, with its trailer in cycle
@@ -72,9 +72,11 @@ sample reaches log in t+6, CLOSE in t+7, and the metric leaves reduce in
 t+25. The record is therefore the later half, and the join emits the view in
 t+31. Fit, modulation, limiter and checker add 56 cycles, so the record
 reaches the link in t+87 and its first byte is offered by t+104 at the
-latest (t+89 with the link idle). The proven figures thus sum to 104 cycles,
-against the bound of 192. The top-level tests measure the largest latency
-seen over every test (``make test``, test ``top_latency``).
+latest (t+89 with the link idle). The run ``lat:top_latency:bound`` proves
+the figure of 104 cycles on ``mbt_top``, with every unit replaced by a model
+of its proved latency, and ``bound_min`` proves 101 cycles for the minimum
+build, against the bound of 192. The top-level tests measure the largest
+latency seen over every test (``make test``, test ``top_latency``).
 
 Angle runs on the record that ingest emits with the last beat, not on the
 header words as they arrive. The CRC verdict that decides whether the header

@@ -246,8 +246,8 @@ margin exceeds a lowered heat limit                   ``top_commit_heat_late``,
                                                       ``top_commit_heat_pass``
 7: commit that keeps or raises the heat limit         ``top_commit_heat_keep``
 passes while the heat cap binds
-8: latency at most 192 cycles with ready held high    ``top_latency``, ``lat:*`` and
-                                                      ``glk:glk_frames:latency`` (proofs)
+8: latency at most 192 cycles with ready held high    ``top_latency``, ``lat:top_latency:bound``
+                                                      and ``bound_min`` (proofs)
 9: table access while enabled or not drained          ``reg_apb``, ``top_disable_drain``
 9: shadow write while a commit is armed or attached   ``reg_commit``, ``top_commit``
 9: event push and pop in one cycle                    ``reg_events``
@@ -285,7 +285,7 @@ Run                         Property                                      Abstra
                             bytes held while stalled, ack given up and                                              ``mbt_glk_acktab_sva``:
                             table overflow pulse their causes in the                                                ``a_pick_pending``
                             next cycle
-``glk:glk_frames:latency``  record to first byte at most 17 cycles, and   ready held high, records 21 cycles        ``mbt_glk_sva``: ``a_latency``
+``glk:glk_frames:latency``  record to first byte at most 17 cycles, and   ready held high, records 20 cycles        ``mbt_glk_sva``: ``a_latency``
                             2 when the link is free                       apart, acks and safe state free
 ``glk:rb_trip:trip``        a compared readback word reaches the count    ``mbt_glk_rbmon`` alone, abc pdr,         ``mbt_glk_rbmon_sva``:
                             stage at most 5 cycles after it is taken      history read data free, frame starts 16   ``a_word_bound``,
@@ -332,6 +332,12 @@ Run                         Property                                      Abstra
                             after it both heat ports carry that heat
                             added to the decay of the present H and
                             k_cool
+``lat:top_latency:bound``   ``mbt_top`` with ready held high: the first   ``mbt_top`` with its join and FIFOs,      the latency check of the top-level
+                            byte of every view's frame at most 104        every unit a model of its proved          testbench; ``mbt_heat_margin_sva``:
+                            cycles after its last sample beat (101 in     contract, register outputs free, one      ``a_heat_records``
+                            ``bound_min``), and every record's heat in    view followed, see section 3.2
+                            both heat ports at most 80 cycles after its
+                            cycle in s9 of angle (77)
 ==========================  ============================================  ========================================  ==================================
 
 The free values can only add behaviour, so each property holds for every
@@ -369,8 +375,76 @@ rules as ``safe:safe_entry:entry`` and stays in ``make formal``. The
 link runs were bounded (depths 40 and 45) before they were replaced by the
 unbounded runs above.
 
-3.2 Commit heat margin
-----------------------
+3.2 Latency and commit heat margin
+----------------------------------
+
+The latency bound and the commit heat margin are proved on ``mbt_top`` by
+``lat:top_latency:bound`` (default build) and ``lat:top_latency:bound_min``
+(minimum build). The harness reads ``mbt_top`` with its own wiring, the view
+join, its FIFOs and the reset synchronizer, and replaces every unit by a
+model of its proved latency contract (``formal/lat/contract``). A model does
+exactly what its unit run proves, with the same latency, valid timing and
+conditions. Whatever a unit run assumes of its inputs is asserted at the
+inputs of its model, so the stage before must provide it. The register unit
+is not modelled, and its outputs are free apart from the conditions listed
+at the end of this section. The command ready is held high, and one view,
+chosen freely, is followed from ingest to the link and to both heat ports.
+
+The following table gives the proved results. The latency counts from the
+last sample beat, which at one beat per cycle is the beat before TLAST, so a
+pause of the DAS before the trailer adds its length. The heat count starts
+in the cycle in which the record is in stage s9 of angle, where a commit is
+attached.
+
+============================  ==================  ========  ========  ===========
+Property                      Run                 Proved    Covered   Requirement
+============================  ==================  ========  ========  ===========
+last sample beat to first     ``bound``           104       104       192
+frame byte                    ``bound_min``       101       101       192
+record in s9 to its heat in   ``bound``           80        80        83
+both heat ports               ``bound_min``       77        77        83
+============================  ==================  ========  ========  ===========
+
+Both runs are k-inductions of depth 4 by SymbiYosys with smtbmc and yices,
+so the results hold for every cycle after reset and not only to a depth.
+The harness keeps a history of the records leaving ingest, with the age of
+their CLOSE token, and of the views leaving the join. Its invariants tie
+every pipeline stage, every CLOSE token in flight, both join queues, the
+link queue and the frame on the link to these histories, which makes the
+induction step hold at depth 4. The cover tasks ``bound_cover`` and
+``bound_min_cover`` (depth 155) reach both figures with equality, and the
+view spacing of the build at the link.
+
+The following table lists the contracts along the path, with the latency of
+each stage and the runs that discharge them. The s9 count runs from the
+angle row to the heat row, and the latency from the first row to the link
+row without the heat row.
+
+==============================  ============  ============  ====================================================
+Stage                           Default       Minimum       Runs
+==============================  ============  ============  ====================================================
+last sample beat to record      2             2             ``lat:ing_latency:stream``
+angle, input to s9              9             9             ``lat:unit_latency:ang``
+angle, s9 to output             1             1             ``lat:unit_latency:ang``
+z reference                     17            1             ``lat:unit_latency:zrf``, ``zrf_min``
+wait for the metric at the      0             at most 13    ``lat:ing_latency:close``, ``stream``,
+join                                                        ``lat:unit_latency:log``, ``log_min``, ``red``
+join, after the later half      2             2             ``lat:join_latency:pair``
+fit                             25            25            ``lat:unit_latency:fit``, ``fit_min``
+modulation                      17            17            ``lat:unit_latency:mod``, ``mod_min``
+limiter                         8             8             ``lat:unit_latency:lim``, ``lat:heat_latency:heat``
+checker                         6             6             ``lat:unit_latency:chk``, ``lat:heat_latency:heat``
+heat in H, seen in P            4             4             ``lat:heat_latency:heat``
+link, record to first byte      at most 17    at most 17    ``glk:glk_frames:latency``
+==============================  ============  ============  ====================================================
+
+The metric side enters through the CLOSE contract of ingest. The CLOSE token
+of a view comes no later than the cycle in which its record leaves ingest,
+and its metric reaches the join 24 cycles after the token. In the default
+build the record reaches the join 27 cycles after it left ingest and is
+always the later half. In the minimum build it arrives after 11 cycles and
+may wait for its metric, which comes at most 24 cycles after the record
+left, so the join adds at most 13 cycles.
 
 An armed commit that lowers the heat limit is refused when P + M exceeds
 the new limit, with M = 3 · heat(max) (specification, registers section
@@ -378,66 +452,28 @@ the new limit, with M = 3 · heat(max) (specification, registers section
 marked one can be missing from P in the cycle before the attach. Records
 pass stage s9 of angle at least 21 cycles apart, so the fourth record ahead
 passed s9 at least 84 cycles before the attach. The margin therefore holds
-when every record reaches P within 83 cycles of its cycle in s9.
+when every record reaches P within 83 cycles of its cycle in s9, which the
+runs prove with 3 cycles to spare in the default build and 6 in the minimum
+build. A margin of two records would not hold, because the third record
+ahead passed s9 only 63 cycles before the attach.
 
-The following table composes the proved latencies along that path, counted
-from the cycle in which the record is in s9.
+Each unit run assumes the following of its inputs, and the top runs assert
+it where the model of the unit is connected.
 
-==============================  =======  ============  ============================================
-Stage                           Default  Minimum       Runs
-==============================  =======  ============  ============================================
-angle, s9 to output             1        1             ``lat:unit_latency:ang``
-z reference                     17       1             ``lat:unit_latency:zrf``, ``zrf_min``
-wait for the metric at the      0        at most 13    ``lat:ing_latency:close``, ``stream``,
-join                                                   ``lat:unit_latency:log``, ``log_min``, ``red``
-join, after the later half      2        2             ``lat:join_latency:pair``
-fit                             25       25            ``lat:unit_latency:fit``, ``fit_min``
-modulation                      17       17            ``lat:unit_latency:mod``, ``mod_min``
-limiter                         8        8             ``lat:unit_latency:lim``, ``lat:heat_latency:heat``
-checker                         6        6             ``lat:unit_latency:chk``, ``lat:heat_latency:heat``
-heat in H, seen in P            4        4             ``lat:heat_latency:heat``
-total                           80       at most 77
-==============================  =======  ============  ============================================
-
-The metric side is bounded as follows. The CLOSE token of a view comes no
-later than the cycle in which its record leaves ingest. CLOSE is on the
-stream 6 cycles after its token, log takes 12 cycles and reduce emits the
-metric 6 cycles after CLOSE, so the metric reaches the join at most 24
-cycles after the record left ingest, which is 15 cycles after s9. In the
-default build the record reaches the join 18 cycles after s9, so it is
-always the later half and the total is exactly 80 cycles. In the minimum
-build the record arrives 2 cycles after s9 and waits for the metric, which
-comes at most 15 cycles after s9, so the total is at most 77 cycles. The
-proofs give only this bound and not the exact total of a given view.
-
-Both totals are within 83 cycles, with 3 cycles to spare in the default
-build and 6 in the minimum build, so at most three records can be missing
-from P at an attach. A margin of two records would not hold, because the
-third record ahead passed s9 only 63 cycles before the attach.
-
-Each proof assumes something of its inputs, and the stage before it
-provides it as follows.
-
-* Records at least 16 cycles apart (angle, z reference, fit, modulation,
-  limiter, checker and the heat run). Ingest emits records at least 21
-  cycles apart, and the fixed latencies keep that spacing up to the join.
-  The join emits view k 2 cycles after the later of record k and metric k.
-  Records are at least 21 and metrics at least 20 cycles apart, so the
-  join's outputs are at least 20 cycles apart, and the fixed latencies
-  keep that spacing after it.
-* Each side of the join at most 4 ahead. A CLOSE token comes at least 20
-  cycles after the previous record, so metric k + 1 reaches the join at
-  least 44 cycles after record k left ingest. Record k arrives 27 cycles
-  (default) or 11 cycles (minimum) after it left ingest, and metric k at
-  most 24 cycles after. At most one metric waits in the default build and
-  at most one record in the minimum build.
-* Every input sequence for log and reduce, so their proofs need nothing
-  from ingest.
-* Record k meets metric k at the join. Ingest gives one CLOSE token per
-  record, log and reduce have fixed latencies, and the join pairs the
-  oldest record with the oldest metric.
-* One reset at the start. ``mbt_top`` releases every unit from the one
-  synchronized reset.
+* Records at least 16 cycles apart at angle, z reference, fit, modulation,
+  limiter and checker, and in the heat run. Ingest emits records at least
+  21 cycles apart.
+* Records at least 20 cycles apart at the link. Records are at least 21
+  and CLOSE tokens at least 20 cycles apart, and the join emits a view 2
+  cycles after the later of its record and metric. In the minimum build the
+  metric can be the later half of two views in a row, whose views then
+  leave the join 20 cycles apart (``bound_min_cover`` reaches it). The link
+  run therefore spaces its records by 20 cycles.
+* Each side of the join at most 4 ahead. The runs assert it at every push
+  into a join queue.
+* Limiter and checker connected as in ``lat:heat_latency:heat``. The
+  harness asserts that both models see the same nets.
+* Log and reduce need nothing, because their runs hold for every input.
 
 The spacing of 20 cycles from a record to the next CLOSE token is reached
 in simulation by ``ing_small`` and ``ing_spacing`` (CP-ING-5). The spacing
@@ -452,15 +488,10 @@ packet is in progress, so it admits that case. The register unit changes
 them only when the block has drained, and a change in the cycle after the
 cut view also moves its last sample, still in flight, outside the geometry
 (``a_smp_position``). In ``mbt_top`` two CLOSE tokens are at least 21
-cycles apart, which ``ing_small`` and ``ing_spacing`` reach (CP-ING-6), and
-the bound of 20 used above holds with one cycle to spare.
-
-The nets between the units in ``mbt_top`` were read and carry no register
-stage, and the sum above was composed by hand. Neither is checked by a
-proof of ``mbt_top``, which would be too large. A register stage added
-between two units would pass every run above. The bound assertion
-``a_heat_records`` (``mbt_heat_margin_sva``) checks the count in every
-top-level test.
+cycles apart, which ``ing_small`` and ``ing_spacing`` reach (CP-ING-6). The
+top runs use the proved bound of 20. In simulation the bound assertion
+``a_heat_records`` (``mbt_heat_margin_sva``) checks the heat count in every
+top-level test, and the testbench checks the latency of every frame.
 
 The following assumptions remain outside these proofs.
 
@@ -470,6 +501,14 @@ The following assumptions remain outside these proofs.
 * The heat load and k_cool do not change while a record is in the limiter
   or the checker. The heat load comes only at the first enable after reset,
   and k_cool is a static register.
+* The sequence field of ingest's record is part of no latency contract, so
+  the harness sets it to mark the followed view. The link model takes the
+  frame's sequence number and ``RESEND`` flag from the record and its own
+  resends, and the harness reads them at the command port.
+* The link run holds ``READBACK_ON`` = 0. In the default build the readback
+  monitor only reads the frame starts and writes its own history RAM, so it
+  does not decide when a frame starts. This is read in the RTL and not
+  proved.
 * The rings of fit, limiter and checker are 16 entries deep in the proofs.
   In the RTL their depth sets only address widths and, in fit, the reach
   test of the opposite-view correction, which selects data and not timing.
