@@ -195,7 +195,8 @@ FORMAL_FIRST := lim:lim_bound:checker chk:chk:heat300_lemma lim:lim_caps:heat300
                 lim:lim_bound:fixed lim:lim_caps:heat300_cap chk:chk:budget chk:chk:heat_test \
                 lim:lim_caps:budget chk:chk:heat300_cap chk:chk:heat300_test chk:chk:heat_bound \
                 lim:lim_caps:heat_bound lat:heat_latency:heat glk:rb_trip:trip \
-                lim:lim_caps:heat_test
+                lim:lim_caps:heat_test lat:top_latency:bound_min lat:top_latency:bound_min_cover \
+                lat:top_latency:bound_cover lat:top_latency:bound
 FORMAL_ORDER := $(filter $(FORMAL_RUNS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_ORDER)))

@@ -371,7 +371,9 @@ leaves in the next cycle, the join each order of arrival, ingest the
 spacings of 21 and 20 cycles met with equality, and the heat run both heat
 ports rising. The depth of each latency run exceeds its latency by at
 least 3 cycles, so an output one cycle late fails in the base case with a
-trace and not only in the induction step.
+trace and not only in the induction step. The runs of ``lat:top_latency``
+are the exception. They have depth 4, so a view one cycle late fails only
+their induction step, which ``make formal`` counts as a failure.
 
 The bounded run ``chk:chk:safe`` (``formal/chk``) covers the same safe-state
 rules as ``safe:safe_entry:entry`` and stays in ``make formal``. The
