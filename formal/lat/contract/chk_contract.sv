@@ -39,6 +39,7 @@ module mbt_chk (
     mbt_chk_fin_valid,
     mbt_chk_fin_ma,
     mbt_chk_safe,
+    mbt_chk_fallback,
     mbt_chk_cause,
     mbt_chk_view_timeout,
     mbt_chk_heat,
@@ -88,6 +89,7 @@ module mbt_chk (
   output wire mbt_chk_fin_valid;
   output wire [MBT_MA_W-1:0] mbt_chk_fin_ma;
   output wire mbt_chk_safe;
+  output wire [MBT_MA_W-1:0] mbt_chk_fallback;
   output wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
   output wire mbt_chk_view_timeout;
   output wire [MBT_HEAT_W-1:0] mbt_chk_heat;

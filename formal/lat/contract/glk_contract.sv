@@ -10,10 +10,10 @@ module mbt_glk #(
     mbt_reg_cfg_load,
     mbt_reg_cfg_ack_deadline,
     mbt_reg_cfg_loop_latency,
-    mbt_reg_shd_fallback,
     mbt_reg_shd_rb_tol,
     mbt_reg_shd_rb_count,
     mbt_chk_safe,
+    mbt_chk_fallback,
     mbt_chk_rec_valid,
     mbt_chk_rec,
     mbt_cmd_tvalid,
@@ -46,10 +46,10 @@ module mbt_glk #(
   input wire mbt_reg_cfg_load;
   input wire [MBT_DEADLINE_W-1:0] mbt_reg_cfg_ack_deadline;
   input wire [MBT_LOOP_LAT_W-1:0] mbt_reg_cfg_loop_latency;
-  input wire [MBT_MA_W-1:0] mbt_reg_shd_fallback;
   input wire [MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   input wire [MBT_GLK_RB_CNT_W-1:0] mbt_reg_shd_rb_count;
   input wire mbt_chk_safe;
+  input wire [MBT_MA_W-1:0] mbt_chk_fallback;
   input wire mbt_chk_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_chk_rec;
   output wire mbt_cmd_tvalid;
