@@ -141,7 +141,7 @@ module top_latency_formal #(
   // leaves ingest 1 cycle after its TLAST beat, and at one beat per cycle
   // the last sample beat is 1 cycle before TLAST, so the count from the last
   // sample is 2 in the record's cycle.
-  wire sys_rst_n = u_top.rst_n;
+  wire sys_rst_n = u_top.mbt_rst_sync_n;
   wire ing_valid = u_top.mbt_ing_rec_valid;
   wire ing_tag = u_top.mbt_ing_rec[MBT_REC_SEQ_LSB];
   reg  picked;
@@ -255,7 +255,7 @@ module top_latency_formal #(
   // ==========================================================================
   // The join proof assumes that neither side runs more than four ahead, and
   // the heat proof that limiter and checker are connected as there.
-  wire join_fire = !u_top.u_join.rec_empty && !u_top.u_join.met_empty;
+  wire join_fire = !u_top.u_join.mbt_join_rec_empty && !u_top.u_join.mbt_join_met_empty;
 
   always @(posedge clk) begin
     if (sys_rst_n) begin
