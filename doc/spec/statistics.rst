@@ -172,28 +172,28 @@ only, resets to zero and refuses writes with code 1 (read-only). Each 32-bit
 register holds two 16-bit fields, low field in bits 15:0 and high field in
 bits 31:16, unless a single field is given.
 
-==========  ======================  ===================  ===================
-Address     Name                    Bits 15:0            Bits 31:16
-==========  ======================  ===================  ===================
+==========  ======================  ====================================  ===================
+Address     Name                    Bits 15:0                             Bits 31:16
+==========  ======================  ====================================  ===================
 0x0400      ``STAT_ROTATIONS``      closes since reset, 32 bits, wraps
 0x0404      ``STAT_INFO``           bit 0 HEAD, bit 1 TAIL
-0x0408      ``STAT_VIEWS``          ``VIEWS``            ``CRC_BAD``
-0x040C      ``STAT_ERRORS``         ``FRAME_ERR``        ``RUNTS``
-0x0410      ``STAT_FRAMES``         ``FRAMES_NEW``       ``RESENDS``
-0x0414      ``STAT_ACKS``           ``ACKS_LATE``        ``ACKS_UNKNOWN``
-0x0418      ``STAT_MONITOR``        ``RB_MISMATCH``      ``SAFE_ENTRIES``
-0x041C      ``STAT_PRED``           ``PRED_ONLY``        ``REF_ONLY``
-0x0420      ``STAT_USED``           ``OPP_USED``         ``FIT_USED``
-0x0424      ``STAT_CUTS``           ``CAP_CUTS``         ``BOUND_MAX``
-0x0428      ``STAT_BOUND_PH``       ``BOUND_POWER``      ``BOUND_HEAT``
-0x042C      ``STAT_BOUND_BF``       ``BOUND_BUDGET``     ``BOUND_FLOOR``
-0x0430      ``STAT_MA_RANGE``       ``MA_MIN``           ``MA_MAX``
+0x0408      ``STAT_VIEWS``          ``VIEWS``                             ``CRC_BAD``
+0x040C      ``STAT_ERRORS``         ``FRAME_ERR``                         ``RUNTS``
+0x0410      ``STAT_FRAMES``         ``FRAMES_NEW``                        ``RESENDS``
+0x0414      ``STAT_ACKS``           ``ACKS_LATE``                         ``ACKS_UNKNOWN``
+0x0418      ``STAT_MONITOR``        ``RB_MISMATCH``                       ``SAFE_ENTRIES``
+0x041C      ``STAT_PRED``           ``PRED_ONLY``                         ``REF_ONLY``
+0x0420      ``STAT_USED``           ``OPP_USED``                          ``FIT_USED``
+0x0424      ``STAT_CUTS``           ``CAP_CUTS``                          ``BOUND_MAX``
+0x0428      ``STAT_BOUND_PH``       ``BOUND_POWER``                       ``BOUND_HEAT``
+0x042C      ``STAT_BOUND_BF``       ``BOUND_BUDGET``                      ``BOUND_FLOOR``
+0x0430      ``STAT_MA_RANGE``       ``MA_MIN``                            ``MA_MAX``
 0x0434      ``STAT_MA_SUM``         ``MA_SUM``, 32 bits
 0x0438      ``STAT_HEAT_LIM``       ``HEAT_LIM``, 32 bits
 0x043C      ``STAT_HEAT_CHK``       ``HEAT_CHK``, 32 bits
-0x0440      ``STAT_METRIC_MAX``     ``METRIC_MAX``       zero
+0x0440      ``STAT_METRIC_MAX``     ``METRIC_MAX``                        zero
 0x0444      ``STAT_METRIC_SUM``     ``METRIC_SUM``, 32 bits
-==========  ======================  ===================  ===================
+==========  ======================  ====================================  ===================
 
 Addresses 0x0448 to 0x04FF are unmapped. The live set cannot be read. Before
 the first close every snapshot register reads zero, including ``MA_MIN``.
