@@ -73,7 +73,7 @@ include model/model.mk
 include dv/coverage/coverage.mk
 include syn/syn.mk
 
-.PHONY: all ci lint test elab formal coverage mutants model synth pnr prediction-study clean
+.PHONY: all ci lint format format-check test elab formal coverage mutants model synth pnr prediction-study clean
 
 all: lint test elab
 
@@ -97,6 +97,36 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module $(TOP) rtl/lint_waivers.vlt $(VL_MIN)
 	$(SLANG) --std 1364-2005 -Irtl/include -f $(RTL_F) --top $(TOP) -Werror --error-limit 0
 	$(SLANG) --std 1364-2005 -Irtl/include -f $(RTL_F) --top $(TOP) -Werror --error-limit 0 $(addprefix -G,$(MIN_PARAMS))
+
+# ----------------------------------------------------------------------------
+# Format
+# ----------------------------------------------------------------------------
+# Every file of the design lists and every include is kept as Verible leaves
+# it with the project's flags. The check formats into the build folder and
+# compares, because --verify passes a file that does not parse.
+VERIBLE_FORMAT := verible-verilog-format
+FORMAT_FLAGS   := rtl/verible_format.flags
+FORMAT_FILES    = $(sort $(filter %.v,$(shell cat $(RTL_F) $$(sed -n 's/^-f[[:space:]]*//p' $(RTL_F)))) \
+                  $(wildcard rtl/include/*.vh))
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
+
+format-check:
+	@mkdir -p $(BUILD)/format
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "FAIL format-check: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@for l in $(RTL_F) $$(sed -n 's/^-f[[:space:]]*//p' $(RTL_F)); do \
+	  [ -f $$l ] || { echo "FAIL format-check: file list $$l not found"; exit 1; }; done
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  out=$(BUILD)/format/$$(basename $$f); \
+	  if ! $(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) $$f > $$out 2> $$out.err; then \
+	    echo "$$f: does not format"; cat $$out.err; bad=1; \
+	  elif ! cmp -s $$f $$out; then \
+	    echo "$$f"; bad=1; \
+	  fi; \
+	done; \
+	if [ $$bad -ne 0 ]; then echo "FAIL format-check: the files above differ from their formatted form"; exit 1; fi; \
+	echo "PASS format-check: $(words $(FORMAT_FILES)) files"
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -134,7 +164,7 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:glk_frames:lowere
                lat:unit_latency:lim lat:unit_latency:chk lat:ing_latency:stream \
                lat:join_latency:pair lat:unit_latency:log_min lat:unit_latency:zrf_min \
                lat:unit_latency:fit_min lat:unit_latency:mod_min lat:ing_latency:close \
-               lat:heat_latency:heat \
+               lat:heat_latency:heat lat:top_latency:bound lat:top_latency:bound_min \
                lat:unit_latency:log_cover lat:unit_latency:red_cover lat:unit_latency:ang_cover \
                lat:unit_latency:zrf_cover lat:unit_latency:fit_cover lat:unit_latency:mod_cover \
                lat:unit_latency:lim_cover lat:unit_latency:chk_cover \
@@ -142,6 +172,7 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:glk_frames:lowere
                lat:unit_latency:fit_min_cover lat:unit_latency:mod_min_cover \
                lat:join_latency:pair_cover lat:ing_latency:stream_cover \
                lat:ing_latency:close_cover lat:heat_latency:heat_cover \
+               lat:top_latency:bound_cover lat:top_latency:bound_min_cover \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
                fit:fit_terms:c fit:fit_terms:s fit:fit_terms:cc fit:fit_terms:ss \
                fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \
@@ -194,7 +225,8 @@ FORMAL_FIRST := lim:lim_bound:checker chk:chk:heat300_lemma lim:lim_caps:heat300
                 lim:lim_bound:fixed lim:lim_caps:heat300_cap chk:chk:budget chk:chk:heat_test \
                 lim:lim_caps:budget chk:chk:heat300_cap chk:chk:heat300_test chk:chk:heat_bound \
                 lim:lim_caps:heat_bound lat:heat_latency:heat glk:rb_trip:trip \
-                lim:lim_caps:heat_test
+                lim:lim_caps:heat_test lat:top_latency:bound_min lat:top_latency:bound_min_cover \
+                lat:top_latency:bound_cover lat:top_latency:bound
 FORMAL_ORDER := $(filter $(FORMAL_RUNS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_ORDER)))

@@ -1,7 +1,12 @@
 // ============================================================================
 // mbt_defs.vh : shared formats, fields and codes
 // ============================================================================
+
 // Included inside every module body, after the port list. Only localparams.
+
+// Verible does not align declarations outside a module, so the columns
+// below are kept by hand.
+// verilog_format: off
 
 // ----------------------------------------------------------------------------
 // Formats
@@ -29,6 +34,20 @@ localparam MBT_INCR_FRAC      = 12;
 localparam MBT_HEAT_W         = 32;
 localparam MBT_BUDGET_W       = 32;
 localparam MBT_HEAT_RECIP_W   = 48;
+
+// ----------------------------------------------------------------------------
+// Register fields and sample indices
+// ----------------------------------------------------------------------------
+localparam MBT_WORD_W         = 32;  // APB data and register word
+localparam MBT_BHC_C_W        = 16;  // beam-hardening coefficient
+localparam MBT_KCOOL_W        = 32;  // k_cool, a fraction of 2^32
+localparam MBT_KHEAT_W        = 16;
+localparam MBT_HEAT_SHIFT_W   = 6;
+localparam MBT_DET_FLOOR_W    = 32;  // fit determinant floor
+localparam MBT_Z_SCALE_W      = 32;  // entries per micrometre, Q8.24
+localparam MBT_RB_COUNT_W     = 8;
+localparam MBT_CH_W           = 10;  // channel of a sample, 0 to 1,023
+localparam MBT_RG_W           = 3;   // row group of a sample, 0 to 7
 
 // ----------------------------------------------------------------------------
 // Geometry limits
@@ -190,3 +209,4 @@ localparam MBT_TAB_RD_LAT     = 2;   // table read data valid this many cycles a
 // Shared pipelines
 // ----------------------------------------------------------------------------
 localparam MBT_SINCOS_LAT     = 3;   // mbt_sincos, angle in to sin and cos out
+// verilog_format: on
