@@ -74,6 +74,59 @@ Stage         CPU time (s)  Wall time on two
 total                4,038                2,028
 ============  ============  ===================
 
+1.2 Mutants
+-----------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
+copy of the repository and runs the test named in the row. A row passes
+when that test fails on the fault, or when the test passes and the eqy proof
+of the row in ``dv/mutants/equivalence`` shows the fault to be equivalent.
+A build error or a wall-clock time-out counts as a failed row, and at most
+two survivors are waived (M01 and M09, ``dv/mutants/waivers.tsv``). The
+table holds 43 rows.
+
+Rows M37 to M44 were drawn by ``draw.py --files`` from the limiter, checker
+and link files that the safe-state rules changed, with one control and one
+datapath line each from ``mbt_lim.v`` and ``mbt_lim_hist.v`` together and
+from ``mbt_glk.v``, and two of each from ``mbt_chk.v``. The draw takes every
+candidate line of the named files, so only M38 (history register) and M41
+(checker event queue) fall on changed lines. The safe record rule of the
+checker is held in wire declarations, which are never candidates. The
+following table gives the verdict of each row, run with
+``dv/mutants/run.py --ids``.
+
+=====  ======================================  ========================  ===========================
+Row    Fault                                   Test                      Verdict
+=====  ======================================  ========================  ===========================
+M37    heat updated only when an added heat    ``lim_history``           killed (``a_decay_held``)
+       meets a cooling step
+M38    slew reference reset to all ones        ``lim_history``           survived
+M39    c1 fail flags cleared to all ones       ``chk_safe``              equivalent (``M39.eqy``)
+M40    checker record captured without valid   ``chk_safe``              killed
+M41    entry merge ANDs the cause bits         ``chk_safe_event_order``  killed
+M42    checker power cap copy reset to         ``chk_safe``              survived
+       all ones
+M43    resend event raised without a resend    ``glk_backpressure``      killed
+M44    link sending slot reset to all ones     ``glk_backpressure``      survived
+=====  ======================================  ========================  ===========================
+
+M41 passes ``chk_safe``, so its row names ``chk_safe_event_order``, the test
+of the checker event queue, which kills it. ``chk_safe_events`` kills it
+too.
+
+M38, M42 and M44 are reset values that the block never reads, and they are
+open because neither a test nor an eqy proof covers them and the waiver
+limit is reached. The checker holds safe state from reset, so in the first
+cycle after reset the slew reference is lowered to the limiter's fallback
+copy, which is 0, before any record reads it (M38). The checker reads its
+power cap copy only for a record, and no record reaches the checker before
+the first enable loads the copy (M42). Both hold only with the units around
+the faulty one, which an eqy proof of that unit does not see. The link reads its
+sending slot only on the last byte of a frame, and a frame starts only in
+the cycle that loads the slot (M44). eqy cannot show it because TVALID,
+which ties the slot to its load, is an output of the link and so a cut
+point, and the partitions start from a free state.
+
 2 Requirement figures
 =====================
 

@@ -243,6 +243,10 @@ view and error in the test log.
   M09 (reset value of the angle's lookahead step) could not be proved by
   eqy, whose partitions holding the record registers contain both copies of
   the sine tables.
+  M38, M42 and M44 (reset values of the limiter's slew reference, the
+  checker's power cap copy and the link's sending slot) survive their tests
+  and have no eqy proof, so `make mutants` fails on them (doc/testplan.rst,
+  section 1.2).
 - Layout: 11 of the 13 layout targets pass. Every layout routes with no
   router violation and meets setup at both corners. `mbt_zrf` and
   `mbt_lim` miss hold at BC on the address and data inputs of their RAM
