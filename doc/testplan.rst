@@ -127,6 +127,15 @@ the cycle that loads the slot (M44). eqy cannot show it because TVALID,
 which ties the slot to its load, is an output of the link and so a cut
 point, and the partitions start from a free state.
 
+The safe-state rules changed ``mbt_lim.v``, ``mbt_lim_hist.v`` and
+``mbt_chk.v``, so the eqy records of M19, M21 and M23 no longer hold and
+``make mutants`` proves these rows again. M21 (reset value of the c4 fail
+flags) was run again on the present checker. Its test passes and eqy fails,
+first on the failure event data and the slot data of the event queue, which
+carry the flags into the queue, and, with those kept out of the matched
+points, on the queue data register. M21 is therefore open until its proof
+is reworked. M19 was not run again.
+
 2 Requirement figures
 =====================
 
