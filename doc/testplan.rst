@@ -134,7 +134,8 @@ flags) was run again on the present checker. Its test passes and eqy fails,
 first on the failure event data and the slot data of the event queue, which
 carry the flags into the queue, and, with those kept out of the matched
 points, on the queue data register. M21 is therefore open until its proof
-is reworked. M19 was not run again.
+is reworked. M23 was proved again on the present checker and its record
+renewed. M19 was not run again.
 
 2 Requirement figures
 =====================

@@ -246,7 +246,8 @@ view and error in the test log.
   M38, M42 and M44 (reset values of the limiter's slew reference, the
   checker's power cap copy and the link's sending slot) survive their tests
   and have no eqy proof, so `make mutants` fails on them (doc/testplan.rst,
-  section 1.2). The eqy proof of M21 fails on the checker's new event queue.
+  section 1.2). The eqy proof of M21 fails on the checker's new event queue,
+  and the record of M19 is void and was not run again.
 - Layout: 11 of the 13 layout targets pass. Every layout routes with no
   router violation and meets setup at both corners. `mbt_zrf` and
   `mbt_lim` miss hold at BC on the address and data inputs of their RAM
