@@ -558,7 +558,7 @@ endpoints fell short of the larger margin. Its detailed routing was stopped
 once to leave the memory to ``mbt_reg`` and resumed with three threads. It
 routed without a router violation in 29 min and passes at both corners. Its
 worst hold paths at BC (3.9 ps) end on registers of the readback tolerance
-(``rb_tol``), and no macro input is among the five worst. The table gives
+(``mbt_glk_rb_tol``), and no macro input is among the five worst. The table gives
 the third run. Its peak was measured from detailed routing on, because the
 run was resumed there, and the earlier steps stay under 1.2 GB.
 
@@ -602,11 +602,11 @@ without a router violation in 1 h 29 min of detailed routing with two
 threads, and met setup at both corners and hold at WC. It ended at
 -16.5 ps of hold slack at BC on 18 endpoints, all address and data inputs
 of the history ring macros, where the macro clock pin is reached 60 ps
-after the launching register (``u_hist.ring_addr``). The repair after
+after the launching register (``u_hist.mbt_lim_ring_addr``). The repair after
 global routing had found 21 endpoints short and inserted 17 hold buffers.
 The table gives the second run. Its worst setup path, 220.2 ps at WC, runs
 from the input ``mbt_reg_cfg_nviews`` to the budget window sum
-(``u_hist.pre_sum``), as at synthesis before the cooling timer change.
+(``u_hist.mbt_lim_pre_sum``), as at synthesis before the cooling timer change.
 
 ``mbt_chk`` stopped in detailed placement on its first run at 30 %
 (DPL-0036), with four cells left without a row between its macros. The

@@ -32,8 +32,8 @@ hierarchy -top chk_formal
 proc
 flatten
 cutpoint chk_formal/w:u_chk.u_bound.free_bound
-cutpoint chk_formal/w:u_chk.u_hist.window_sum
-cutpoint chk_formal/w:u_chk.u_hist.slew_ref
+cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_sum
+cutpoint chk_formal/w:u_chk.u_hist.mbt_chk_ref
 setundef -undriven -anyconst chk_formal/w:KV chk_formal/w:KHEAT chk_formal/w:SHIFT chk_formal/w:RECIP
 prep -top chk_formal
 memory_map

@@ -18,9 +18,9 @@ hierarchy -top safe_setpoint_formal
 proc
 flatten
 cutpoint safe_setpoint_formal/w:u_lim.mbt_lim_bound_s5
-cutpoint safe_setpoint_formal/w:u_lim.u_hist.window_sum
+cutpoint safe_setpoint_formal/w:u_lim.u_hist.mbt_lim_sum
 cutpoint safe_setpoint_formal/w:u_chk.mbt_chk_bound_s5
-cutpoint safe_setpoint_formal/w:u_chk.u_hist.window_sum
+cutpoint safe_setpoint_formal/w:u_chk.u_hist.mbt_chk_sum
 cutpoint safe_setpoint_formal/w:u_chk.mbt_chk_heat_after_s4
 prep -top safe_setpoint_formal
 memory_map

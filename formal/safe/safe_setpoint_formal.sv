@@ -353,8 +353,8 @@ module safe_setpoint_formal (
       assert (fin_valid == (age == FIN_AT));
       if (in_flight) assert (since_load == 4'd8);
 
-      assert (u_lim.u_hist.slew_ref == ref_model);
-      assert (u_chk.u_hist.slew_ref == ref_model);
+      assert (u_lim.u_hist.mbt_lim_ref == ref_model);
+      assert (u_chk.u_hist.mbt_chk_ref == ref_model);
       assert (ref_model >= ma_min);
       if (prev_valid) assert (ref_model <= prev_fin);
       else assert (ref_model == ma_min);
