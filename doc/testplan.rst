@@ -1690,7 +1690,7 @@ K = 320, measured once with ``make -j 1 formal`` while other jobs ran on
 the machine, so the figures are approximate. ``make formal`` then held 46
 runs, before the cover tasks of section 3.1 were added, and they took 1,205
 seconds in that measurement, 293 of them in the heat runs. It now holds
-159 runs. The 152 runs it held in the measurement of section 1.1 took
+163 runs. The 152 runs it held in the measurement of section 1.1 took
 2,026 seconds of CPU time in ``make ci``.
 
 ======================================  ===========

@@ -129,7 +129,7 @@ and the default of one job per core on a six-core machine, and 27 minutes
 minutes from the CPU time of every build, test, proof and mutant (4,038 s
 in all, measured with `make ci JOBS=2` on a shared machine), which is
 above the half hour the requirements aim at and well inside the 120
-minutes of CI. `make formal` has 159 runs; the 68 steps of the heat
+minutes of CI. `make formal` has 163 runs; the 68 steps of the heat
 rounding lemmas are among them. The unit simulators are compiled without
 optimization and the top-level simulators at -O1, because compiling
 takes most of the time of `make test`.
