@@ -93,6 +93,7 @@ ci:
 # its extra sign-conversion and operand-width groups are not used because
 # Verilator's WIDTH checks already cover every width mismatch.
 lint:
+	$(MAKE) --no-print-directory format-check
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module $(TOP) rtl/lint_waivers.vlt
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module $(TOP) rtl/lint_waivers.vlt $(VL_MIN)
 	$(SLANG) --std 1364-2005 -Irtl/include -f $(RTL_F) --top $(TOP) -Werror --error-limit 0

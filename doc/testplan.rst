@@ -101,42 +101,41 @@ Row    Fault                                   Test                      Verdict
 =====  ======================================  ========================  ===========================
 M37    heat updated only when an added heat    ``lim_history``           killed (``a_decay_held``)
        meets a cooling step
-M38    slew reference reset to all ones        ``lim_history``           survived
+M38    slew reference reset to all ones        ``lim_history``           killed (``a_reset_clears``)
 M39    c1 fail flags cleared to all ones       ``chk_safe``              equivalent (``M39.eqy``)
 M40    checker record captured without valid   ``chk_safe``              killed
 M41    entry merge ANDs the cause bits         ``chk_safe_event_order``  killed
-M42    checker power cap copy reset to         ``chk_safe``              survived
+M42    checker power cap copy reset to         ``chk_safe``              killed (``a_reset_clears``)
        all ones
 M43    resend event raised without a resend    ``glk_backpressure``      killed
-M44    link sending slot reset to all ones     ``glk_backpressure``      survived
+M44    link sending slot reset to all ones     ``glk_backpressure``      killed (``a_reset_clears``)
 =====  ======================================  ========================  ===========================
 
 M41 passes ``chk_safe``, so its row names ``chk_safe_event_order``, the test
 of the checker event queue, which kills it. ``chk_safe_events`` kills it
 too.
 
-M38, M42 and M44 are reset values that the block never reads, and they are
-open because neither a test nor an eqy proof covers them and the waiver
-limit is reached. The checker holds safe state from reset, so in the first
+M38, M42 and M44 are reset values that the block never reads once the units
+are connected. The checker holds safe state from reset, so in the first
 cycle after reset the slew reference is lowered to the limiter's fallback
 copy, which is 0, before any record reads it (M38). The checker reads its
 power cap copy only for a record, and no record reaches the checker before
-the first enable loads the copy (M42). Both hold only with the units around
-the faulty one, which an eqy proof of that unit does not see. The link reads its
-sending slot only on the last byte of a frame, and a frame starts only in
-the cycle that loads the slot (M44). eqy cannot show it because TVALID,
-which ties the slot to its load, is an output of the link and so a cut
-point, and the partitions start from a free state.
+the first enable loads the copy (M42). The link reads its sending slot only
+on the last byte of a frame, and a frame starts only in the cycle that
+loads the slot (M44). They break the reset state that the specification
+gives (limiter 10.8.8, checker 10.9.9, link 10.10.8), which the bound
+checker ``dv/checkers/mbt_reset_sva.sv`` checks in every cycle of reset
+after the first edge: the heat bound pipeline and history of the limiter,
+the active copies and check pipeline of the checker, and the slot and
+resend state of the frame on the link. Its assertion ``a_reset_clears``
+kills the three rows, and M21 as well.
 
 The safe-state rules changed ``mbt_lim.v``, ``mbt_lim_hist.v`` and
-``mbt_chk.v``, so the eqy records of M19, M21 and M23 no longer hold and
-``make mutants`` proves these rows again. M21 (reset value of the c4 fail
-flags) was run again on the present checker. Its test passes and eqy fails,
-first on the failure event data and the slot data of the event queue, which
-carry the flags into the queue, and, with those kept out of the matched
-points, on the queue data register. M21 is therefore open until its proof
-is reworked. M23 was proved again on the present checker and its record
-renewed. M19 was not run again.
+``mbt_chk.v``, so the eqy records of M19, M21 and M23 were renewed. M19 and
+M23 were proved again on the present limiter and checker. The eqy proof of
+M21 (reset value of the c5 fail flags) fails on the checker's event queue,
+which carries the flags into its slots, and M21 is now killed by
+``a_reset_clears`` in ``chk_safe``, so its proof is no longer used.
 
 2 Requirement figures
 =====================

@@ -71,10 +71,11 @@ $(CHK_FAULT_BOUND): rtl/lim/mbt_lim_bound.v
 	grep -q "= 6'd62 - mbt_reg_cfg_heat_shift;" $@ || { rm -f $@; echo "FAIL fault not planted"; exit 1; }
 
 $(CHK_FAULT_BUILD)/Vtb_limchk: $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_chk_sva.sv \
+    dv/checkers/mbt_reset_sva.sv \
     $(CHK_FAULT_TB)
 	mkdir -p $(CHK_FAULT_BUILD)
 	$(VERILATOR) $(VL_UNIT) -Idv/unit/lim --Mdir $(CHK_FAULT_BUILD) --top-module tb_limchk \
-	  $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_chk_sva.sv \
+	  $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_chk_sva.sv dv/checkers/mbt_reset_sva.sv \
 	  $(CHK_TB_PKG) dv/unit/lim/limchk_rules_pkg.sv dv/unit/lim/limchk_safe_pkg.sv \
 	  dv/unit/lim/tb_limchk.sv -o Vtb_limchk >$(CHK_FAULT_BUILD)/build.log 2>&1
 

@@ -5,7 +5,7 @@
 GLK_TESTS   := deadline late unknown overflow backpressure safe readback crc latency commit
 GLK_BUILD   := $(BUILD)/glk
 GLK_SRC     := rtl/common/mbt_fifo.v rtl/common/mbt_ram_sp.v rtl/common/mbt_crc32_step.v \
-               $(shell cat rtl/glk/files.f) dv/checkers/mbt_glk_sva.sv \
+               $(shell cat rtl/glk/files.f) dv/checkers/mbt_glk_sva.sv dv/checkers/mbt_reset_sva.sv \
                dv/unit/glk/glk_ref.sv dv/unit/glk/tb_glk.sv
 GLK_SEED    := +verilator+seed+4711
 

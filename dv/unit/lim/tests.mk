@@ -4,7 +4,8 @@
 
 LIM_BUILD := $(BUILD)/lim
 LIMCHK_RTL := rtl/common/mbt_ram_sp.v $(shell cat rtl/lim/files.f rtl/chk/files.f)
-LIMCHK_SVA := dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_lim_sva.sv dv/checkers/mbt_chk_sva.sv
+LIMCHK_SVA := dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_lim_sva.sv dv/checkers/mbt_chk_sva.sv \
+              dv/checkers/mbt_reset_sva.sv
 LIMCHK_TB  := dv/unit/lim/limchk_model_pkg.sv dv/unit/lim/limchk_rules_pkg.sv \
               dv/unit/lim/limchk_safe_pkg.sv dv/unit/lim/tb_limchk.sv
 LIMCHK_INC := dv/unit/lim/tb_limchk_tests.svh dv/unit/lim/tb_limchk_rule_tests.svh \
