@@ -488,8 +488,14 @@ the run, measured with GNU ``time -v`` around the make call.
 
 The layouts of ``mbt_lim`` and ``mbt_chk`` were run before the cooling timer
 of both units and the watchdog cause of the checker took their present form
-(section 4, +276 and -109 cells at synthesis), and have not been run again.
-Every other row is of the present design.
+(section 4, +276 and -109 cells at synthesis), and before the safe-state
+rules of limiter, checker and link, and have not been run again. The
+layouts of ``mbt_glk`` and ``mbt_reg`` predate the link's fallback taken
+from the checker and the renaming of both units. The ``mbt_zrf`` row is its
+third run, the first with one clock tree for macros and registers and the
+macro hold uncertainty of section 5.1. Its RTL differs from the present
+design only in white space and comments. Every other row is of the present
+design up to the renaming of the style pass, which eqy found equal.
 
 =============  ======  ======  ===  ========  ========  =======  =======  =======  =========
 Unit           Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak GB  Result
@@ -498,7 +504,7 @@ mbt_ing        8,402   yes     0    1,001.3   1,092.8   83.2     3.7      9.5   
 mbt_log        12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4      PASS
 mbt_red        5,435   yes     0    1,528.5   1,812.9   72.9     5.7      2.3      PASS
 mbt_ang        19,140  yes     0    598.1     1,096.2   80.0     12.8     4.9      PASS
-mbt_zrf        26,624  yes     0    530.1     1,351.5   62.2     -13.4    13.7     FAIL
+mbt_zrf        26,883  yes     0    540.0     1,360.4   62.1     -3.3     14.3     FAIL
 mbt_fit_sums   22,070  yes     0    812.9     1,461.8   90.6     17.8     12.0     PASS
 mbt_fit_solve  25,009  yes     0    497.5     1,349.3   87.6     17.1     8.4      PASS
 mbt_fit_opp    3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7      PASS
@@ -848,13 +854,16 @@ claimed for them.
 * ``make pnr`` as a whole and ``make gl-red`` on the present design. Each
   unit was laid out with ``make pnr-<u>``. The glue logic of ``mbt_fit``
   and its record FIFOs (``u_queue``, ``u_side``) have no layout target.
-* Layouts of ``mbt_zrf`` and ``mbt_lim`` with one clock tree and the hold
-  uncertainty at the macro clock pins of section 5.1. Both have had two
-  runs. A third run of ``mbt_zrf`` with those settings was stopped before
-  detailed routing for lack of memory and time, and ``mbt_lim`` was taken
-  again from global routing with the larger uncertainty (92 hold buffers
-  inserted there, against 17) but not routed. ``config.mk`` keeps the
-  settings of the runs in the table.
+* A second layout of ``mbt_zrf`` with one clock tree and the hold
+  uncertainty at the macro clock pins of section 5.1. The first such run
+  routed with no violation and missed hold at BC by 3.3 ps, against
+  13.4 ps before. The RAM macro inputs now meet hold, and the four
+  failing paths run between two registers of the interpolation product
+  (``mbt_zrf_pp_hh_s9`` to ``mbt_zrf_pp_hh_s10``), which the repair aimed
+  only 10 ps past zero for, the default margin. ``mbt_lim`` was taken again from
+  global routing with the larger uncertainty (92 hold buffers inserted
+  there, against 17) but not routed. ``config.mk`` keeps the settings of
+  the runs in the table.
 * Layouts of ``mbt_lim`` and ``mbt_chk`` on the present design (section
   5.3).
 * ``mbt_fit`` in one piece. It would need about 20 GB.

@@ -68,7 +68,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # missed that balance by up to 39 ps at BC. mbt_lim, mbt_chk, mbt_fit_sums
 # and mbt_glk build one tree for macros and registers, so each macro clock
 # pin is driven from a leaf buffer as the registers are.
-MBT_ONE_CLOCK_TREE = mbt_lim mbt_chk mbt_fit_sums mbt_glk
+MBT_ONE_CLOCK_TREE = mbt_lim mbt_chk mbt_fit_sums mbt_glk mbt_zrf
 
 ifneq ($(filter $(MBT_TOP),$(MBT_ONE_CLOCK_TREE)),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
@@ -80,7 +80,7 @@ endif
 # mbt_glk that repair takes a hold uncertainty of 110 ps at the macro clock
 # pins in place of the 60 ps of constraints.sdc. signoff.tcl checks the
 # plain constraints.
-MBT_MACRO_HOLD = mbt_chk mbt_fit_sums mbt_glk
+MBT_MACRO_HOLD = mbt_chk mbt_fit_sums mbt_glk mbt_zrf
 
 ifneq ($(filter $(MBT_TOP),$(MBT_MACRO_HOLD)),)
 export PRE_GLOBAL_ROUTE_TCL       = $(MBT_SYN_DIR)/macro_hold.tcl
