@@ -180,8 +180,9 @@ $(foreach b,$(TOP_BUILDS),$(eval $(call TOP_DR18_RULE,$(b))))
 # ----------------------------------------------------------------------------
 # Full-size runs outside CI
 # ----------------------------------------------------------------------------
-# Each case runs alone, because the scans of 1,024 x 8 take tens of minutes
-# and their view files fill hundreds of megabytes in the build folder.
+# The scans of 1,024 x 8 take tens of minutes each, so the cases run in
+# parallel, one job per core. A case writes its views in segments, so a
+# running case holds under 100 MB of memory.
 FULL_TESTS   := full_axial_600 full_helical_600 full_prediction_1024 full_axial_4800 \
                 full_helical_4800 full_axial_4800_minimum
 FULL_DIR     := $(BUILD)/full
@@ -191,7 +192,7 @@ FULL_TIMEOUT ?= 10800
 .PHONY: test-full
 test-full: $(TOP_DIR)/default/Vtb_top $(TOP_DIR)/minimum/Vtb_top
 	@rm -rf $(FULL_RESULTS) && mkdir -p $(FULL_RESULTS)
-	@$(MAKE) --no-print-directory -k -j1 $(addprefix test-,$(FULL_TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(FULL_TESTS)) || true
 	@$(PYTHON) dv/scripts/summarize.py $(FULL_RESULTS) dv/known_issues.txt $(FULL_TESTS) \
 	    > $(FULL_DIR)/summary.txt; rc=$$?; cat $(FULL_DIR)/summary.txt; exit $$rc
 
