@@ -74,7 +74,9 @@ clock) with a SystemVerilog testbench and a Python reference model.
   limiter, each recomputed by a diverse checker with its own history and its
   own heat arithmetic.
 - Safe state within 8 cycles of any cause, with only the fallback current
-  sent until software clears it.
+  sent until software clears it. Every record in flight when safe state
+  rises leaves at or below the fallback, also after a quick clear, and
+  events are logged in the order in which they take effect.
 - A commit that lowers the heat limit is refused, also while it waits for
   the rotation boundary, as soon as the present heat plus the heat of three
   views at max could exceed the new limit.
@@ -107,7 +109,7 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default and the minimum build |
+| `make lint` | the Verible format check, then Verilator `-Wall` and slang on the default and the minimum build |
 | `make format`, `make format-check` | Verible formatting with the flags in `rtl/verible_format.flags`, and a check that lists every design file and include that differs from its formatted form |
 | `make test` | every unit and top-level test in both builds, closing with `N passed, N failed`; the simulators are built with coverage, and each test writes its coverage data |
 | `make elab` | Yosys reads the design, fails on a latch, loop, undriven or multiply driven net |
@@ -117,7 +119,8 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 | `make model` | the Murphi model of the link (needs the `rumur` package), outside CI |
 | `make synth`, `make synth-unit UNIT=<u>` | ASAP7 synthesis and slow-corner timing, with cells per submodule for a unit, outside CI |
 | `make pnr`, `make pnr-<u>` | layout unit by unit from `syn/config.mk` and `syn/constraints.sdc`, outside CI, see `doc/implementation.rst` |
-| `make gl-reset`, `make gl-top` | the synthesized netlist of `mbt_top` from X through reset (Icarus), and one short top-level case on it (Verilator), outside CI; `BUILD_VARIANT=minimum` runs `make synth` and both checks on the minimum build |
+| `make test-full` | the full-size top-level runs (1,024 × 8 channels at 600 and 4,800 views per rotation, 1.5 rotations, and the prediction figure at 1,024 channels), outside CI, closing with `N passed, N failed` |
+| `make gl-reset`, `make gl-top` | the synthesized netlist of `mbt_top` from X through reset (Icarus), and one top-level case on it (Verilator, `short` unless `GL_TOP_CASE` names another), outside CI; `BUILD_VARIANT=minimum` runs `make synth` and both checks on the minimum build |
 
 A test passes when it exits 0 and prints a line starting with PASS. Tests
 listed in `dv/known_issues.txt` are reported separately and do not fail the
@@ -142,16 +145,19 @@ are cycle counts, taken from simulation or proved.
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
 | Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 100 cycles, over 256,300 views of every top-level test | `make test`, `top_latency` |
-| Latency, sum of the proved unit latencies | at most 192 cycles | 89 cycles with the link idle, 104 with a frame already on the link | `make formal`, `lat:*` and `glk:glk_frames:latency` |
+| Latency, proved on `mbt_top` with every unit replaced by its proved latency contract | at most 192 cycles | 104 cycles (101 in the minimum build), reached by the cover tasks | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
+| Latency at full size, 1,024 × 8 channels, 600 and 4,800 views per rotation, 1.5 rotations | at most 192 cycles | 89 cycles (85 in the minimum build) | `make test-full` |
 | Preview TREADY outside reset | never low | never low at one beat per cycle, 1,024 × 8 and 16 × 1 | `make test`, `ing_full`, `ing_small`, every top-level test |
 | Log accuracy | within 2^-10 of float64 | worst 0.13 of 2^-10 on the table-segment grid | `make test`, `log_accuracy` |
 | exp accuracy | within 2^-11 relative | worst 2.4e-5 relative (2^-15.3) on the segment grid | `make test`, `mod_exp2` |
 | Fit against numpy.linalg.lstsq | within the specified bound | worst 0.15 of the bound, W from 8 to 2,400 | `make test`, `fit_lstsq` |
 | Prediction, ellipses of ratio 1.0, 1.5, 2.0 and 2.5, each centred and at (34, −20) and (−28, 28) mm, 1,200 views, lookahead 8, 64 channels, default build | 95 % within 0.05 on each | 99.2 % to 100 % on each, 99.8 % in all (14,270 of 14,304 views) | `make test`, `top_prediction_default` |
+| Prediction, same twelve phantoms on a 1,024-channel detector, default build | 95 % within 0.05 on each | 99.3 % to 100 % on each, 99.8 % in all (14,274 of 14,304 views) | `make test-full`, `full_prediction_1024` |
+| Full-size scans, 1,024 × 8 channels, axial and helical at 600 and 4,800 views per rotation and the minimum build at 4,800, 1.5 rotations each | every frame equal to the model's | 900 to 7,200 frames a scan, all equal, with the fit window full, the opposite view and its correction in use (default build) and the budget ring wrapped | `make test-full` |
 | Prediction, same phantoms at 16 channels, default build | 95 % within 0.05 on each | 99.3 % to 100 % centred and at ratio 1.0, 73.7 % to 89.7 % off centre at ratio 1.5 to 2.5 (known issue) | `make test`, `top_prediction16_default` |
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Prediction at lookaheads 8 to 256, four ellipses, `OPP_WEIGHT` 1.0 and 0 | 95 % within 0.05 at lookahead 8, others reported | 99.5 % at 8 with weight 1.0; 57.2 % to 65.1 % from 64 views (table in `doc/testplan.rst` 2.1) | `make test`, `top_prediction_long_default` |
-| Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, at most 77 in the minimum build, composed from proved stage latencies | `make formal`, `lat:*` |
+| Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, 77 in the minimum build, proved on `mbt_top` | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
 | Line and branch coverage | 90 % | 99.7 % of lines (5,528 of 5,544), 98.9 % of branches (3,066 of 3,099), 109 of 109 cover points | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing) | `make synth-unit` |
@@ -210,25 +216,19 @@ view and error in the test log.
   link holds ready low. The readback cause meets the 8-cycle bound exactly,
   with no margin.
 - Commit heat check: the margin of three views needs every record to reach
-  the heat registers within 83 cycles of the angle's attach. The latency of
-  each stage on that path is proved (`make formal`, `lat:*`), and the sum,
-  80 cycles in the default build and at most 77 in the minimum build, is
-  composed by hand in `doc/testplan.rst` 3.2, not by one proof, so a
-  register stage added between two units in `mbt_top` would pass every
-  latency proof and be caught only by `a_heat_records` in the top-level
-  tests. The stage proofs run with rings of 16 entries, NCH and NRG held while a packet is in
-  progress, and the heat load and k_cool held while a record is in limiter
-  or checker; decay(H) <= H is not proved there. The register unit's own
-  part of the check is covered by simulation (`reg_commit_heat`,
-  `reg_commit_margin`, `top_commit_heat*`) and the bound assertion
-  `a_heat_records`. Cooling is left out of the margin, so a commit that
-  lowers the limit needs 3 · heat(max) of headroom below it. The
-  composition uses a spacing of 20 cycles between ingest's view closes.
-  From a record to the next close it is reached in simulation (`ing_small`,
-  `ing_spacing`, cover point CP-ING-5). Between two closes it is not
-  reached, because it needs NCH × NRG to change between two packets, which
-  the register unit allows only after a drain; 21 cycles are reached
-  (CP-ING-6, `doc/testplan.rst` 3.2).
+  the heat registers within 83 cycles of the angle's attach. `make formal`
+  proves 80 cycles (77 in the minimum build) on `mbt_top` with its own
+  wiring, joins and FIFOs, every unit replaced by a model of its proved
+  latency contract (`lat:top_latency:*`, `doc/testplan.rst` 3.2). The
+  contracts rest on unit proofs run with rings of 16 entries, NCH and NRG
+  held while a packet is in progress, and the heat load and k_cool held
+  while a record is in limiter or checker; these register unit conditions
+  are assumed, not proved, and decay(H) <= H is not proved there. The
+  register unit's own part of the check is covered by simulation
+  (`reg_commit_heat`, `reg_commit_margin`, `top_commit_heat*`) and the
+  bound assertion `a_heat_records`. Cooling is left out of the margin, so a
+  commit that lowers the limit needs 3 · heat(max) of headroom below it.
+  The link proof runs with the readback monitor left out.
 - Cooling while disabled is conservative when `HEAT_KCOOL` is written
   every five cycles or more often, which holds the steps back. A heat load
   while disabled takes the place of a cooling step due in the same cycle;
@@ -245,33 +245,30 @@ view and error in the test log.
 - Mutants: M01 and M09 are waived survivors, both equivalent by reasoning.
   M09 (reset value of the angle's lookahead step) could not be proved by
   eqy, whose partitions holding the record registers contain both copies of
-  the sine tables.
-  M38, M42 and M44 (reset values of the limiter's slew reference, the
-  checker's power cap copy and the link's sending slot) survive their tests
-  and have no eqy proof, so `make mutants` fails on them (doc/testplan.rst,
-  section 1.2). The eqy proof of M21 fails on the checker's new event queue,
-  and the record of M19 is void and was not run again.
+  the sine tables. M21, M38, M42 and M44 are reset values that the
+  connected units never read; they are killed by the reset-state assertion
+  `a_reset_clears` (`dv/checkers/mbt_reset_sva.sv`), which checks the
+  reset state the specification gives. The mutant script never draws a
+  line of a wire declaration, so the safe-record rule of the checker and
+  most of its event queue logic have no mutant row.
 - Layout: 11 of the 13 layout targets pass. Every layout routes with no
-  router violation and meets setup at both corners. `mbt_zrf` and
-  `mbt_lim` miss hold at BC on the address and data inputs of their RAM
-  macros, by 13.4 and 16.5 ps, after two runs each. The repair before
-  detailed routing misjudges the routed macro clock pins by 22 to 45 ps.
-  `mbt_chk`, `mbt_fit_sums` and `mbt_glk` pass with one clock tree for
-  macros and registers and the repair after global routing given a hold
-  uncertainty of 110 ps at the macro clock pins (`syn/macro_hold.tcl`,
-  removed again for the sign-off check). `mbt_zrf` and `mbt_lim` have not
-  been routed that way: a third run of `mbt_zrf` was stopped before
-  detailed routing for memory and time, and `mbt_lim` was taken again
-  through global routing only. The layouts of `mbt_lim` and `mbt_chk` were
-  run before the cooling timer of both units and the checker's watchdog
-  cause took their present form (+276 and -109 cells at synthesis) and
-  were not run again. Detailed routing took up to 1.7 hours and 19.5 GB
-  (`mbt_chk`, 37,841 cells, four macros; `mbt_reg`, 57,139 cells, 15.0 GB
-  with four threads), so only one unit with four macros could be routed at
+  router violation and meets setup at both corners. `mbt_zrf` misses hold
+  at BC by 3.3 ps on its first run with one clock tree for macros and
+  registers and the macro hold uncertainty of `syn/macro_hold.tcl` (13.4 ps
+  before, on RAM macro inputs); its RAM macro inputs now meet hold, and the
+  failing paths run between two registers of its interpolation product.
+  `mbt_lim` misses hold at BC by 16.5 ps on RAM macro inputs after two
+  runs without that method. The layouts of `mbt_lim` and `mbt_chk` predate
+  the safe-state rules, the cooling timer and the checker's event queue,
+  and those of `mbt_glk` and `mbt_reg` predate the link's fallback taken
+  from the checker and the renaming of the style pass; none was run again.
+  Detailed routing took up to 1.7 hours and 19.5 GB (`mbt_chk`, 37,841
+  cells, four macros), so only one unit with four macros can be routed at
   a time on the 24 GB machine. The full design (217,264 cells, 17 macros)
   would need about 100 GB for one layout, so it is laid out unit by unit,
   and `mbt_fit` (50,627 cells) in its three parts, whose glue and record
-  FIFOs then have no layout. See `doc/implementation.rst` 5.
+  FIFOs then have no layout. The layout table does not yet name the commit
+  of each row's RTL. See `doc/implementation.rst` 5.
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
   gl-reset` looks for unknown values. The case `short` ends before the fit
@@ -292,33 +289,35 @@ view and error in the test log.
   from the design; no test checks the order of the SAFE_CLEAR and
   SAFE_ENTRY events of a clear in the timeout cycle, which the
   specification now gives.
-- Safe state: the independent reference of the safe-state rules
-  (`limchk_safe_pkg`, tests `chk_safe_*`) found a record whose limiter loop
-  stage fell in the first safe cycle checked against the reference from
-  before safe state, and records checked just before a safe entry leaving
-  above the fallback after a quick clear. Limiter and checker now read
-  min(ref, fallback) in every safe cycle, every record that saw safe state
-  from its loop stage on leaves as a safe record, its safe setpoint takes
-  the checker's present reference, and limiter, checker and link switch to
-  a new fallback in the same cycle (`doc/design_review.rst` 3).
-  The reference follows these rules, and every `chk_safe_*` test passes,
-  with `chk_safe_sweep` and `chk_safe_dr17` added for them.
-- Event order, found by the same reference (`chk_safe_clear_after_fail`):
-  a clear in the cycle after a check failure was decided gave the events
-  CHK_FAIL, SAFE_CLEAR and then SAFE_ENTRY (CAP), so the log ended with CAP
-  entered while safe state was low. Events now wait in take-effect order and
-  merge only into the newest waiting event of their code
-  (`chk_safe_event_order`). The checker's queue of three events is sized
-  for clears at least three cycles apart, the spacing of APB register
-  writes.
+- Safe state: the rules of section 10.9 (a record that saw safe state from
+  its loop stage on leaves as a safe record, the reference lowered in the
+  cycle it is read, one fallback for limiter, checker and link, events in
+  take-effect order) are checked by the independent reference
+  (`limchk_safe_pkg`, tests `chk_safe_*`), the top-level tests
+  `top_safe_*`, the command-link checker `mbt_cmd_slew_sva` in every
+  top-level test, and the proofs `safe:safe_setpoint:setpoint`,
+  `safe:safe_entry:events` and `glk:glk_frames:lowered`. The setpoint
+  proof runs with one reset, static fields held, loads and history clears
+  only with no record in flight, and heat and budget cut to free values.
+  The command-link checker does not compare frames across a gap in
+  sequence numbers, so a record dropped on queue overflow can let two
+  frames step by more than the up slew unseen. No top-level test starts a
+  resend in safe state.
+- Events: the checker's queue of three events is proved large enough for
+  clears at least three cycles apart, the spacing of APB register writes.
+  The register unit serves the checker's queue at least every fourth
+  cycle, so clears repeated every few cycles, each with new causes, can
+  overflow it; those events are dropped and counted in `EVT_DROPS` with
+  `INT_STATUS.EVT_OVERFLOW` set (registers 11.8), and the log may then end
+  on an event that disagrees with `safe_state`.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
   `mbt_fit_solve`, the shared multipliers of `mbt_mod`, the shared heat
   pipelines of limiter and checker); the limiter's path for an
   outstanding record at a snapshot cannot be taken.
-- Names outside the house style. Literal widths remain in the heat bound
-  modules of limiter and checker. In the rest of the
+- Names outside the house style. Literal widths remain in the partial
+  products of the heat bound modules of limiter and checker. In the
   register unit 32 names keep their old form because the bound checker
   `mbt_reg_sva` reaches them by name (`attached`, `val_busy`, `val_done`,
   `val_pass`, `val_reasons`, `int_status`, `int_enable`, `evt_pop`,
@@ -330,9 +329,7 @@ view and error in the test log.
   `mbt_ram_sp`, `mbt_step_mul`, `mbt_crc32_step` and `mbt_rst_sync` keep
   their generic port names, because every unit connects to them, and the
   FIFO, the RAM wrapper and the step multiplier also their internal names.
-  Proof harnesses of the link, limiter and checker read the internals of
-  the FIFO and the RAM wrapper. The generated tables keep the names their
-  generators write.
+  The generated tables keep the names their generators write.
 - Style passes are checked by an eqy run of each unit against the code
   before. The limiter and checker decay and heat bound modules were found
   equal in 366 and 629 partitions. The pass over the other units was
@@ -351,7 +348,5 @@ view and error in the test log.
   for the limiter (793), the checker (1,695), the link (1,945) and the event
   block (650). The limiter and checker runs cut the budget ring to 16
   entries, as the mutant proofs do.
-- `make format-check` passes on every design file and include. It is not
-  part of `make lint`.
 - The fit's solve uses four shared multipliers, not three, because three
   would need 17 steps against the initiation interval of 16.
