@@ -161,9 +161,9 @@ are cycle counts, taken from simulation or proved.
 | Line and branch coverage | 90 % | 99.7 % of lines (5,528 of 5,544), 98.9 % of branches (3,066 of 3,099), 109 of 109 cover points | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing) | `make synth-unit` |
-| Setup slack before placement, 333 MHz, slow corner | no negative slack | +314.6 ps for the full design (217,264 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
-| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
-| Synthesized netlist, one top-level test | passes | case `short` (48 frames) equal to the model's in both builds; in the minimum build also `axial` (1,800 frames) and `errors` (694) | `make gl-top`, with and without `BUILD_VARIANT=minimum` |
+| Setup slack before placement, 333 MHz, slow corner | no negative slack | +359.5 ps for the full design (218,083 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
+| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds (the minimum build on its netlist before the safe-state rules) | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
+| Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the default netlist; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
 | Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_sums`, `mbt_fit_solve`, `mbt_fit_opp`, `mbt_chk`, `mbt_glk`, `mbt_reg`); `mbt_zrf` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 13.4 and 16.5 ps after two runs each (known issue); `mbt_lim` and `mbt_chk` were laid out before the present cooling timer and watchdog cause, and `mbt_chk` before its event queue | `make pnr-<u>` |
 
@@ -271,10 +271,10 @@ view and error in the test log.
   of each row's RTL. See `doc/implementation.rst` 5.
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
-  gl-reset` looks for unknown values. The case `short` ends before the fit
-  window fills, so its frames are the same in both builds; in the minimum
-  build `axial` and `errors` were run on the netlist too, and no other case
-  was. `make synth` checks that the five optional blocks are present in the
+  gl-reset` looks for unknown values. On the present default netlist
+  `axial` (1,800 frames, past the fit window) was run; the minimum build's
+  netlist was last synthesized and run (`short`, `axial`, `errors`) before
+  the safe-state rules and the renaming of the style pass. `make synth` checks that the five optional blocks are present in the
   default netlist and absent from the minimum one by their instance names
   only.
 - The limiter and checker unit model (`limchk_model_pkg`) was written by
