@@ -231,7 +231,7 @@ The following table lists the results.
 =======  ===================  =======  ======  ========  ======
 Top      Target               Cells    Macros  WNS (ps)  Levels
 =======  ===================  =======  ======  ========  ======
-mbt_top  ``make synth``       217,264  17      314.6     34
+mbt_top  ``make synth``       218,083  17      359.5     34
 mbt_ing  ``make synth-unit``  6,049    4       1,123.2   17
 mbt_log  ``make synth-unit``  11,768   0       832.9     27
 mbt_red  ``make synth-unit``  4,651    0       1,722.0   8
@@ -245,15 +245,13 @@ mbt_glk  ``make synth-unit``  17,411   1       1,011.1   3
 mbt_reg  ``make synth-unit``  38,131   0       554.0     29
 =======  ===================  =======  ======  ========  ======
 
-Every unit row was measured on the present design. The ``mbt_top`` row
-was measured before the cooling timer of limiter and checker and the
-watchdog cause of the checker took their present form, which changed the
-two units by +276 and -109 cells in their own runs. The worst path of
-``mbt_top`` runs from the APB address through the register decode to the
-event drop counter in ``mbt_reg_evt``, over 34 cells, with 314.6 ps to
-spare before placement and without wire load. Before the heat margin of
-``mbt_reg_valid`` moved onto the validation multiplier, the same target
-gave 220,662 cells and 317.9 ps on the same path.
+The ``mbt_top`` row was measured on the present design. The unit rows of
+``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and ``mbt_reg`` were measured before
+the safe-state rules and the renaming of the style pass and were not run
+again. The worst path of ``mbt_top`` runs from the APB address through the
+register decode to the event drop counter in ``mbt_reg_evt``, with 359.5 ps
+to spare before placement and without wire load. Before the safe-state
+rules the same target gave 217,264 cells and 314.6 ps on the same path.
 
 Levels counts the cells on the worst path. In a unit run the inputs
 arrive 900 ps into the cycle, so paths from configuration inputs, which
