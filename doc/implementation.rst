@@ -231,7 +231,7 @@ The following table lists the results.
 =======  ===================  =======  ======  ========  ======
 Top      Target               Cells    Macros  WNS (ps)  Levels
 =======  ===================  =======  ======  ========  ======
-mbt_top  ``make synth``       218,083  17      359.5     34
+mbt_top  ``make synth``       218,083  17      359.5     33
 mbt_ing  ``make synth-unit``  6,049    4       1,123.2   17
 mbt_log  ``make synth-unit``  11,768   0       832.9     27
 mbt_red  ``make synth-unit``  4,651    0       1,722.0   8
@@ -249,7 +249,7 @@ The ``mbt_top`` row was measured on the present design. The unit rows of
 ``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and ``mbt_reg`` were measured before
 the safe-state rules and the renaming of the style pass and were not run
 again. The worst path of ``mbt_top`` runs from the APB address through the
-register decode to the event drop counter in ``mbt_reg_evt``, with 359.5 ps
+register decode to the event drop counter in ``mbt_reg_evt``, over 33 cells, with 359.5 ps
 to spare before placement and without wire load. Before the safe-state
 rules the same target gave 217,264 cells and 314.6 ps on the same path.
 
