@@ -262,7 +262,8 @@ Apart from the ten views of ``top_large``, the top-level tests of
 ``make test`` run small detectors. ``make test-full`` runs 1,024 channels by
 8 row groups over one and a half rotations, and the prediction figure on a
 1,024-channel detector, outside CI. A scan of 7,200 views of 8,197 beats
-simulates about 59 million cycles, so the cases run one at a time. The model
+simulates about 59 million cycles and takes 30 to 36 minutes, so the cases
+run in parallel, one job per core. The model
 writes the view files under ``build/full`` in segments of 48 views, which the
 DAS model loads one after the other, and a passing case removes them.
 
@@ -292,8 +293,9 @@ Test                         Build    N      Views   d    Limits chosen to bind
 ``full_axial_4800_minimum``  minimum  4,800  7,200   48   max, budget, floor, slew
 ===========================  =======  =====  ======  ===  ===========================
 
-The following table gives the results of the cases of ``make test-full``.
-Every frame of every case equalled the model's, and the latency is the
+The following table gives the results of the cases of ``make test-full``
+on the present design, run with three jobs. Every frame of every case
+equalled the model's, and the latency is the
 largest over all views of the case, measured with the command link ready.
 The bound counts are the model's bound codes of the frames (max, power,
 heat, budget, floor), and the slew counts are the requests that lay above
