@@ -126,16 +126,18 @@ A test passes when it exits 0 and prints a line starting with PASS. Tests
 listed in `dv/known_issues.txt` are reported separately and do not fail the
 run. Setting `COVERAGE=0` builds the simulators without coverage.
 
-`.ci/run` took 12 minutes 8 seconds from a clean clone with an empty HOME
-and the default of one job per core on a six-core machine, and 27 minutes
-21 seconds with a layout run beside it. On two cores, `doc/testplan.rst` 1.1 estimates about 34
-minutes from the CPU time of every build, test, proof and mutant (4,038 s
-in all, measured with `make ci JOBS=2` on a shared machine), which is
-above the half hour the requirements aim at and well inside the 120
-minutes of CI. `make formal` has 163 runs; the 68 steps of the heat
-rounding lemmas are among them. The unit simulators are compiled without
-optimization and the top-level simulators at -O1, because compiling
-takes most of the time of `make test`.
+`.ci/run` was measured on two cores (`taskset -c 0,1`) from a clean clone
+with an empty HOME: `make lint` and `make test` took 18 minutes and `make
+elab` and `make formal` (163 runs) 45 more, so formal alone is above the
+half hour the requirements aim at. `make mutants` had finished 37 of its 44
+rows after a further 15 minutes when the measurement was stopped, with the
+eqy proof of M39 still running (its record is now committed, so later runs
+reuse it), so the whole run on two cores takes more than 78 minutes and was
+not measured to its end; it is within the 120 minutes of CI only if the
+remaining rows and `make coverage` take under 40 minutes. An earlier suite
+took 12 minutes on six cores. The unit simulators are compiled without
+optimization and the top-level simulators at -O1, because compiling takes
+most of the time of `make test`.
 
 ## Measured results
 
@@ -144,7 +146,7 @@ are cycle counts, taken from simulation or proved.
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 100 cycles, over 256,300 views of every top-level test | `make test`, `top_latency` |
+| Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 112 cycles over 268,371 views of every top-level test, the largest in `top_safe_offsets_ready_low_default`, a case that holds command ready low; 100 cycles before that case was added | `make test`, `top_latency` |
 | Latency, proved on `mbt_top` with every unit replaced by its proved latency contract | at most 192 cycles | 104 cycles (101 in the minimum build), reached by the cover tasks | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
 | Latency at full size, 1,024 × 8 channels, 600 and 4,800 views per rotation, 1.5 rotations | at most 192 cycles | 89 cycles (85 in the minimum build) | `make test-full` |
 | Preview TREADY outside reset | never low | never low at one beat per cycle, 1,024 × 8 and 16 × 1 | `make test`, `ing_full`, `ing_small`, every top-level test |
@@ -158,7 +160,7 @@ are cycle counts, taken from simulation or proved.
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Prediction at lookaheads 8 to 256, four ellipses, `OPP_WEIGHT` 1.0 and 0 | 95 % within 0.05 at lookahead 8, others reported | 99.5 % at 8 with weight 1.0; 57.2 % to 65.1 % from 64 views (table in `doc/testplan.rst` 2.1) | `make test`, `top_prediction_long_default` |
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, 77 in the minimum build, proved on `mbt_top` | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
-| Line and branch coverage | 90 % | 99.7 % of lines (5,528 of 5,544), 98.9 % of branches (3,066 of 3,099), 109 of 109 cover points | `make coverage` |
+| Line and branch coverage | 90 % | 99.7 % of lines (5,528 of 5,544), 98.9 % of branches (3,066 of 3,099), 109 of 109 cover points, measured before the safe-state rules; the three cover points of the command-link checker added since have not been measured | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing) | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner | no negative slack | +359.5 ps for the full design (218,083 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
@@ -348,5 +350,8 @@ view and error in the test log.
   for the limiter (793), the checker (1,695), the link (1,945) and the event
   block (650). The limiter and checker runs cut the budget ring to 16
   entries, as the mutant proofs do.
+- CI time: on two cores `make formal` alone takes about 45 minutes and the
+  whole of `make ci` more than 78, above the half hour the requirements aim
+  at (see Running the checks).
 - The fit's solve uses four shared multipliers, not three, because three
   would need 17 steps against the initiation interval of 16.
