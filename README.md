@@ -350,6 +350,10 @@ view and error in the test log.
   for the limiter (793), the checker (1,695), the link (1,945) and the event
   block (650). The limiter and checker runs cut the budget ring to 16
   entries, as the mutant proofs do.
+- `top_latency` takes the largest latency over every top-level test,
+  including `top_safe_offsets_ready_low_default`, which holds command ready
+  low, so its 112 cycles are not a ready-high figure. The proved bound with
+  ready high is 104 cycles (`lat:top_latency:bound`).
 - CI time: on two cores `make formal` alone takes about 45 minutes and the
   whole of `make ci` more than 78, above the half hour the requirements aim
   at (see Running the checks).
