@@ -21,48 +21,53 @@ module mbt_chk_bound (
   input wire rst_n;
   input wire [MBT_HEAT_W-1:0] mbt_chk_headroom_s1;
   input wire [MBT_HEAT_RECIP_W-1:0] mbt_chk_act_recip;
-  input wire [5:0] mbt_reg_cfg_heat_shift;
+  input wire [MBT_HEAT_SHIFT_W-1:0] mbt_reg_cfg_heat_shift;
   output reg [MBT_CHK_BOUND_W-1:0] mbt_chk_bound_s5;
 
   localparam LIMB_W = 18;
   localparam PROD_W = MBT_HEAT_W + MBT_HEAT_RECIP_W;  // 80
+  localparam ROOM_1_W = MBT_HEAT_W - LIMB_W;  // 14
+  localparam RECIP_2_W = MBT_HEAT_RECIP_W - 2 * LIMB_W;  // 12
+  localparam PART_00_W = 2 * LIMB_W;
+  localparam PART_02_W = RECIP_2_W + LIMB_W;
+  localparam PART_10_W = LIMB_W + ROOM_1_W;
+  localparam PART_12_W = RECIP_2_W + ROOM_1_W;
   localparam ROW_0_W = LIMB_W + MBT_HEAT_RECIP_W;  // 66
   localparam ROW_1_W = MBT_HEAT_W - LIMB_W + MBT_HEAT_RECIP_W;  // 62
-  localparam WIDE_W = PROD_W + 63;  // product scaled by 2^63
+  localparam WIDE_W = PROD_W + (1 << MBT_HEAT_SHIFT_W) - 1;  // product scaled by 2^63
   localparam SCALE_LSB = MBT_CHK_RECIP_FRAC;
 
   // --------------------------------------------------------------------------
   // Limb products, 18-bit limbs from the least significant end
   // --------------------------------------------------------------------------
   wire [LIMB_W-1:0] mbt_chk_room_0_s1 = mbt_chk_headroom_s1[LIMB_W-1:0];
-  wire [MBT_HEAT_W-LIMB_W-1:0] mbt_chk_room_1_s1 = mbt_chk_headroom_s1[MBT_HEAT_W-1:LIMB_W];
+  wire [ROOM_1_W-1:0] mbt_chk_room_1_s1 = mbt_chk_headroom_s1[MBT_HEAT_W-1:LIMB_W];
   wire [LIMB_W-1:0] mbt_chk_recip_0 = mbt_chk_act_recip[LIMB_W-1:0];
   wire [LIMB_W-1:0] mbt_chk_recip_1 = mbt_chk_act_recip[2*LIMB_W-1:LIMB_W];
-  wire [MBT_HEAT_RECIP_W-2*LIMB_W-1:0] mbt_chk_recip_2 =
-      mbt_chk_act_recip[MBT_HEAT_RECIP_W-1:2*LIMB_W];
+  wire [RECIP_2_W-1:0] mbt_chk_recip_2 = mbt_chk_act_recip[MBT_HEAT_RECIP_W-1:2*LIMB_W];
 
-  wire [35:0] mbt_chk_part_00_s1 = mbt_chk_recip_0 * mbt_chk_room_0_s1;
-  wire [35:0] mbt_chk_part_01_s1 = mbt_chk_recip_1 * mbt_chk_room_0_s1;
-  wire [29:0] mbt_chk_part_02_s1 = mbt_chk_recip_2 * mbt_chk_room_0_s1;
-  wire [31:0] mbt_chk_part_10_s1 = mbt_chk_recip_0 * mbt_chk_room_1_s1;
-  wire [31:0] mbt_chk_part_11_s1 = mbt_chk_recip_1 * mbt_chk_room_1_s1;
-  wire [25:0] mbt_chk_part_12_s1 = mbt_chk_recip_2 * mbt_chk_room_1_s1;
+  wire [PART_00_W-1:0] mbt_chk_part_00_s1 = mbt_chk_recip_0 * mbt_chk_room_0_s1;
+  wire [PART_00_W-1:0] mbt_chk_part_01_s1 = mbt_chk_recip_1 * mbt_chk_room_0_s1;
+  wire [PART_02_W-1:0] mbt_chk_part_02_s1 = mbt_chk_recip_2 * mbt_chk_room_0_s1;
+  wire [PART_10_W-1:0] mbt_chk_part_10_s1 = mbt_chk_recip_0 * mbt_chk_room_1_s1;
+  wire [PART_10_W-1:0] mbt_chk_part_11_s1 = mbt_chk_recip_1 * mbt_chk_room_1_s1;
+  wire [PART_12_W-1:0] mbt_chk_part_12_s1 = mbt_chk_recip_2 * mbt_chk_room_1_s1;
 
-  reg [35:0] mbt_chk_part_00_s2;
-  reg [35:0] mbt_chk_part_01_s2;
-  reg [29:0] mbt_chk_part_02_s2;
-  reg [31:0] mbt_chk_part_10_s2;
-  reg [31:0] mbt_chk_part_11_s2;
-  reg [25:0] mbt_chk_part_12_s2;
+  reg [PART_00_W-1:0] mbt_chk_part_00_s2;
+  reg [PART_00_W-1:0] mbt_chk_part_01_s2;
+  reg [PART_02_W-1:0] mbt_chk_part_02_s2;
+  reg [PART_10_W-1:0] mbt_chk_part_10_s2;
+  reg [PART_10_W-1:0] mbt_chk_part_11_s2;
+  reg [PART_12_W-1:0] mbt_chk_part_12_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_chk_part_00_s2 <= 36'd0;
-      mbt_chk_part_01_s2 <= 36'd0;
-      mbt_chk_part_02_s2 <= 30'd0;
-      mbt_chk_part_10_s2 <= 32'd0;
-      mbt_chk_part_11_s2 <= 32'd0;
-      mbt_chk_part_12_s2 <= 26'd0;
+      mbt_chk_part_00_s2 <= {PART_00_W{1'b0}};
+      mbt_chk_part_01_s2 <= {PART_00_W{1'b0}};
+      mbt_chk_part_02_s2 <= {PART_02_W{1'b0}};
+      mbt_chk_part_10_s2 <= {PART_10_W{1'b0}};
+      mbt_chk_part_11_s2 <= {PART_10_W{1'b0}};
+      mbt_chk_part_12_s2 <= {PART_12_W{1'b0}};
     end else begin
       mbt_chk_part_00_s2 <= mbt_chk_part_00_s1;
       mbt_chk_part_01_s2 <= mbt_chk_part_01_s1;
@@ -84,10 +89,12 @@ module mbt_chk_bound (
       mbt_chk_row_0_s3 <= {ROW_0_W{1'b0}};
       mbt_chk_row_1_s3 <= {ROW_1_W{1'b0}};
     end else begin
-      mbt_chk_row_0_s3 <= {mbt_chk_part_02_s2, 36'd0} + {12'd0, mbt_chk_part_01_s2, 18'd0} +
-          {30'd0, mbt_chk_part_00_s2};
-      mbt_chk_row_1_s3 <= {mbt_chk_part_12_s2, 36'd0} + {12'd0, mbt_chk_part_11_s2, 18'd0} +
-          {30'd0, mbt_chk_part_10_s2};
+      mbt_chk_row_0_s3 <= {mbt_chk_part_02_s2, {(2 * LIMB_W) {1'b0}}} +
+          {{(ROW_0_W - LIMB_W - PART_00_W) {1'b0}}, mbt_chk_part_01_s2, {LIMB_W{1'b0}}} +
+          {{(ROW_0_W - PART_00_W) {1'b0}}, mbt_chk_part_00_s2};
+      mbt_chk_row_1_s3 <= {mbt_chk_part_12_s2, {(2 * LIMB_W) {1'b0}}} +
+          {{(ROW_1_W - LIMB_W - PART_10_W) {1'b0}}, mbt_chk_part_11_s2, {LIMB_W{1'b0}}} +
+          {{(ROW_1_W - PART_10_W) {1'b0}}, mbt_chk_part_10_s2};
     end
   end
 

@@ -16,5 +16,6 @@ localparam MBT_LIM_LIMB_W = 16;  // operand half of a heat product
 localparam MBT_LIM_AHEAT_W = 40;  // kV x m x k_heat
 localparam MBT_LIM_BOUND_W = 17;  // heat bound C(P), saturating
 localparam MBT_LIM_BOUND_MAX = 17'h1FFFF;
+localparam MBT_LIM_RECIP_FRAC = 40;  // heat reciprocal scale, 2^40
 localparam MBT_LIM_TICK_QUIET = 8;  // cycles after a final setpoint without cooling
 localparam MBT_LIM_OUTST_W = 2;  // records between limiter input and final setpoint
