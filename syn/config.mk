@@ -76,11 +76,11 @@ endif
 
 # With one tree the routed macro clock pins of mbt_lim still arrived up to
 # 36 ps later, against the registers that feed them, than the estimate of
-# the repair after global routing had them. In mbt_chk, mbt_fit_sums and
-# mbt_glk that repair takes a hold uncertainty of 110 ps at the macro clock
-# pins in place of the 60 ps of constraints.sdc. signoff.tcl checks the
-# plain constraints.
-MBT_MACRO_HOLD = mbt_chk mbt_fit_sums mbt_glk mbt_zrf
+# the repair after global routing had them. In mbt_chk, mbt_fit_sums,
+# mbt_glk, mbt_zrf and mbt_lim that repair takes a hold uncertainty of
+# 110 ps at the macro clock pins in place of the 60 ps of constraints.sdc.
+# signoff.tcl checks the plain constraints.
+MBT_MACRO_HOLD = mbt_chk mbt_fit_sums mbt_glk mbt_zrf mbt_lim
 
 ifneq ($(filter $(MBT_TOP),$(MBT_MACRO_HOLD)),)
 export PRE_GLOBAL_ROUTE_TCL       = $(MBT_SYN_DIR)/macro_hold.tcl
@@ -125,6 +125,11 @@ export HOLD_SLACK_MARGIN = $(or $(MBT_HOLD_MARGIN_$(MBT_TOP)),10)
 MBT_HOLD_MARGIN_mbt_ang      = 20
 MBT_HOLD_MARGIN_mbt_mod      = 20
 MBT_HOLD_MARGIN_mbt_fit_sums = 25
+
+# With one tree and the macro hold uncertainty, mbt_zrf still ended 3.3 ps
+# short of hold at BC on paths between its own product registers, so its
+# repair aims 20 ps past zero as well.
+MBT_HOLD_MARGIN_mbt_zrf      = 20
 
 # The units laid out after these start from the same 20 ps margin and 40 %
 # buffer limit, because their pipelines are as deep as those of mbt_ang.

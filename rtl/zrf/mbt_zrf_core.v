@@ -47,7 +47,10 @@ module mbt_zrf_core (
   localparam MID_W = 2 * HALF_W + 1;
   localparam PROD_W = MBT_ZTAB_W + 1 + MBT_ZRF_ZFRAC_W;
   localparam [MBT_ZTAB_AW-1:0] INDEX_LAST = {MBT_ZTAB_AW{1'b1}};
-  localparam [PROD_W-1:0] PROD_HALF = 31'd8192;
+  localparam INDEX_HIGH_W = MBT_ZTAB_AW - (2 * HALF_W - MBT_ZRF_SCALE_FRAC);  // 4
+  localparam [PROD_W-1:0] PROD_HALF = {
+    {(PROD_W - MBT_ZRF_ZFRAC_W) {1'b0}}, 1'b1, {(MBT_ZRF_ZFRAC_W - 1) {1'b0}}
+  };
 
   // ==========================================================================
   // Valid pipeline
@@ -339,8 +342,10 @@ module mbt_zrf_core (
   reg  [MBT_ZRF_ZFRAC_W-1:0] mbt_zrf_frac_s12;
 
   assign mbt_zrf_pos_high = mbt_zrf_high_s11 + {{(2 * HALF_W - 1) {1'b0}}, mbt_zrf_low_s11[2*HALF_W]};
-  assign mbt_zrf_index_raw = {mbt_zrf_pos_high[3:0], mbt_zrf_low_s11[31:MBT_ZRF_SCALE_FRAC]};
-  assign mbt_zrf_above = (mbt_zrf_pos_high[2*HALF_W-1:4] != 28'd0) ||
+  assign mbt_zrf_index_raw = {
+    mbt_zrf_pos_high[INDEX_HIGH_W-1:0], mbt_zrf_low_s11[2*HALF_W-1:MBT_ZRF_SCALE_FRAC]
+  };
+  assign mbt_zrf_above = (mbt_zrf_pos_high[2*HALF_W-1:INDEX_HIGH_W] != {(2 * HALF_W - INDEX_HIGH_W) {1'b0}}) ||
       (mbt_zrf_index_raw == INDEX_LAST);
 
   always @(posedge clk or negedge rst_n) begin
