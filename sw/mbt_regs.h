@@ -117,6 +117,10 @@
 #define MBT_FEATURE_OPPOSITE       (1u << 2)
 #define MBT_FEATURE_BEAM_HARDENING (1u << 3)
 #define MBT_FEATURE_READBACK       (1u << 4)
+#define MBT_FEATURE_MAJOR(v)       (((v) >> 24) & 0xFFu)
+#define MBT_FEATURE_MINOR(v)       (((v) >> 16) & 0xFFu)
+#define MBT_RELEASE_MAJOR          1u
+#define MBT_RELEASE_MINOR          0u
 
 /* ----------------------------------------------------------------------------
  * CMD, exactly one bit per write

@@ -147,7 +147,7 @@ the register.
 ==========  ======================  ======  =====  ==================  ==================================
 Address     Name                    Access  Class  Feature             Fields
 ==========  ======================  ======  =====  ==================  ==================================
-0x0000      ``FEATURE``             RO                                 4:0 build parameters
+0x0000      ``FEATURE``             RO                                 4:0 features, 31:16 release
 0x0004      ``CMD``                 WO                                 5:0 commands
 0x0008      ``STATUS``              RO                                 state, section 11.3.2
 0x000C      ``VAL_RESULT``          RO                                 last validation result
@@ -228,6 +228,8 @@ feature drives zero.
 ``FEATURE`` holds one bit per build parameter: bit 0 ``ORGAN_WINDOW_ON``, bit
 1 ``ZREF_ON``, bit 2 ``OPPOSITE_ON``, bit 3 ``BEAM_HARDENING_ON`` and bit 4
 ``READBACK_ON``.
+Bits 31:24 hold the major and bits 23:16 the minor release number, so
+software can tell this release, 1.0 (0x0100 in bits 31:16), from later ones.
 
 A ``CMD`` write must set exactly one bit. The following table lists the
 commands and the state in which each is allowed. A command written in any

@@ -1452,7 +1452,7 @@ def case_apb_map(t):
     scan = Scan(nch=16, nrg=1, nviews=600, seed=36)
     build = t.build
     t.reset()
-    feature = sum(1 << i for i, name in enumerate(R.FEATURE_BITS) if build[name])
+    feature = R.FEATURE_RELEASE | sum(1 << i for i, name in enumerate(R.FEATURE_BITS) if build[name])
     t.read("FEATURE", feature)
     t.read("STATUS", R.ST_FIRST | R.ST_SAFE | R.ST_DRAINED | (1 << (8 + 6)))
     for name in ("VAL_RESULT", "INT_STATUS", "INT_ENABLE", "SEQ", "COMMIT_COUNT", "EVT_DROPS",

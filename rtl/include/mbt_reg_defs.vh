@@ -109,6 +109,10 @@ localparam MBT_FEAT_ZREF           = 1;
 localparam MBT_FEAT_OPPOSITE       = 2;
 localparam MBT_FEAT_BEAM_HARDENING = 3;
 localparam MBT_FEAT_READBACK       = 4;
+localparam MBT_FEAT_W              = 5;
+localparam MBT_RELEASE_W           = 8;    // FEATURE 31:24 major, 23:16 minor
+localparam [MBT_RELEASE_W-1:0] MBT_RELEASE_MAJOR = 8'd1;
+localparam [MBT_RELEASE_W-1:0] MBT_RELEASE_MINOR = 8'd0;
 
 localparam MBT_CMD_W               = 6;
 localparam MBT_CMD_ENABLE          = 0;

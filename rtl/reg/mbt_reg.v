@@ -568,9 +568,20 @@ module mbt_reg (
     mbt_reg_enabled
   };
 
+  wire [MBT_WORD_W-1:0] mbt_reg_feature_word = {
+    MBT_RELEASE_MAJOR,
+    MBT_RELEASE_MINOR,
+    {(MBT_WORD_W - 2 * MBT_RELEASE_W - MBT_FEAT_W) {1'b0}},
+    RB_EN,
+    BHC_EN,
+    OPP_EN,
+    ZREF_EN,
+    ORGAN_EN
+  };
+
   always @(*) begin
     case (rd_word)
-      MBT_RA_FEATURE: mbt_reg_rdata = {27'd0, RB_EN, BHC_EN, OPP_EN, ZREF_EN, ORGAN_EN};
+      MBT_RA_FEATURE: mbt_reg_rdata = mbt_reg_feature_word;
       MBT_RA_STATUS: mbt_reg_rdata = mbt_reg_status_word;
       MBT_RA_VAL_RESULT: mbt_reg_rdata = {{(31 - MBT_VR_DONE) {1'b0}}, mbt_reg_val_result};
       MBT_RA_INT_STATUS: mbt_reg_rdata = {{(32 - MBT_INT_W) {1'b0}}, int_status};

@@ -14,6 +14,9 @@ module tb_reg;
   localparam BHC = FULL;
   localparam RB = FULL;
 
+  // FEATURE: release 1.0 in 31:16, build parameters in 4:0
+  localparam logic [31:0] FEATURE_WORD = {8'd1, 8'd0, 11'd0, 1'(RB), 1'(BHC), 1'(OPP), 1'(ZR), 1'(ORG)};
+
   localparam int VAL_LAT = 151;
   localparam int HEAT_RECORDS = 3;
   localparam int TAB_RD_LAT = 2;
@@ -1154,7 +1157,7 @@ module tb_reg;
 
     // reset values and the feature register
     rd(A_FEATURE, r);
-    exp = {27'd0, 1'(RB), 1'(BHC), 1'(OPP), 1'(ZR), 1'(ORG)};
+    exp = FEATURE_WORD;
     check(r == exp, $sformatf("FEATURE %08h, expected %08h", r, exp));
     foreach (rw_list[i]) begin
       rd(rw_list[i].a, r);
@@ -1346,7 +1349,7 @@ module tb_reg;
     penable = 1'b1;
     @(negedge clk);
     check(pready && !pslverr, "access right after reset completes");
-    check(prdata == {27'd0, 1'(RB), 1'(BHC), 1'(OPP), 1'(ZR), 1'(ORG)}, "first read after reset");
+    check(prdata == FEATURE_WORD, "first read after reset");
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
