@@ -52,7 +52,11 @@ VL_SIM      := --binary --timing --assert --x-assign unique --x-initial unique \
 # top-level simulators run for minutes and are compiled at -O1, which takes
 # about a third of the CPU time of Verilator's -Os and runs 10 % slower.
 VL_UNIT     := $(VL_SIM) -MAKEFLAGS OPT_FAST=-O0
-VL_TOP      := $(VL_SIM) -MAKEFLAGS OPT_FAST=-O1
+
+# An undeclared name in a bind's port connection becomes an implicit net
+# that -Wno-lint hides, and a checker tied to it can sit in reset for good,
+# so IMPLICIT is an error in the top-level builds.
+VL_TOP      := $(VL_SIM) -Wwarn-IMPLICIT -Werror-IMPLICIT -MAKEFLAGS OPT_FAST=-O1
 
 VL_RUN       = +verilator+rand+reset+2 \
                $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(COV_FILE))

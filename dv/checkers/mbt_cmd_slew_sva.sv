@@ -229,7 +229,7 @@ endmodule
 
 bind mbt_top mbt_cmd_slew_sva u_mbt_cmd_slew_sva (
     .clk                 (mbt_clk),
-    .rst_n               (rst_n),
+    .rst_n               (mbt_rst_sync_n),
     .mbt_cmd_tvalid      (mbt_cmd_tvalid),
     .mbt_cmd_tready      (mbt_cmd_tready),
     .mbt_cmd_tdata       (mbt_cmd_tdata),
