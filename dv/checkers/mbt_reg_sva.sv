@@ -301,6 +301,11 @@ module mbt_reg_sva #(
     end
   endgenerate
 
+  // a full checker queue moves its head in every cycle
+  a_chk_full_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      src_full[MBT_EVT_CHK_SOURCE] |-> src_pop[MBT_EVT_CHK_SOURCE]);
+
   a_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) evt_pop |-> !evt_empty);
 

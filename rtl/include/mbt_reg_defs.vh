@@ -194,6 +194,7 @@ localparam MBT_EVT_FIFO_DEPTH      = 32;
 localparam MBT_EVT_FIFO_CNT_W      = 6;
 localparam MBT_EVT_SRC_DEPTH       = 4;
 localparam MBT_EVT_SRC_CNT_W       = 3;
+localparam MBT_EVT_CHK_SOURCE      = 2;    // checker's place among the unit sources
 localparam MBT_EVT_UNIT_SOURCES    = 4;
 localparam MBT_EVT_ROT_DEPTH       = 2;    // rotation-close events waiting
 localparam MBT_EVT_ROT_CNT_W       = 2;

@@ -100,7 +100,9 @@ module mbt_reg_evt (
 
   localparam UNITS = MBT_EVT_UNIT_SOURCES;
   localparam SEL_W = 2;
-  localparam DROP_W = 3;
+  localparam DROP_W = 4;
+  localparam CHK = MBT_EVT_CHK_SOURCE;
+  localparam FIFO_AW = MBT_EVT_FIFO_CNT_W - 1;
 
   // ==========================================================================
   // Unit source queues
@@ -281,7 +283,13 @@ module mbt_reg_evt (
     end
   end
 
-  assign mbt_reg_src_pop = mbt_reg_unit_onehot;
+  // The checker can raise an event in every cycle while clears and causes
+  // follow each other, faster than its round-robin turn drains. A full
+  // checker queue therefore also moves its head in a cycle granted to
+  // another unit, as a second event into the FIFO, so it never drops.
+  wire mbt_reg_chk_extra = mbt_reg_src_full[CHK] && !mbt_reg_unit_onehot[CHK];
+
+  assign mbt_reg_src_pop = mbt_reg_unit_onehot | ({{(UNITS - 1) {1'b0}}, mbt_reg_chk_extra} << CHK);
   assign mbt_reg_done_slot_take = !mbt_reg_unit_grant && mbt_reg_done_slot_valid;
   assign mbt_reg_rot_slot_take = !mbt_reg_unit_grant && !mbt_reg_done_slot_valid &&
       mbt_reg_rot_slot_valid;
@@ -321,31 +329,69 @@ module mbt_reg_evt (
   end
 
   // ==========================================================================
-  // Event FIFO
+  // Event FIFO, two writes per cycle
   // ==========================================================================
-  wire mbt_reg_fifo_full;
-  wire mbt_reg_fifo_empty;
-  wire [MBT_EVT_W-1:0] mbt_reg_fifo_head;
-  wire mbt_reg_fifo_drop;
-  wire [MBT_EVT_FIFO_CNT_W-1:0] mbt_reg_fifo_count;
+  reg  [         MBT_EVT_W-1:0] mbt_reg_fifo_mem       [0:MBT_EVT_FIFO_DEPTH-1];
+  reg  [           FIFO_AW-1:0] mbt_reg_fifo_wr;
+  reg  [           FIFO_AW-1:0] mbt_reg_fifo_rd;
+  reg  [MBT_EVT_FIFO_CNT_W-1:0] mbt_reg_fifo_count;
+  wire [MBT_EVT_FIFO_CNT_W-1:0] mbt_reg_fifo_room;
+  wire                          mbt_reg_fifo_empty;
+  wire                          mbt_reg_fifo_pop;
+  wire                          mbt_reg_fifo_store;
+  wire                          mbt_reg_fifo_store_chk;
+  wire [         MBT_EVT_W-1:0] mbt_reg_fifo_head;
+  wire [           FIFO_AW-1:0] mbt_reg_fifo_wr_chk;
+  wire [           FIFO_AW-1:0] mbt_reg_fifo_wr_next;
+  wire [                   1:0] mbt_reg_fifo_drop;
 
-  mbt_fifo #(
-      .WIDTH  (MBT_EVT_W),
-      .DEPTH  (MBT_EVT_FIFO_DEPTH),
-      .COUNT_W(MBT_EVT_FIFO_CNT_W)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (mbt_reg_move_valid),
-      .push_data(mbt_reg_move_event),
-      .pop      (mbt_reg_evt_pop),
-      .pop_data (mbt_reg_fifo_head),
-      .empty    (mbt_reg_fifo_empty),
-      .full     (mbt_reg_fifo_full),
-      .count    (mbt_reg_fifo_count)
-  );
+  assign mbt_reg_fifo_empty = (mbt_reg_fifo_count == {MBT_EVT_FIFO_CNT_W{1'b0}});
+  assign mbt_reg_fifo_pop = mbt_reg_evt_pop && !mbt_reg_fifo_empty;
 
-  assign mbt_reg_fifo_drop = mbt_reg_move_valid && mbt_reg_fifo_full && !mbt_reg_evt_pop;
+  // A pop frees its entry for a write at the same edge. The round-robin
+  // event takes a free entry first, and a checker event that moves beside it
+  // always has one in front.
+  assign mbt_reg_fifo_room = MBT_EVT_FIFO_DEPTH[MBT_EVT_FIFO_CNT_W-1:0] - mbt_reg_fifo_count +
+      {{(MBT_EVT_FIFO_CNT_W - 1) {1'b0}}, mbt_reg_fifo_pop};
+  assign mbt_reg_fifo_store = mbt_reg_move_valid && (mbt_reg_fifo_room != {MBT_EVT_FIFO_CNT_W{1'b0}});
+  assign mbt_reg_fifo_store_chk = mbt_reg_chk_extra &&
+      (mbt_reg_fifo_room >= {{(MBT_EVT_FIFO_CNT_W - 2) {1'b0}}, 2'd2});
+  assign mbt_reg_fifo_drop = {
+    mbt_reg_chk_extra && !mbt_reg_fifo_store_chk, mbt_reg_move_valid && !mbt_reg_fifo_store
+  };
+
+  assign mbt_reg_fifo_wr_chk = mbt_reg_fifo_wr + 1'b1;
+  assign mbt_reg_fifo_wr_next = mbt_reg_fifo_wr + {{(FIFO_AW - 1) {1'b0}}, mbt_reg_fifo_store} +
+      {{(FIFO_AW - 1) {1'b0}}, mbt_reg_fifo_store_chk};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_reg_fifo_wr    <= {FIFO_AW{1'b0}};
+      mbt_reg_fifo_rd    <= {FIFO_AW{1'b0}};
+      mbt_reg_fifo_count <= {MBT_EVT_FIFO_CNT_W{1'b0}};
+    end else begin
+      mbt_reg_fifo_wr <= mbt_reg_fifo_wr_next;
+      if (mbt_reg_fifo_pop) begin
+        mbt_reg_fifo_rd <= mbt_reg_fifo_rd + 1'b1;
+      end
+      mbt_reg_fifo_count <= mbt_reg_fifo_count +
+          {{(MBT_EVT_FIFO_CNT_W - 1) {1'b0}}, mbt_reg_fifo_store} +
+          {{(MBT_EVT_FIFO_CNT_W - 1) {1'b0}}, mbt_reg_fifo_store_chk} -
+          {{(MBT_EVT_FIFO_CNT_W - 1) {1'b0}}, mbt_reg_fifo_pop};
+    end
+  end
+
+  // Storage holds data only, so it is not reset.
+  always @(posedge clk) begin
+    if (mbt_reg_fifo_store) begin
+      mbt_reg_fifo_mem[mbt_reg_fifo_wr] <= mbt_reg_move_event;
+    end
+    if (mbt_reg_fifo_store_chk) begin
+      mbt_reg_fifo_mem[mbt_reg_fifo_wr_chk] <= mbt_reg_src_head[CHK*MBT_EVT_W+:MBT_EVT_W];
+    end
+  end
+
+  assign mbt_reg_fifo_head = mbt_reg_fifo_mem[mbt_reg_fifo_rd];
 
   // ==========================================================================
   // Drop count
@@ -353,7 +399,8 @@ module mbt_reg_evt (
   wire [DROP_W-1:0] mbt_reg_drops_now;
   wire [ DROPS_W:0] mbt_reg_drops_sum;
 
-  assign mbt_reg_drops_now = {{(DROP_W - 1) {1'b0}}, mbt_reg_fifo_drop} +
+  assign mbt_reg_drops_now = {{(DROP_W - 1) {1'b0}}, mbt_reg_fifo_drop[0]} +
+      {{(DROP_W - 1) {1'b0}}, mbt_reg_fifo_drop[1]} +
       {{(DROP_W - 1) {1'b0}}, mbt_reg_done_slot_drop} +
       {{(DROP_W - 1) {1'b0}}, mbt_reg_rot_slot_drop} +
       {{(DROP_W - 1) {1'b0}}, mbt_reg_src_drop[0]} +
