@@ -2509,6 +2509,262 @@ module tb_reg;
   endtask
 
   // ==========================================================================
+  // Test: safe-state clears as fast as APB allows, checker events kept
+  // ==========================================================================
+  localparam logic [7:0] EV_SAFE_ENTRY = 8'h05;
+  localparam logic [7:0] EV_SAFE_CLEAR = 8'h0D;
+  localparam logic [7:0] EV_CHK_FAIL = 8'h0F;
+  localparam logic [7:0] CAUSE_RESET = 8'h40;
+  localparam int CAUSE_BITS = 6;
+  localparam int CHK_QUEUE = 3;
+  localparam int CHK_II = 16;
+  localparam int CLEAR_ROUNDS = 120;
+  localparam int CLEARS_PER_ROUND = 3;
+
+  // Checker event model, written from the checker's event rules: a clear
+  // goes ahead of a failure and an entry of its cycle, the newest waiting
+  // event that stays takes a merge of its own code, three events wait, one
+  // leaves per cycle and is on the port a cycle later.
+  bit          chkm_on;
+  logic [ 7:0] chkm_cause;
+  bit          chkm_safe;
+  logic [ 7:0] chkm_detect;
+  bit          chkm_fail;
+  ev_t         chkm_queue     [$];
+  ev_t         chkm_sent      [$];
+  int          chkm_seq;
+  int          chkm_overflow;
+
+  always @(posedge clk) begin
+    if (chkm_on) begin
+      logic [7:0] kept, entry;
+      bit clear_valid;
+      ev_t head;
+      ev_t ev;
+      logic [7:0] tail;
+
+      kept        = safe_clear ? 8'h00 : chkm_cause;
+      entry       = chkm_detect & ~kept;
+      clear_valid = safe_clear && (chkm_cause != 8'h00);
+
+      // head leaves
+      src_valid[2] <= 1'b0;
+      if (chkm_queue.size() != 0) begin
+        head = chkm_queue.pop_front();
+        src_valid[2] <= 1'b1;
+        src_code[2]  <= head.code;
+        src_seq[2]   <= head.seq;
+        src_data[2]  <= head.data;
+        chkm_sent.push_back(head);
+      end
+      tail = (chkm_queue.size() != 0) ? chkm_queue[$].code : 8'h00;
+
+      // raised events in take-effect order
+      if (clear_valid) begin
+        if (tail == EV_SAFE_CLEAR) begin
+          chkm_queue[$].data |= 32'(chkm_cause);
+        end else begin
+          ev = '{EV_SAFE_CLEAR, 16'(chkm_seq), 32'(chkm_cause)};
+          chkm_seq++;
+          chkm_queue.push_back(ev);
+        end
+      end
+      if (chkm_fail) begin
+        ev = '{EV_CHK_FAIL, 16'(chkm_seq), 32'h0001_0000 | 32'(chkm_seq & 16'hFFFF)};
+        chkm_seq++;
+        chkm_queue.push_back(ev);
+      end
+      if (entry != 8'h00) begin
+        if (!clear_valid && !chkm_fail && tail == EV_SAFE_ENTRY) begin
+          chkm_queue[$].data |= 32'(entry);
+        end else begin
+          ev = '{EV_SAFE_ENTRY, 16'(chkm_seq), 32'(entry)};
+          chkm_seq++;
+          chkm_queue.push_back(ev);
+        end
+      end
+      if (chkm_queue.size() > CHK_QUEUE) chkm_overflow++;
+
+      chkm_safe  = safe_clear ? (chkm_detect != 8'h00) : (chkm_safe || chkm_detect != 8'h00);
+      chkm_cause = kept | chkm_detect;
+      chk_safe  <= chkm_safe;
+      chk_cause <= chkm_cause;
+    end
+  end
+
+  // Causes: a new one in the cycle of every clear, more in the two cycles
+  // after it, and a failing record now and then, at least 16 cycles apart.
+  bit  cause_on;
+  int  since_fail;
+  int  clear_pulses;
+
+  function automatic logic [7:0] fresh_bit(input logic [7:0] set);
+    logic [7:0] free;
+    int pick;
+    free = ~set & 8'((1 << CAUSE_BITS) - 2);
+    if (free == 8'h00) return 8'h00;
+    do pick = $urandom_range(CAUSE_BITS - 1, 1); while (!free[pick]);
+    return 8'(1) << pick;
+  endfunction
+
+  initial begin : cause_driver
+    int after;
+    after = 99;
+    since_fail = CHK_II;
+    forever begin
+      @(negedge clk);
+      chkm_detect = 8'h00;
+      chkm_fail   = 1'b0;
+      if (cause_on) begin
+        if (safe_clear) begin
+          clear_pulses++;
+          after = 0;
+          chkm_detect = fresh_bit(8'h00);
+        end else if (after < 3 && $urandom_range(1) == 1) begin
+          chkm_detect = fresh_bit(chkm_cause);
+        end
+        if (after < 3 && since_fail >= CHK_II && $urandom_range(3) == 0) begin
+          chkm_fail   = 1'b1;
+          chkm_detect = chkm_detect | 8'h01;
+          since_fail  = 0;
+        end
+      end
+      after++;
+      since_fail++;
+    end
+  end
+
+  // other unit sources: four events each in four cycles, the highest rate
+  ev_t unit_sent[3][$];
+
+  task automatic unit_burst(input int offset);
+    idle(offset);
+    for (int k = 0; k < 4; k++) begin
+      @(negedge clk);
+      for (int i = 0; i < 3; i++) begin
+        int s;
+        s = (i == 2) ? 3 : i;
+        src_valid[s] = 1'b1;
+        src_code[s]  = 8'(8'h10 << i) + 8'(k);
+        src_seq[s]   = 16'(pushed);
+        src_data[s]  = $urandom();
+        unit_sent[i].push_back('{src_code[s], src_seq[s], src_data[s]});
+        pushed++;
+      end
+    end
+    @(negedge clk);
+    src_valid[0] = 1'b0;
+    src_valid[1] = 1'b0;
+    src_valid[3] = 1'b0;
+  endtask
+
+  task automatic test_clear_events();
+    logic [31:0] r;
+    bit err, v;
+    int ws, clears;
+    logic [ 7:0] c;
+    logic [15:0] s;
+    logic [31:0] d;
+    logic [ 7:0] log_cause;
+    int chk_popped;
+
+    pushed        = 0;
+    chkm_seq      = 0;
+    chkm_overflow = 0;
+    chkm_cause    = CAUSE_RESET;
+    chkm_safe     = 1'b1;
+    chkm_detect   = 8'h00;
+    chkm_fail     = 1'b0;
+    clear_pulses  = 0;
+    log_cause     = CAUSE_RESET;
+    chk_popped    = 0;
+    clears        = 0;
+    @(negedge clk);
+    chkm_on  = 1'b1;
+    cause_on = 1'b1;
+
+    for (int round = 0; round < CLEAR_ROUNDS; round++) begin
+      // back-to-back clears against the other units at their highest rate
+      fork
+        unit_burst($urandom_range(4));
+        for (int k = 0; k < CLEARS_PER_ROUND; k++) begin
+          apb(1'b1, A_CMD, CMD_SAFE_CLEAR, 4'hF, r, err, ws);
+          check(!err, "safe clear refused");
+          check(ws == 1, $sformatf("safe clear took %0d wait states", ws));
+          clears++;
+        end
+      join
+
+      // quiet, then read the whole log
+      idle(8);
+      v = 1'b1;
+      while (v) begin
+        pop(v, c, s, d);
+        if (!v) break;
+        if (c[7:4] == 4'h0) begin
+          chk_popped++;
+          if (chkm_sent.size() == 0) begin
+            check(0, $sformatf("round %0d: checker event %02h not raised", round, c));
+            continue;
+          end
+          check(c == chkm_sent[0].code && s == chkm_sent[0].seq && d == chkm_sent[0].data,
+                $sformatf("round %0d: checker event %02h %04h %08h, expected %02h %04h %08h",
+                          round, c, s, d, chkm_sent[0].code, chkm_sent[0].seq,
+                          chkm_sent[0].data));
+          if (c == EV_SAFE_CLEAR) begin
+            check(d[7:0] == log_cause, $sformatf("round %0d: clear of %02h, log shows %02h",
+                                                  round, d[7:0], log_cause));
+            log_cause = 8'h00;
+          end else if (c == EV_SAFE_ENTRY) begin
+            check((d[7:0] & log_cause) == 8'h00, $sformatf(
+                  "round %0d: entry %02h of bits the log shows set (%02h)", round, d[7:0],
+                  log_cause));
+            log_cause |= d[7:0];
+          end
+          void'(chkm_sent.pop_front());
+        end else begin
+          int i;
+          i = (c[7:4] == 4'h1) ? 0 : (c[7:4] == 4'h2) ? 1 : 2;
+          if (unit_sent[i].size() == 0) begin
+            check(0, $sformatf("round %0d: unit event %02h not raised", round, c));
+            continue;
+          end
+          check(c == unit_sent[i][0].code && s == unit_sent[i][0].seq &&
+                d == unit_sent[i][0].data, $sformatf("round %0d: unit source %0d order", round,
+                                                     i));
+          void'(unit_sent[i].pop_front());
+        end
+      end
+
+      // the log agrees with the checker once it is quiet
+      check(chkm_queue.size() == 0 && chkm_sent.size() == 0, $sformatf(
+            "round %0d: %0d checker events missing from the log", round,
+            chkm_queue.size() + chkm_sent.size()));
+      check(log_cause == chkm_cause && (log_cause != 8'h00) == chk_safe, $sformatf(
+            "round %0d: log ends on %02h, cause %02h, safe %0d", round, log_cause, chkm_cause,
+            chk_safe));
+      for (int i = 0; i < 3; i++) begin
+        check(unit_sent[i].size() == 0, $sformatf("round %0d: unit source %0d events missing",
+                                                  round, i));
+        unit_sent[i].delete();
+      end
+      rd(A_EVT_DROPS, r);
+      check(r == 0, $sformatf("round %0d: %0d events dropped", round, r));
+      if (r != 0 || errors > 20) break;
+    end
+
+    cause_on = 1'b0;
+    idle(8);
+    chkm_on = 1'b0;
+    check(clear_pulses == clears, $sformatf("%0d clears written, %0d pulses", clears,
+                                            clear_pulses));
+    check(chkm_overflow == 0, "checker model queue above three events");
+    rd(A_INT_STATUS, r);
+    check(!r[INT_EVT_OVERFLOW], "overflow flag set");
+    $display("clears %0d, checker events %0d", clears, chk_popped);
+  endtask
+
+  // ==========================================================================
   // Statistics
   // ==========================================================================
   localparam logic [15:0] A_STAT_BASE = 16'h0400;
@@ -3626,6 +3882,7 @@ module tb_reg;
       "commit": test_commit();
       "commit_heat": test_commit_heat();
       "events": test_events();
+      "clear_events": test_clear_events();
       "stats": test_stats();
       "stats_pair": test_stats_pair();
       "stats_slot": test_stats_slot();
