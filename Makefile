@@ -163,7 +163,7 @@ elab:
 # the group list in the harness, and the rounding and order of the heat
 # products in steps, in the order of heat_round_formal.sv.
 FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:glk_frames:lowered glk:rb_trip:trip \
-               safe:safe_entry:entry safe:safe_entry:events safe:safe_setpoint:setpoint \
+               safe:safe_entry:entry safe:safe_entry:events reg:evt_queue:drops safe:safe_setpoint:setpoint \
                lat:unit_latency:log lat:unit_latency:red lat:unit_latency:ang \
                lat:unit_latency:zrf lat:unit_latency:fit lat:unit_latency:mod \
                lat:unit_latency:lim lat:unit_latency:chk lat:ing_latency:stream \

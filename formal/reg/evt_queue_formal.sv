@@ -1,0 +1,154 @@
+// ============================================================================
+// evt_queue_formal.sv : proof harness, event queues of the register unit
+// ============================================================================
+
+module evt_queue_formal (
+    clk,
+    unit_valid,
+    unit_code,
+    unit_seq,
+    unit_data,
+    own_seq,
+    apb_push,
+    val_push,
+    val_code,
+    done_push,
+    rot_push,
+    own_data,
+    evt_pop,
+    drops_clear
+);
+
+  `include "mbt_defs.vh"
+  `include "mbt_reg_defs.vh"
+
+  localparam UNITS = MBT_EVT_UNIT_SOURCES;
+  localparam CNT_W = MBT_EVT_SRC_CNT_W;
+  localparam CHK = MBT_EVT_CHK_SOURCE;
+  localparam WAIT_W = 3;
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // Every input is free in every cycle. The checker's port may carry an
+  // event in every cycle, which covers every pattern of causes and clears,
+  // and the other sources are not held to their rate either.
+  input wire clk;
+  input wire [UNITS-1:0] unit_valid;
+  input wire [MBT_EVT_CODE_W*UNITS-1:0] unit_code;
+  input wire [MBT_SEQ_W*UNITS-1:0] unit_seq;
+  input wire [MBT_EVT_DATA_W*UNITS-1:0] unit_data;
+  input wire [MBT_SEQ_W-1:0] own_seq;
+  input wire apb_push;
+  input wire val_push;
+  input wire [MBT_EVT_CODE_W-1:0] val_code;
+  input wire done_push;
+  input wire rot_push;
+  input wire [MBT_EVT_DATA_W-1:0] own_data;
+  input wire evt_pop;
+  input wire drops_clear;
+
+  reg  first_cycle = 1'b1;
+  wire rst_n = !first_cycle;
+
+  always @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  // ==========================================================================
+  // Event buffering
+  // ==========================================================================
+  wire evt_empty;
+
+  mbt_reg_evt u_evt (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mbt_ing_evt_valid      (unit_valid[0]),
+      .mbt_ing_evt_code       (unit_code[0*MBT_EVT_CODE_W+:MBT_EVT_CODE_W]),
+      .mbt_ing_evt_seq        (unit_seq[0*MBT_SEQ_W+:MBT_SEQ_W]),
+      .mbt_ing_evt_data       (unit_data[0*MBT_EVT_DATA_W+:MBT_EVT_DATA_W]),
+      .mbt_lim_evt_valid      (unit_valid[1]),
+      .mbt_lim_evt_code       (unit_code[1*MBT_EVT_CODE_W+:MBT_EVT_CODE_W]),
+      .mbt_lim_evt_seq        (unit_seq[1*MBT_SEQ_W+:MBT_SEQ_W]),
+      .mbt_lim_evt_data       (unit_data[1*MBT_EVT_DATA_W+:MBT_EVT_DATA_W]),
+      .mbt_chk_evt_valid      (unit_valid[2]),
+      .mbt_chk_evt_code       (unit_code[2*MBT_EVT_CODE_W+:MBT_EVT_CODE_W]),
+      .mbt_chk_evt_seq        (unit_seq[2*MBT_SEQ_W+:MBT_SEQ_W]),
+      .mbt_chk_evt_data       (unit_data[2*MBT_EVT_DATA_W+:MBT_EVT_DATA_W]),
+      .mbt_glk_evt_valid      (unit_valid[3]),
+      .mbt_glk_evt_code       (unit_code[3*MBT_EVT_CODE_W+:MBT_EVT_CODE_W]),
+      .mbt_glk_evt_seq        (unit_seq[3*MBT_SEQ_W+:MBT_SEQ_W]),
+      .mbt_glk_evt_data       (unit_data[3*MBT_EVT_DATA_W+:MBT_EVT_DATA_W]),
+      .mbt_reg_own_seq        (own_seq),
+      .mbt_reg_apb_evt_push   (apb_push),
+      .mbt_reg_apb_evt_data   (own_data),
+      .mbt_reg_apb_evt_free   (),
+      .mbt_reg_val_evt_push   (val_push),
+      .mbt_reg_val_evt_code   (val_code),
+      .mbt_reg_val_evt_data   (own_data),
+      .mbt_reg_val_evt_free   (),
+      .mbt_reg_done_evt_push  (done_push),
+      .mbt_reg_done_evt_data  (own_data),
+      .mbt_reg_rot_evt_push   (rot_push),
+      .mbt_reg_rot_evt_data   (own_data),
+      .mbt_reg_evt_pop        (evt_pop),
+      .mbt_reg_evt_drops_clear(drops_clear),
+      .mbt_reg_evt_empty      (evt_empty),
+      .mbt_reg_evt_count      (),
+      .mbt_reg_evt_head_code  (),
+      .mbt_reg_evt_head_seq   (),
+      .mbt_reg_evt_head_data  (),
+      .mbt_reg_evt_drops      (),
+      .mbt_reg_evt_dropped    ()
+  );
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  // cycles each unit queue has held an event without moving one
+  reg [WAIT_W*UNITS-1:0] waited;
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited <= {(WAIT_W * UNITS) {1'b0}};
+    end else begin
+      for (i = 0; i < UNITS; i = i + 1) begin
+        if (u_evt.mbt_reg_src_empty[i] || u_evt.mbt_reg_src_pop[i]) begin
+          waited[i*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        end else begin
+          waited[i*WAIT_W+:WAIT_W] <= waited[i*WAIT_W+:WAIT_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  integer g;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // every checker event finds room, whatever the checker raises
+      assert (!u_evt.mbt_reg_src_drop[CHK]);
+      if (u_evt.mbt_reg_src_full[CHK]) assert (u_evt.mbt_reg_src_pop[CHK]);
+
+      // the second move takes no turn from another unit: each queue that
+      // holds an event still moves one within four cycles
+      for (g = 0; g < UNITS; g = g + 1) begin
+        assert (waited[g*WAIT_W+:WAIT_W] <= 3'd3);
+      end
+
+      // a second event is written only behind a first one
+      if (u_evt.mbt_reg_fifo_store_chk) assert (u_evt.mbt_reg_fifo_store);
+
+      // induction invariants: fill levels within their depths, pointers
+      // agreeing with the fill level of the event FIFO
+      for (g = 0; g < UNITS; g = g + 1) begin
+        assert (u_evt.mbt_reg_src_count[g*CNT_W+:CNT_W] <= MBT_EVT_SRC_DEPTH);
+      end
+      assert (u_evt.mbt_reg_fifo_count <= MBT_EVT_FIFO_DEPTH);
+      assert (u_evt.mbt_reg_fifo_count[MBT_EVT_FIFO_CNT_W-2:0] ==
+              u_evt.mbt_reg_fifo_wr - u_evt.mbt_reg_fifo_rd);
+    end
+  end
+
+endmodule
