@@ -390,7 +390,9 @@ link (sections 10.8.4, 10.9.3 and 10.10.7).
 The event log of the safe state was reviewed against the safe-state line
 after the checker's unit test of a clear next to a check failure failed. The
 following table keeps the findings. Events of the checker now wait in a
-three-entry queue in the order in which they take effect (section 10.9.7).
+three-entry queue in the order in which they take effect (section 10.9.7),
+and a full checker queue in the register unit moves an event in every cycle
+(section 11.8).
 
 .. list-table::
    :header-rows: 1
@@ -429,3 +431,23 @@ three-entry queue in the order in which they take effect (section 10.9.7).
      - ``top_safe_dr18``, ``chk_safe_event_order``,
        ``chk_safe_clear_after_fail``, assertions ``a_evt_entry_new_bits``,
        ``a_evt_cap_entry_after_fail`` and ``a_evt_none_lost``
+   * - EVT-2
+     - Three ``SAFE_CLEAR`` writes back to back, three cycles apart, each
+       with a new cause in the cycle of its clear and in the two after it,
+       while ingest, limiter and link raise four events each in four
+       cycles. The checker raised about one event per cycle, its queue of
+       four in the register unit was served every fourth cycle, and three
+       events were dropped (``EVT_DROPS`` 3). The log ended with no cause
+       while safe state stayed high with causes 0x0C. A clear is not even
+       needed: six causes in consecutive cycles and a check failure raise
+       seven events in seven cycles, which overflow the same queue.
+     - Event log contradicts the safe-state line, events lost with the
+       FIFO empty
+     - A full checker queue moves its head into the FIFO in every cycle, as
+       a second event of the cycle when the round robin grants another
+       unit, so it never overflows at one event per cycle. A clear that
+       waits for the queue to empty was built first and proved with a queue
+       of eight, but it moved the clears of ``top_safe_offsets`` by one or
+       two cycles and was dropped.
+     - ``reg_clear_events``, ``reg:evt_queue:drops``, assertions
+       ``a_source_rate`` and ``a_chk_full_moves``

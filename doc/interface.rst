@@ -307,6 +307,8 @@ or has not drained                               disturbed
 shadow write while a commit is armed or          refused with PSLVERR and logged
 attached
 event push and pop in one cycle                  given in the register section
+events of the checker and of other units in      a full checker queue moves a second event
+one cycle                                        into the FIFO, none is dropped before it
 ack in the exact deadline cycle                  given in the link section
 safe-state entry while a frame is on the link    the frame completes as formed when it
                                                  started; the next frame to start is lowered

@@ -458,6 +458,10 @@ Run                         Property                                      Abstra
 ``safe:safe_entry:events``  every event the checker raises finds room     as ``entry``, with clears 3 cycles apart  ``mbt_chk_sva``:
                             in its three-entry queue, and one leaves in   and link causes on the link bits only     ``a_evt_none_lost``,
                             every cycle in which events wait                                                        ``a_evt_head_leaves``
+``reg:evt_queue:drops``     every checker event finds room in its queue   ``mbt_reg_evt`` alone, every source,      ``mbt_reg_sva``:
+                            of the register unit, whatever the checker    slot push and pop free in every cycle     ``a_source_rate``,
+                            raises, and every unit queue that holds an                                              ``a_chk_full_moves``
+                            event moves one within four cycles
 ``lat:ing_latency:stream``  I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
                             their token, a sample 5 after the next                                                  ``a_token_latency``,
                             token, the record 1 cycle after TLAST or the                                            ``a_sample_latency``,
@@ -1242,6 +1246,11 @@ cycle 151 refused, a shadow write in cycle 152
 accepted after a refusal
 11.6.3: validation latency of 151 cycles              ``reg_commit``
 11.8: source queues, round robin, FIFO and drops      ``reg_events``
+11.8: 360 ``SAFE_CLEAR`` writes as fast as APB        ``reg_clear_events``,
+allows, each with new causes, against the other       ``reg:evt_queue:drops`` (proof)
+units at their highest rate, no checker event
+dropped, the log in order and agreeing with the
+safe state when quiet
 11.9: interrupt causes                                ``reg_events``
 11.10: reset and the first access after it            ``reg_apb``
 11.13: rotation close, partial close, enable clear,   ``reg_stats``
@@ -1691,7 +1700,7 @@ K = 320, measured once with ``make -j 1 formal`` while other jobs ran on
 the machine, so the figures are approximate. ``make formal`` then held 46
 runs, before the cover tasks of section 3.1 were added, and they took 1,205
 seconds in that measurement, 293 of them in the heat runs. It now holds
-163 runs. The 152 runs it held in the measurement of section 1.1 took
+164 runs. The 152 runs it held in the measurement of section 1.1 took
 2,026 seconds of CPU time in ``make ci``.
 
 ======================================  ===========

@@ -307,7 +307,8 @@ formal-safe.safe_entry.events`` proves that every raised event finds room,
 with free records, clears and causes that keep these spacings and link causes
 on the three link bits. No event of the checker is lost or merged in any other
 way. The register unit takes one event per cycle into its checker queue
-(section 11.8).
+and, once that queue is full, moves one on in every cycle (section 11.8), so
+none is dropped there either.
 
 10.9.8 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

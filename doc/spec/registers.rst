@@ -645,27 +645,42 @@ Code  Event                       Source  Section
 Each of the four unit sources has its own 4-entry queue. The own events wait
 in three one-entry slots (APB refusal, validation refusal, commit done) and
 a two-entry rotation-close queue (section 11.13.5). One event per cycle moves
-from a queue or slot into the 32-entry event FIFO. The four unit queues are
-served round robin and take precedence over the own events, which are served
-in the order commit done, rotation close, validation refusal, APB refusal.
-With four events in 21 cycles per source, every unit queue is served at least
-every fourth cycle and never overflows. The checker keeps to this rate while
-safe-state causes and clears are sparse. A check failure with its safe
-entry followed by a clear and a new cause (the example of section 10.9.7) is
-a burst of four events and fits its empty queue. Clears repeated every few
-cycles, each with
-new causes, can exceed the rate, and an event that then finds the checker's
-queue full is dropped and counted as below. An APB access whose refusal slot
-is still occupied waits in its access phase, and a validation result that
+from a queue or slot into the 32-entry event FIFO, and a second one from a
+full checker queue as given below. The four unit queues are served round
+robin and take precedence over the own events, which are served in the order
+commit done, rotation close, validation refusal, APB refusal. Every unit
+queue that holds an event is therefore served at least every fourth cycle.
+Ingest, limiter and link raise at most four events in any 21 consecutive
+cycles, so their queues never overflow. An APB access whose refusal slot is
+still occupied waits in its access phase, and a validation result that
 refuses waits while its slot is occupied, so no own event is lost either.
+
+The checker is not bound by that rate. Between two clears it raises at most
+one ``MBT_EVT_SAFE_ENTRY`` for each of its six cause bits and one
+``MBT_EVT_CHK_FAIL`` for each failing record, but every clear empties the
+cause set and raises a ``MBT_EVT_SAFE_CLEAR`` of its own. Clears can be
+written every three cycles, so with new causes between them the checker
+raises an event in every cycle for as long as the clears go on. Six causes
+in consecutive cycles and a check failure raise seven events in seven cycles
+without any clear. Its round-robin turn drains one event in four cycles. A
+full checker queue therefore moves its head in every cycle. In a cycle that
+the round robin grants to another unit, the head enters the FIFO as a second
+event, behind the first. The checker raises at most one event per cycle, so
+its queue never overflows, whatever the pattern of causes and clears and
+whatever the APB traffic. The second move takes no turn from another queue.
+``make formal-reg.evt_queue.drops`` proves both with every source free in
+every cycle.
+
 Events of one source keep their order in the FIFO. Events of different
 sources can enter it in another order than they were raised. An event raised
 in cycle t is counted in ``EVT_STATUS`` from cycle t + 2 at the earliest.
 
 An event that moves while the FIFO is full is dropped, ``EVT_DROPS`` is
 incremented (saturating at 0xFFFFFFFF) and ``INT_STATUS.EVT_OVERFLOW`` is set.
-A source queue that is full when its source raises an event drops it the same
-way. ``EVT_STATUS`` holds the fill count in bits 5:0 and a copy of the
+When two events move and the FIFO has room for one, the first is stored and
+the checker's second is dropped. A source queue that is full when its source
+raises an event would drop it the same way, which the rates above and the
+second move of the checker prevent. ``EVT_STATUS`` holds the fill count in bits 5:0 and a copy of the
 overflow flag in bit 8.
 
 Software reads ``EVT_HEAD`` and then ``EVT_DATA``. ``EVT_HEAD`` holds the
@@ -683,6 +698,9 @@ empty              the read returns zero, the event is stored, count 1
 1 to 31 entries    the head is returned and removed, the event is stored
 full (32)          the head is returned and removed, the event is stored, no drop
 =================  ============================================================
+
+With two events at one edge, the entry that the pop frees counts as room for
+either of them, so a full FIFO stores the first event and drops the second.
 
 Writing 1 to ``INT_STATUS.EVT_OVERFLOW`` clears the flag and ``EVT_DROPS``.
 Reset empties the FIFO and every queue and slot.
@@ -732,6 +750,7 @@ table read wait states       4      ``MBT_TAB_RD_LAT`` + 2
 ``MBT_REG_HEAT_RECORDS``     3      records covered by the heat margin
 ``MBT_EVT_FIFO_DEPTH``       32     event FIFO entries
 ``MBT_EVT_SRC_DEPTH``        4      queue entries per unit source
+event moves per cycle        1      2 while the checker's queue is full
 event entry latency          2      raised in cycle t, counted from cycle t + 2
 interrupt latency            1      ``mbt_irq`` follows ``INT_STATUS`` one cycle later
 ===========================  =====  ==============================================

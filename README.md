@@ -83,7 +83,10 @@ clock) with a SystemVerilog testbench and a Python reference model.
 - 16-byte command frames with CRC-32, ack deadline with one resend, readback
   monitor with a loop latency of up to 511 frames.
 - APB4 registers with shadow sets committed at a rotation boundary, commit
-  validation, a 32-entry event FIFO and an interrupt.
+  validation, a 32-entry event FIFO and an interrupt. No event of the
+  checker is dropped before the FIFO, whatever the rate of causes and
+  clears, because a full checker queue moves a second event into the FIFO
+  in every cycle.
 - Per-rotation statistics: views, CRC and framing errors, runts, new frames,
   resends, late and unknown acks, readback mismatches, safe entries,
   prediction sources, cap cuts and the limit that bound each view, minimum,
@@ -113,7 +116,7 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 | `make format`, `make format-check` | Verible formatting with the flags in `rtl/verible_format.flags`, and a check that lists every design file and include that differs from its formatted form |
 | `make test` | every unit and top-level test in both builds, closing with `N passed, N failed`; the simulators are built with coverage, and each test writes its coverage data |
 | `make elab` | Yosys reads the design, fails on a latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the link, safe-state entry, unit latencies, fit window sums, and the caps, budget and heat invariants of limiter and checker |
+| `make formal` | SymbiYosys proofs of the link, safe-state entry, the event queues of the register unit, unit latencies, fit window sums, and the caps, budget and heat invariants of limiter and checker |
 | `make mutants` | the mutant rows of the units in `dv/mutants/ci_units.txt`; an eqy proof is reused while the hashes of every file it reads are unchanged |
 | `make coverage` | line, branch and cover-point coverage of the `make test` run, with no second simulation |
 | `make model` | the Murphi model of the link (needs the `rumur` package), outside CI |
@@ -305,13 +308,6 @@ view and error in the test log.
   sequence numbers, so a record dropped on queue overflow can let two
   frames step by more than the up slew unseen. No top-level test starts a
   resend in safe state.
-- Events: the checker's queue of three events is proved large enough for
-  clears at least three cycles apart, the spacing of APB register writes.
-  The register unit serves the checker's queue at least every fourth
-  cycle, so clears repeated every few cycles, each with new causes, can
-  overflow it; those events are dropped and counted in `EVT_DROPS` with
-  `INT_STATUS.EVT_OVERFLOW` set (registers 11.8), and the log may then end
-  on an event that disagrees with `safe_state`.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
