@@ -382,10 +382,11 @@ fallback with ``SAFE``
 6: slew reference drops to the fallback on entry,     ``chk_safe``, ``glk_safe``
 first frames after a clear rise within the slew
 6: consecutive new frames within the up slew across   ``a_cmd_slew_up`` (section 3.3) in every
-every safe entry and clear, frames started in safe    top-level test, ``top_safe_offsets``,
-state at most the fallback in force                   ``top_safe_offsets_ready_low``,
-                                                      ``top_safe_dr17``,
-                                                      ``top_safe_dr17_ready_low``
+every safe entry and clear, and within one up slew    top-level test, ``top_safe_offsets``,
+per record across records dropped on queue            ``top_safe_offsets_ready_low``,
+overflow, frames started in safe state at most the    ``top_safe_dr17``,
+fallback in force                                     ``top_safe_dr17_ready_low``,
+                                                      ``top_safe_queue``
 6: other errors logged without safe state             ``top_errors``, ``glk_unknown``,
                                                       ``glk_late``, ``reg_apb``
 7: static and table writes only when disabled and     ``reg_apb``, ``top_disable_drain``
@@ -690,17 +691,32 @@ checks the two rules below, which hold at the ports whatever cycle a safe
 entry or a clear falls in.
 
 A new frame is a frame with ``RESEND`` clear. Its setpoint may exceed the
-setpoint of the previous new frame by at most the up slew in force for its
-own record, when its sequence number follows that of the previous new frame
-and no history clear came between the two records. The first new frame of
-the first record limited after a history clear may carry at most min plus
-the up slew, because the clear sets the slew reference to min. The up slew
-in force for a record is ``SLEW_UP`` of the set that limiter and checker
-apply to it, which is the set loaded by the latest enable or carried by the
-latest record with ``COMMIT`` up to and including the record itself. A
-resend is not compared. A gap in the sequence numbers, which only a record
-dropped on queue overflow leaves, restarts the comparison, so the step over
-a dropped record is not checked.
+setpoint of the previous new frame by at most the sum of the up slews in
+force for every record after the previous new frame's, up to and including
+its own, when no history clear came between the two records. Without a gap
+in the sequence numbers that is the up slew of its own record. A resend is
+not compared.
+
+A gap is left only by records dropped on queue overflow (link section
+10.10.3). A dropped record was limited and checked like any other, and its
+final setpoint became the slew reference of the next record (limiter
+section 10.8.4), so each dropped record adds its own up slew. With the up
+slew unchanged, a gap of g sequence numbers allows g + 1 times the up slew.
+The generator can therefore receive two consecutive frames that differ by
+more than one up slew. The safe entry that follows the overflow lowers only
+setpoints above the fallback, so this happens when the setpoints lie below
+it.
+
+The first new frame after a history clear may carry at most min plus the up
+slews of the records limited since the clear, because the clear sets the
+slew reference to min. The up slew in force for a record is ``SLEW_UP`` of
+the set that limiter and checker apply to it, which is the set loaded by
+the latest enable or carried by the latest record with ``COMMIT`` up to and
+including the record itself. A dropped record with ``COMMIT`` changes the
+set like any other. The checker sums the up slew of every record in the
+cycle it enters the checker and keeps the sum under the record's sequence
+number, with one entry for each of the 65,536 numbers, so a frame keeps its
+entry however many records are dropped while it waits.
 
 Every frame that starts in a cycle in which ``mbt_safe_state`` is high, new
 or resent, must have ``SAFE`` set and a setpoint at most the fallback in
@@ -715,13 +731,16 @@ The following table lists the assertions and cover points of the checker.
 =========================  ====================================================
 Name                       Checks or counts
 =========================  ====================================================
-``a_cmd_slew_up``          up slew between consecutive new frames, and min plus
-                           up slew for the first frame after a history clear
+``a_cmd_slew_up``          sum of the up slews between consecutive new frames,
+                           one per record including dropped records, and min
+                           plus the up slews since a history clear for the
+                           first frame after it
 ``a_cmd_safe_fallback``    ``SAFE`` and the fallback of a frame started in safe
                            state
 ``a_cmd_tagged``           every new frame belongs to a record seen entering
                            the checker
 ``c_cmd_step_follows``     new frames compared with the one before
+``c_cmd_step_gap``         new frames compared with the one before across a gap
 ``c_cmd_epoch_first``      first frames after a history clear
 ``c_cmd_safe_start``       frames started in safe state
 ``c_cmd_safe_resend``      resends started in safe state
@@ -2096,6 +2115,8 @@ CP-GLK-25  ``mbt_glk_acktab_cov.c_ack_unknown``             ack that matches no 
 CP-GLK-26  ``mbt_cmd_slew_sva.c_cmd_step_follows``          new frame compared with the new frame before it
 CP-GLK-27  ``mbt_cmd_slew_sva.c_cmd_epoch_first``           first new frame after a history clear
 CP-GLK-28  ``mbt_cmd_slew_sva.c_cmd_safe_start``            frame started in safe state
+CP-GLK-29  ``mbt_cmd_slew_sva.c_cmd_step_gap``              new frame compared with the new frame before it
+                                                            across records dropped on queue overflow
 =========  ===============================================  ==================================================
 
 Registers:

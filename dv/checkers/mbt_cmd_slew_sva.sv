@@ -38,7 +38,9 @@ module mbt_cmd_slew_sva (
   input wire mbt_lim_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_lim_rec;
 
-  localparam TAGS = 32;
+  // One tag per sequence number, so a frame held in the link keeps its tag
+  // however many records are dropped behind it.
+  localparam TAGS = 65536;
 
   // --------------------------------------------------------------------------
   // Set in force
@@ -55,10 +57,15 @@ module mbt_cmd_slew_sva (
   logic [15:0] clear_min;
   logic [31:0] epoch;
   logic        epoch_open;
+  logic [47:0] up_sum;
+  logic [47:0] epoch_sum;
 
   wire  [15:0] up_now = set_load ? mbt_reg_shd_slew_up : up_force;
   wire  [15:0] fallback_now = set_load ? mbt_reg_shd_fallback : fallback_force;
+  wire  [47:0] up_sum_now = up_sum + 48'(up_now);
 
+  // Up slews summed over every record that enters the checker, dropped
+  // records included, and the sum at the latest history clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       up_force        <= '0;
@@ -67,14 +74,18 @@ module mbt_cmd_slew_sva (
       clear_min       <= '0;
       epoch           <= '0;
       epoch_open      <= 1'b0;
+      up_sum          <= '0;
+      epoch_sum       <= '0;
     end else begin
       up_force        <= up_now;
       fallback_force  <= fallback_now;
       fallback_before <= fallback_force;
+      if (mbt_lim_rec_valid) up_sum <= up_sum_now;
       if (mbt_reg_hist_clear) begin
         clear_min  <= mbt_reg_cfg_ma_min;
         epoch      <= epoch + 1;
         epoch_open <= 1'b1;
+        epoch_sum  <= up_sum;
       end else if (mbt_lim_rec_valid) begin
         epoch_open <= 1'b0;
       end
@@ -84,15 +95,17 @@ module mbt_cmd_slew_sva (
   // --------------------------------------------------------------------------
   // Record tags
   // --------------------------------------------------------------------------
-  // Each record keeps the up slew of its set and the history epoch it was
-  // limited in, indexed by its sequence number.
-  logic [15:0] tag_up   [TAGS];
-  logic [31:0] tag_epoch[TAGS];
-  logic [15:0] tag_min  [TAGS];
-  logic        tag_valid[TAGS];
-  logic        tag_first[TAGS];
+  // Each record keeps, under its sequence number, its own up slew, the up
+  // sum up to and including it, and the history epoch it was limited in.
+  logic [15:0] tag_up      [TAGS];
+  logic [47:0] tag_sum     [TAGS];
+  logic [47:0] tag_base    [TAGS];
+  logic [31:0] tag_epoch   [TAGS];
+  logic [15:0] tag_min     [TAGS];
+  logic        tag_valid   [TAGS];
+  logic        tag_first   [TAGS];
 
-  wire  [ 4:0] entry_slot = mbt_lim_rec[MBT_REC_SEQ_LSB+:5];
+  wire  [15:0] entry_seq = mbt_lim_rec[MBT_REC_SEQ_LSB+:16];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,11 +114,13 @@ module mbt_cmd_slew_sva (
         tag_first[i] <= 1'b0;
       end
     end else if (mbt_lim_rec_valid) begin
-      tag_up[entry_slot]    <= up_now;
-      tag_epoch[entry_slot] <= epoch;
-      tag_min[entry_slot]   <= clear_min;
-      tag_valid[entry_slot] <= 1'b1;
-      tag_first[entry_slot] <= epoch_open;
+      tag_up[entry_seq]    <= up_now;
+      tag_sum[entry_seq]   <= up_sum_now;
+      tag_base[entry_seq]  <= epoch_sum;
+      tag_epoch[entry_seq] <= epoch;
+      tag_min[entry_seq]   <= clear_min;
+      tag_valid[entry_seq] <= 1'b1;
+      tag_first[entry_seq] <= epoch_open;
     end
   end
 
@@ -156,7 +171,6 @@ module mbt_cmd_slew_sva (
   wire  [15:0] frame_seq = {frame_bytes[1], frame_bytes[0]};
   wire  [15:0] frame_flags = {frame_bytes[3], frame_bytes[2]};
   wire  [15:0] frame_ma = {frame_bytes[9], frame_bytes[8]};
-  wire  [ 4:0] frame_slot = frame_seq[4:0];
   wire         frame_done = transfer && mbt_cmd_tlast && byte_index == 15;
   wire         frame_new = !frame_flags[MBT_FLG_RESEND];
 
@@ -168,13 +182,18 @@ module mbt_cmd_slew_sva (
   logic [15:0] last_seq;
   logic [15:0] last_ma;
   logic [31:0] last_epoch;
+  logic [47:0] last_sum;
 
-  wire         known_record = tag_valid[frame_slot];
-  wire         same_epoch = last_valid && last_epoch == tag_epoch[frame_slot];
-  wire         follows = same_epoch && frame_seq == last_seq + 16'd1;
-  wire         epoch_first = tag_first[frame_slot];
-  wire  [16:0] step_limit = epoch_first ? 17'(tag_min[frame_slot]) + 17'(tag_up[frame_slot]) :
-      17'(last_ma) + 17'(tag_up[frame_slot]);
+  // Slew reference of the step
+  wire         known_record = tag_valid[frame_seq];
+  wire         same_epoch = last_valid && last_epoch == tag_epoch[frame_seq];
+  wire  [15:0] gap = frame_seq - last_seq - 16'd1;
+  wire         follows = same_epoch && gap == 16'd0;
+  wire         after_gap = same_epoch && gap != 16'd0;
+  wire         epoch_first = tag_first[frame_seq];
+  wire  [15:0] step_base = same_epoch ? last_ma : tag_min[frame_seq];
+  wire  [47:0] step_up = tag_sum[frame_seq] - (same_epoch ? last_sum : tag_base[frame_seq]);
+  wire  [48:0] step_limit = 49'(step_base) + 49'(step_up);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,23 +201,27 @@ module mbt_cmd_slew_sva (
       last_seq   <= '0;
       last_ma    <= '0;
       last_epoch <= '0;
+      last_sum   <= '0;
     end else if (frame_done && frame_new && known_record) begin
       last_valid <= 1'b1;
       last_seq   <= frame_seq;
       last_ma    <= frame_ma;
-      last_epoch <= tag_epoch[frame_slot];
+      last_epoch <= tag_epoch[frame_seq];
+      last_sum   <= tag_sum[frame_seq];
     end
   end
 
-  // New frames of consecutive records in one history epoch, and the first
-  // frame of an epoch, whose slew reference is min
+  // Every new frame against the previous new frame of its history epoch, with
+  // the up slews of its own record and of every record dropped in between,
+  // or against min plus the up slews since the history clear when it is the
+  // first new frame of its epoch
   a_cmd_slew_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_done && frame_new && known_record && (epoch_first || follows) |->
-      17'(frame_ma) <= step_limit)
+      frame_done && frame_new && known_record |-> 49'(frame_ma) <= step_limit)
   else
-    $error("seq %0d setpoint %0d above %0d (previous seq %0d at %0d, up %0d)", frame_seq,
-           frame_ma, step_limit, last_seq, last_ma, tag_up[frame_slot]);
+    $error("seq %0d setpoint %0d above %0d (%s %0d, gap %0d, up sum %0d, up %0d)", frame_seq,
+           frame_ma, step_limit, same_epoch ? "previous setpoint" : "min", step_base,
+           same_epoch ? gap : 16'd0, step_up, tag_up[frame_seq]);
 
   // Every frame, new or resent, that starts in safe state
   a_cmd_safe_fallback :
@@ -209,10 +232,17 @@ module mbt_cmd_slew_sva (
            frame_seq, frame_ma, frame_flags, fallback_limit);
 
   a_cmd_tagged :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done && frame_new |-> known_record);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done && frame_new |-> known_record)
+  else $error("seq %0d sent as a new frame without a record entering the checker", frame_seq);
 
+  // Cover points
   c_cmd_step_follows :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_done && frame_new && follows);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_done && frame_new && known_record && follows);
+
+  c_cmd_step_gap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_done && frame_new && known_record && after_gap);
 
   c_cmd_epoch_first :
   cover property (@(posedge clk) disable iff (!rst_n)

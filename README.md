@@ -301,9 +301,11 @@ view and error in the test log.
   `safe:safe_entry:events` and `glk:glk_frames:lowered`. The setpoint
   proof runs with one reset, static fields held, loads and history clears
   only with no record in flight, and heat and budget cut to free values.
-  The command-link checker does not compare frames across a gap in
-  sequence numbers, so a record dropped on queue overflow can let two
-  frames step by more than the up slew unseen. No top-level test starts a
+  Across records dropped on queue overflow the command-link checker
+  allows one up slew per record, dropped ones included, because each
+  dropped record still moved the slew reference. The generator can then
+  see two consecutive frames more than one up slew apart, which the
+  specification allows and the checker accepts. No top-level test starts a
   resend in safe state.
 - Events: the checker's queue of three events is proved large enough for
   clears at least three cycles apart, the spacing of APB register writes.
