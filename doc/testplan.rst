@@ -386,7 +386,8 @@ every safe entry and clear, and within one up slew    top-level test, ``top_safe
 per record across records dropped on queue            ``top_safe_offsets_ready_low``,
 overflow, frames started in safe state at most the    ``top_safe_dr17``,
 fallback in force                                     ``top_safe_dr17_ready_low``,
-                                                      ``top_safe_queue``
+                                                      ``top_safe_queue``,
+                                                      ``top_safe_queue_gap``
 6: other errors logged without safe state             ``top_errors``, ``glk_unknown``,
                                                       ``glk_late``, ``reg_apb``
 7: static and table writes only when disabled and     ``reg_apb``, ``top_disable_drain``
@@ -705,7 +706,11 @@ slew unchanged, a gap of g sequence numbers allows g + 1 times the up slew.
 The generator can therefore receive two consecutive frames that differ by
 more than one up slew. The safe entry that follows the overflow lowers only
 setpoints above the fallback, so this happens when the setpoints lie below
-it.
+it. In ``top_safe_queue_gap`` the command climbs by an up slew of 8 towards
+a request of 9,000 with the fallback at 12,000. Six records are dropped,
+and the fourth of them starts a rotation and carries a commit that raises
+the up slew to 40. The frames before and after the gap carry 5,096 and
+5,280, which is 3 x 8 + 4 x 40 apart.
 
 The first new frame after a history clear may carry at most min plus the up
 slews of the records limited since the clear, because the clear sets the
@@ -1163,7 +1168,8 @@ link tests compare the unit with a SystemVerilog reference cycle by cycle.
 Rule                                                  Tests
 ====================================================  ===========================================
 10.10.2: frame words and CRC                          ``glk_crc``
-10.10.3: queue overflow, drop counted                 ``glk_overflow``, ``top_safe_queue``
+10.10.3: queue overflow, drop counted                 ``glk_overflow``, ``top_safe_queue``,
+                                                      ``top_safe_queue_gap``
 10.10.3: latency 2 idle and at most 17                ``glk_latency``
 10.10.4: safe reduction of queue and ack table        ``glk_safe``, ``top_safe_offsets_ready_low``
 10.10.4, 10.10.7: fallback of a queued record loaded  ``top_safe_dr17``,

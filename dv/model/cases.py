@@ -614,6 +614,44 @@ def case_safe_queue(t):
     t.finish(check_slew=True)
 
 
+def case_safe_queue_gap(t):
+    """Queue overflow while the command climbs by the up slew below the
+    fallback, with the rotation start that carries a commit raising the up
+    slew among the dropped records."""
+    scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=23)
+    values = wide_limits(NVIEWS=600, MA_REF=9000, FALLBACK=12000, SLEW_UP=8,
+                         ACK_DEADLINE=60000, VIEW_PERIOD=20000)
+    t.start(values, scan)
+    t.play(packets(scan.views(0, 592), idle=10))
+
+    # armed now, attached to the rotation start at view 600
+    t.write("SLEW_UP", 40)
+    t.command(R.CMD_COMMIT)
+    t.case.poll(R.REGS["STATUS"], R.ST_ARMED, R.ST_ARMED | R.ST_VBUSY, 200)
+    assert t.block.arm_commit(t.block.seq) == 0
+
+    # frame 592 stalls on the link, 593 to 596 fill the queue, 597 to 602 do
+    # not fit
+    t.case.cmd("gen_hold", 100000)
+    held = packets(scan.views(592, 11), idle=10)
+    held[5].mark = MARK_SAFE
+    t.play(held, modes=["X"] + ["R"] * 4 + ["D"] * 6, safe_at=6, wait=False)
+    t.case.cmd("wait_das")
+    t.case.cmd("wait_cycles", 300)
+    t.case.cmd("check_safe_rise_lat", MARK_SAFE, -3, 8)
+    dropped = [f for f in t.frames[-6:]]
+    assert any(f["flags"] & FLG_COMMIT for f in dropped), "commit not on a dropped record"
+
+    t.case.cmd("gen_hold", 0)
+    t.case.cmd("wait_cycles", 6)
+    t.safe_clear()
+    t.case.cmd("wait_frames", t.arrivals, 20000)
+    t.case.cmd("sb_exact")
+    t.play(packets(scan.views(603, 40), idle=10))
+    t.read("COMMIT_COUNT", 1)
+    t.finish()
+
+
 def case_reset_traffic(t):
     scan = Scan(nch=16, nrg=1, nviews=600, phantom=axis_ratio_phantom(1.5), seed=24)
     values = wide_limits(NVIEWS=600)
@@ -1538,6 +1576,7 @@ CASES = {
     "safe_ack": case_safe_ack,
     "safe_overflow": case_safe_overflow,
     "safe_queue": case_safe_queue,
+    "safe_queue_gap": case_safe_queue_gap,
     "reset_traffic": case_reset_traffic,
     "enable_disable": case_enable_disable,
     "commit": case_commit,
