@@ -355,19 +355,19 @@ bind mbt_reg mbt_reg_sva #(
     .mbt_reg_ztab_req(mbt_reg_ztab_req),
     .mbt_ang_commit_attached(mbt_ang_commit_attached),
     .mbt_glk_commit_done(mbt_glk_commit_done),
-    .attached(attached),
-    .val_busy(val_busy),
-    .val_done(val_done),
-    .val_pass(val_pass),
-    .val_reasons(val_reasons),
-    .val_commit(u_ctl.val_is_commit),
-    .armed_state(u_ctl.armed),
-    .heat_refused(u_ctl.heat_refused),
-    .refused(u_ctl.refused),
+    .attached(mbt_reg_attached),
+    .val_busy(mbt_reg_val_busy),
+    .val_done(mbt_reg_val_done),
+    .val_pass(mbt_reg_val_pass),
+    .val_reasons(mbt_reg_val_reasons),
+    .val_commit(u_ctl.mbt_reg_val_is_commit),
+    .armed_state(u_ctl.mbt_reg_armed_state),
+    .heat_refused(u_ctl.mbt_reg_heat_refused),
+    .refused(u_ctl.mbt_reg_refused),
     .val_slot_valid(u_evt.mbt_reg_val_slot_valid),
-    .heat_margin(u_valid.heat_margin),
-    .mul_load(u_valid.mul_load),
-    .mul_left(u_valid.mul_left),
+    .heat_margin(u_valid.mbt_reg_heat_margin),
+    .mul_load(u_valid.mbt_reg_mul_load),
+    .mul_left(u_valid.mbt_reg_mul_left),
     .cfg_kv(mbt_reg_cfg_kv),
     .cfg_ma_max(mbt_reg_cfg_ma_max),
     .cfg_heat_kheat(mbt_reg_cfg_heat_kheat),
@@ -376,8 +376,8 @@ bind mbt_reg mbt_reg_sva #(
     .shd_heat_limit(mbt_reg_shd_heat_limit),
     .mbt_lim_heat(mbt_lim_heat),
     .mbt_chk_heat(mbt_chk_heat),
-    .int_status(int_status),
-    .int_enable(int_enable),
+    .int_status(mbt_reg_int_status),
+    .int_enable(mbt_reg_int_enable),
     .static_bus({
       mbt_reg_cfg_nch,
       mbt_reg_cfg_nrg,
@@ -426,8 +426,8 @@ bind mbt_reg mbt_reg_sva #(
     .src_valid(u_evt.mbt_reg_src_valid),
     .src_full(u_evt.mbt_reg_src_full),
     .src_pop(u_evt.mbt_reg_src_pop),
-    .evt_pop(evt_pop),
-    .evt_empty(evt_empty),
+    .evt_pop(mbt_reg_evt_pop),
+    .evt_empty(mbt_reg_evt_empty),
     .mbt_chk_rec_valid(mbt_chk_rec_valid)
 );
 
@@ -478,8 +478,8 @@ endmodule
 bind mbt_reg mbt_reg_valid_cov u_mbt_reg_valid_cov (
     .clk        (clk),
     .rst_n      (rst_n),
-    .val_done   (val_done),
-    .val_reasons(val_reasons)
+    .val_done   (mbt_reg_val_done),
+    .val_reasons(mbt_reg_val_reasons)
 );
 
 module mbt_reg_apb_cov (
@@ -513,7 +513,7 @@ bind mbt_reg_apb mbt_reg_apb_cov u_mbt_reg_apb_cov (
     .clk    (clk),
     .rst_n  (rst_n),
     .refused(mbt_reg_apb_evt_push),
-    .code   (refuse_code)
+    .code   (mbt_reg_refuse_code)
 );
 
 // ----------------------------------------------------------------------------
@@ -631,20 +631,20 @@ bind mbt_reg mbt_reg_stats_sva #(
     .rst_n            (rst_n),
     .mbt_reg_enable   (mbt_reg_enable),
     .mbt_chk_rec_valid(mbt_chk_rec_valid),
-    .enable_pass      (enable_pass),
-    .close            (u_stats.close),
-    .close_full       (u_stats.close_full),
-    .close_partial    (u_stats.close_partial),
-    .live_has_rec     (u_stats.live_has_rec),
-    .rec_valid_s1     (u_stats.rec_valid_s1),
-    .heat_pipe        (u_stats.heat_pipe),
-    .live_count       (u_stats.live_count),
-    .snap_count       (u_stats.snap_count),
-    .rotations        (u_stats.rotations),
-    .snap_ma_sum      (u_stats.snap_ma_sum),
-    .snap_heat_lim    (u_stats.snap_heat_lim),
-    .apb_read_decided (u_apb.decide && !mbt_pwrite && !u_apb.refuse),
-    .stat_word        (rd_word >= MBT_RA_STAT_ROTATIONS && rd_word <= MBT_RA_STAT_METRIC_SUM &&
+    .enable_pass      (mbt_reg_enable_pass),
+    .close            (u_stats.mbt_reg_close),
+    .close_full       (u_stats.mbt_reg_close_full),
+    .close_partial    (u_stats.mbt_reg_close_partial),
+    .live_has_rec     (u_stats.mbt_reg_live_has_rec),
+    .rec_valid_s1     (u_stats.mbt_reg_rec_valid_s1),
+    .heat_pipe        (u_stats.mbt_reg_heat_pipe),
+    .live_count       (u_stats.mbt_reg_live_count),
+    .snap_count       (u_stats.mbt_reg_snap_count),
+    .rotations        (u_stats.mbt_reg_rotations),
+    .snap_ma_sum      (u_stats.mbt_reg_snap_ma_sum),
+    .snap_heat_lim    (u_stats.mbt_reg_snap_heat_lim),
+    .apb_read_decided (u_apb.mbt_reg_decide && !mbt_pwrite && !u_apb.mbt_reg_refuse),
+    .stat_word        (mbt_reg_read_word >= MBT_RA_STAT_ROTATIONS && mbt_reg_read_word <= MBT_RA_STAT_METRIC_SUM &&
                        mbt_paddr[15:12] == 4'h0),
     .close_event_drop (u_evt.mbt_reg_rot_slot_drop),
     .close_queue_count(u_evt.mbt_reg_rot_count)

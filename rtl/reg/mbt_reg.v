@@ -264,14 +264,14 @@ module mbt_reg (
 
   wire                          mbt_reg_enabled;
   wire                          mbt_reg_armed;
-  wire                          attached;
+  wire                          mbt_reg_attached;
   wire                          mbt_reg_drained;
   wire                          mbt_reg_not_drained;
 
-  wire                          val_busy;
-  wire                          val_done;
-  wire                          val_pass;
-  wire [         MBT_REF_W-1:0] val_reasons;
+  wire                          mbt_reg_val_busy;
+  wire                          mbt_reg_val_done;
+  wire                          mbt_reg_val_pass;
+  wire [         MBT_REF_W-1:0] mbt_reg_val_reasons;
   wire                          mbt_reg_val_clear;
   wire                          mbt_reg_val_heat_over;
   wire                          mbt_reg_val_start;
@@ -288,12 +288,12 @@ module mbt_reg (
   wire [          MBT_MA_W-1:0] mbt_reg_last_min;
   wire [          MBT_MA_W-1:0] mbt_reg_last_max;
 
-  wire [         MBT_INT_W-1:0] int_status;
-  wire [         MBT_INT_W-1:0] int_enable;
+  wire [         MBT_INT_W-1:0] mbt_reg_int_status;
+  wire [         MBT_INT_W-1:0] mbt_reg_int_enable;
   wire [        MBT_WORD_W-1:0] mbt_reg_commit_count;
 
-  wire                          evt_pop;
-  wire                          evt_empty;
+  wire                          mbt_reg_evt_pop;
+  wire                          mbt_reg_evt_empty;
   wire [MBT_EVT_FIFO_CNT_W-1:0] mbt_reg_evt_count;
   wire [    MBT_EVT_CODE_W-1:0] mbt_reg_evt_head_code;
   wire [         MBT_SEQ_W-1:0] mbt_reg_evt_head_seq;
@@ -311,7 +311,7 @@ module mbt_reg (
   wire                          mbt_reg_done_evt_push;
   wire [    MBT_EVT_DATA_W-1:0] mbt_reg_done_evt_data;
 
-  wire                          enable_pass;
+  wire                          mbt_reg_enable_pass;
   wire                          mbt_reg_safe_rise;
   wire                          mbt_reg_stat_close;
   wire [    MBT_EVT_DATA_W-1:0] mbt_reg_stat_evt_data;
@@ -339,7 +339,7 @@ module mbt_reg (
 
   assign mbt_reg_drained = !mbt_ing_busy && (mbt_ing_seq_next == mbt_glk_seq_next) && !mbt_chk_rec_valid &&
       (mbt_reg_since_link == DRAIN_QUIET);
-  assign mbt_reg_not_drained = !mbt_reg_drained || attached;
+  assign mbt_reg_not_drained = !mbt_reg_drained || mbt_reg_attached;
 
   // ==========================================================================
   // Register file
@@ -553,7 +553,7 @@ module mbt_reg (
   // ==========================================================================
   // Read multiplexer
   // ==========================================================================
-  wire [MBT_REG_WA_W-1:0] rd_word = mbt_paddr[MBT_REG_WA_W+1:2];
+  wire [MBT_REG_WA_W-1:0] mbt_reg_read_word = mbt_paddr[MBT_REG_WA_W+1:2];
 
   wire [MBT_WORD_W-1:0] mbt_reg_status_word = {
     16'h0000,
@@ -561,9 +561,9 @@ module mbt_reg (
     mbt_reg_first,
     mbt_reg_hist_kept,
     mbt_chk_safe,
-    val_busy,
+    mbt_reg_val_busy,
     mbt_reg_drained,
-    attached,
+    mbt_reg_attached,
     mbt_reg_armed,
     mbt_reg_enabled
   };
@@ -580,12 +580,12 @@ module mbt_reg (
   };
 
   always @(*) begin
-    case (rd_word)
+    case (mbt_reg_read_word)
       MBT_RA_FEATURE: mbt_reg_rdata = mbt_reg_feature_word;
       MBT_RA_STATUS: mbt_reg_rdata = mbt_reg_status_word;
       MBT_RA_VAL_RESULT: mbt_reg_rdata = {{(31 - MBT_VR_DONE) {1'b0}}, mbt_reg_val_result};
-      MBT_RA_INT_STATUS: mbt_reg_rdata = {{(32 - MBT_INT_W) {1'b0}}, int_status};
-      MBT_RA_INT_ENABLE: mbt_reg_rdata = {{(32 - MBT_INT_W) {1'b0}}, int_enable};
+      MBT_RA_INT_STATUS: mbt_reg_rdata = {{(32 - MBT_INT_W) {1'b0}}, mbt_reg_int_status};
+      MBT_RA_INT_ENABLE: mbt_reg_rdata = {{(32 - MBT_INT_W) {1'b0}}, mbt_reg_int_enable};
       MBT_RA_SEQ: mbt_reg_rdata = {mbt_glk_seq_next, mbt_ing_seq_next};
       MBT_RA_HEAT_LIM: mbt_reg_rdata = mbt_lim_heat;
       MBT_RA_HEAT_CHK: mbt_reg_rdata = mbt_chk_heat;
@@ -593,12 +593,12 @@ module mbt_reg (
       MBT_RA_EVT_STATUS:
       mbt_reg_rdata = {
         23'd0,
-        int_status[MBT_INT_EVT_OVERFLOW],
+        mbt_reg_int_status[MBT_INT_EVT_OVERFLOW],
         {(8 - MBT_EVT_FIFO_CNT_W) {1'b0}},
         mbt_reg_evt_count
       };
       MBT_RA_EVT_HEAD:
-      mbt_reg_rdata = {!evt_empty, 7'd0, mbt_reg_evt_head_seq, mbt_reg_evt_head_code};
+      mbt_reg_rdata = {!mbt_reg_evt_empty, 7'd0, mbt_reg_evt_head_seq, mbt_reg_evt_head_code};
       MBT_RA_EVT_DATA: mbt_reg_rdata = mbt_reg_evt_head_data;
       MBT_RA_EVT_DROPS: mbt_reg_rdata = mbt_reg_evt_drops;
       MBT_RA_GEOMETRY:
@@ -678,21 +678,21 @@ module mbt_reg (
       .mbt_pready             (mbt_pready),
       .mbt_pslverr            (mbt_pslverr),
       .mbt_reg_enabled        (mbt_reg_enabled),
-      .mbt_reg_vbusy          (val_busy),
+      .mbt_reg_vbusy          (mbt_reg_val_busy),
       .mbt_reg_armed          (mbt_reg_armed),
-      .mbt_reg_attached       (attached),
+      .mbt_reg_attached       (mbt_reg_attached),
       .mbt_reg_drained        (mbt_reg_drained),
       .mbt_ang_commit_attached(mbt_ang_commit_attached),
       .mbt_reg_apb_evt_free   (mbt_reg_apb_evt_free),
       .mbt_reg_rdata          (mbt_reg_rdata),
-      .mbt_reg_evt_empty      (evt_empty),
+      .mbt_reg_evt_empty      (mbt_reg_evt_empty),
       .mbt_ing_gtab_rdata     (mbt_ing_gtab_rdata),
       .mbt_zrf_ztab_rdata     (mbt_zrf_ztab_rdata),
       .mbt_reg_we             (mbt_reg_we),
       .mbt_reg_waddr          (mbt_reg_waddr),
       .mbt_reg_wdata          (mbt_reg_wdata),
       .mbt_reg_cmd            (mbt_reg_cmd),
-      .mbt_reg_evt_pop        (evt_pop),
+      .mbt_reg_evt_pop        (mbt_reg_evt_pop),
       .mbt_reg_apb_evt_push   (mbt_reg_apb_evt_push),
       .mbt_reg_apb_evt_data   (mbt_reg_apb_evt_data),
       .mbt_reg_gtab_req       (mbt_reg_gtab_req),
@@ -715,16 +715,16 @@ module mbt_reg (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .mbt_reg_cmd            (mbt_reg_cmd),
-      .mbt_reg_val_busy       (val_busy),
-      .mbt_reg_val_done       (val_done),
-      .mbt_reg_val_pass       (val_pass),
-      .mbt_reg_val_reasons    (val_reasons),
+      .mbt_reg_val_busy       (mbt_reg_val_busy),
+      .mbt_reg_val_done       (mbt_reg_val_done),
+      .mbt_reg_val_pass       (mbt_reg_val_pass),
+      .mbt_reg_val_reasons    (mbt_reg_val_reasons),
       .mbt_reg_val_clear      (mbt_reg_val_clear),
       .mbt_reg_val_heat_over  (mbt_reg_val_heat_over),
       .mbt_ang_commit_attached(mbt_ang_commit_attached),
       .mbt_glk_commit_done    (mbt_glk_commit_done),
       .mbt_chk_safe           (mbt_chk_safe),
-      .mbt_reg_evt_empty      (evt_empty),
+      .mbt_reg_evt_empty      (mbt_reg_evt_empty),
       .mbt_reg_evt_dropped    (mbt_reg_evt_dropped),
       .mbt_reg_stat_close     (mbt_reg_stat_close),
       .mbt_reg_int_clear      (mbt_reg_int_clear),
@@ -739,7 +739,7 @@ module mbt_reg (
       .mbt_reg_enable         (mbt_reg_enabled),
       .mbt_reg_cfg_load       (mbt_reg_cfg_load),
       .mbt_reg_commit_armed   (mbt_reg_armed),
-      .mbt_reg_attached       (attached),
+      .mbt_reg_attached       (mbt_reg_attached),
       .mbt_reg_hist_clear     (mbt_reg_hist_clear),
       .mbt_reg_heat_init      (mbt_reg_heat_init),
       .mbt_reg_safe_clear     (mbt_reg_safe_clear),
@@ -755,11 +755,11 @@ module mbt_reg (
       .mbt_reg_val_commit     (mbt_reg_val_commit),
       .mbt_reg_val_abort      (mbt_reg_val_abort),
       .mbt_reg_val_result     (mbt_reg_val_result),
-      .mbt_reg_int_status     (int_status),
-      .mbt_reg_int_enable     (int_enable),
+      .mbt_reg_int_status     (mbt_reg_int_status),
+      .mbt_reg_int_enable     (mbt_reg_int_enable),
       .mbt_irq                (mbt_irq),
       .mbt_reg_commit_count   (mbt_reg_commit_count),
-      .mbt_reg_enable_pass    (enable_pass),
+      .mbt_reg_enable_pass    (mbt_reg_enable_pass),
       .mbt_reg_safe_rise      (mbt_reg_safe_rise),
       .mbt_reg_val_evt_push   (mbt_reg_val_evt_push),
       .mbt_reg_val_evt_code   (mbt_reg_val_evt_code),
@@ -807,10 +807,10 @@ module mbt_reg (
       .mbt_reg_last_min        (mbt_reg_last_min),
       .mbt_reg_last_max        (mbt_reg_last_max),
       .mbt_reg_val_slot_free   (mbt_reg_val_evt_free),
-      .mbt_reg_val_busy        (val_busy),
-      .mbt_reg_val_done        (val_done),
-      .mbt_reg_val_pass        (val_pass),
-      .mbt_reg_val_reasons     (val_reasons),
+      .mbt_reg_val_busy        (mbt_reg_val_busy),
+      .mbt_reg_val_done        (mbt_reg_val_done),
+      .mbt_reg_val_pass        (mbt_reg_val_pass),
+      .mbt_reg_val_reasons     (mbt_reg_val_reasons),
       .mbt_reg_val_clear       (mbt_reg_val_clear),
       .mbt_reg_val_heat_over   (mbt_reg_val_heat_over),
       .mbt_reg_drv_pcap_ma     (mbt_reg_drv_pcap_ma),
@@ -853,9 +853,9 @@ module mbt_reg (
       .mbt_reg_done_evt_data  (mbt_reg_done_evt_data),
       .mbt_reg_rot_evt_push   (mbt_reg_stat_close),
       .mbt_reg_rot_evt_data   (mbt_reg_stat_evt_data),
-      .mbt_reg_evt_pop        (evt_pop),
+      .mbt_reg_evt_pop        (mbt_reg_evt_pop),
       .mbt_reg_evt_drops_clear(mbt_reg_evt_drops_clear),
-      .mbt_reg_evt_empty      (evt_empty),
+      .mbt_reg_evt_empty      (mbt_reg_evt_empty),
       .mbt_reg_evt_count      (mbt_reg_evt_count),
       .mbt_reg_evt_head_code  (mbt_reg_evt_head_code),
       .mbt_reg_evt_head_seq   (mbt_reg_evt_head_seq),
@@ -871,7 +871,7 @@ module mbt_reg (
       .clk                  (clk),
       .rst_n                (rst_n),
       .mbt_reg_enable       (mbt_reg_enabled),
-      .mbt_reg_enable_pass  (enable_pass),
+      .mbt_reg_enable_pass  (mbt_reg_enable_pass),
       .mbt_reg_drained      (mbt_reg_drained),
       .mbt_reg_safe_rise    (mbt_reg_safe_rise),
       .mbt_chk_rec_valid    (mbt_chk_rec_valid),
@@ -885,7 +885,7 @@ module mbt_reg (
       .mbt_glk_ack_late     (mbt_glk_ack_late),
       .mbt_glk_ack_unknown  (mbt_glk_ack_unknown),
       .mbt_glk_rb_mismatch  (mbt_glk_rb_mismatch),
-      .mbt_reg_stat_word    (rd_word),
+      .mbt_reg_stat_word    (mbt_reg_read_word),
       .mbt_reg_stat_rdata   (mbt_reg_stat_rdata),
       .mbt_reg_stat_close   (mbt_reg_stat_close),
       .mbt_reg_stat_evt_data(mbt_reg_stat_evt_data)

@@ -178,7 +178,7 @@ module mbt_reg_apb (
   wire mbt_reg_win_table = mbt_reg_win_z || mbt_reg_win_g;
   wire [CLASS_W-1:0] mbt_reg_cls = mbt_reg_win_reg ? mbt_reg_class : C_NONE;
 
-  wire decide = (mbt_reg_state == A_IDLE) && mbt_psel && mbt_penable && mbt_reg_apb_evt_free;
+  wire mbt_reg_decide = (mbt_reg_state == A_IDLE) && mbt_psel && mbt_penable && mbt_reg_apb_evt_free;
   wire mbt_reg_strobe_bad = mbt_pwrite && (mbt_pstrb != 4'hF);
   wire mbt_reg_lock_static = mbt_reg_enabled || mbt_reg_vbusy || !mbt_reg_drained || mbt_reg_attached;
   wire mbt_reg_lock_shadow = mbt_reg_armed || mbt_reg_attached || mbt_reg_vbusy;
@@ -204,32 +204,32 @@ module mbt_reg_apb (
   wire                    mbt_reg_cmd_ok = mbt_reg_cmd_onehot && ((mbt_reg_cmd_bits & mbt_reg_cmd_allowed) != {MBT_CMD_W{1'b0}});
 
   // refusal in order of precedence
-  reg refuse;
-  reg [MBT_APBREF_W-1:0] refuse_code;
+  reg mbt_reg_refuse;
+  reg [MBT_APBREF_W-1:0] mbt_reg_refuse_code;
 
   always @(*) begin
-    refuse      = 1'b1;
-    refuse_code = MBT_APBREF_UNMAPPED;
+    mbt_reg_refuse      = 1'b1;
+    mbt_reg_refuse_code = MBT_APBREF_UNMAPPED;
     if (!mbt_reg_win_table && (mbt_reg_cls == C_NONE)) begin
-      refuse_code = MBT_APBREF_UNMAPPED;
+      mbt_reg_refuse_code = MBT_APBREF_UNMAPPED;
     end else if (mbt_reg_cls == C_OFF) begin
-      refuse = 1'b0;
+      mbt_reg_refuse = 1'b0;
     end else if (mbt_pwrite && ((mbt_reg_cls == C_RO) || (mbt_reg_cls == C_POP))) begin
-      refuse_code = MBT_APBREF_READ_ONLY;
+      mbt_reg_refuse_code = MBT_APBREF_READ_ONLY;
     end else if (mbt_reg_strobe_bad) begin
-      refuse_code = MBT_APBREF_STROBE;
+      mbt_reg_refuse_code = MBT_APBREF_STROBE;
     end else if ((mbt_reg_win_table || ((mbt_reg_cls == C_STATIC) && mbt_pwrite)) && mbt_reg_lock_static) begin
-      refuse_code = MBT_APBREF_STATIC;
+      mbt_reg_refuse_code = MBT_APBREF_STATIC;
     end else if ((mbt_reg_cls == C_SHADOW) && mbt_pwrite && mbt_reg_lock_shadow) begin
-      refuse_code = MBT_APBREF_SHADOW;
+      mbt_reg_refuse_code = MBT_APBREF_SHADOW;
     end else if ((mbt_reg_cls == C_CMD) && mbt_pwrite && !mbt_reg_cmd_ok) begin
-      refuse_code = MBT_APBREF_COMMAND;
+      mbt_reg_refuse_code = MBT_APBREF_COMMAND;
     end else begin
-      refuse = 1'b0;
+      mbt_reg_refuse = 1'b0;
     end
   end
 
-  wire mbt_reg_accept = decide && !refuse;
+  wire mbt_reg_accept = mbt_reg_decide && !mbt_reg_refuse;
   wire mbt_reg_write = mbt_reg_accept && !mbt_reg_win_table && mbt_pwrite &&
       ((mbt_reg_cls == C_RW) || (mbt_reg_cls == C_STATIC) || (mbt_reg_cls == C_SHADOW));
 
@@ -240,10 +240,10 @@ module mbt_reg_apb (
       mbt_reg_cmd_bits : {MBT_CMD_W{1'b0}};
   assign mbt_reg_evt_pop      = mbt_reg_accept && !mbt_reg_win_table && !mbt_pwrite && (mbt_reg_cls == C_POP) &&
       !mbt_reg_evt_empty;
-  assign mbt_reg_apb_evt_push = decide && refuse;
+  assign mbt_reg_apb_evt_push = mbt_reg_decide && mbt_reg_refuse;
   assign mbt_reg_apb_evt_data = {
     {(MBT_EVT_DATA_W - MBT_APBREF_CODE_LSB - MBT_APBREF_W) {1'b0}},
-    refuse_code,
+    mbt_reg_refuse_code,
     mbt_pwrite,
     mbt_paddr
   };
@@ -262,9 +262,9 @@ module mbt_reg_apb (
     end else begin
       case (mbt_reg_state)
         A_IDLE: begin
-          if (decide) begin
+          if (mbt_reg_decide) begin
             mbt_reg_tab_is_z <= mbt_reg_win_z;
-            if (refuse) begin
+            if (mbt_reg_refuse) begin
               mbt_reg_state <= A_DONE;
               mbt_pready    <= 1'b1;
               mbt_pslverr   <= 1'b1;

@@ -150,20 +150,20 @@ module mbt_reg_ctl (
 
   // a disable wins over a result in the same cycle
   wire mbt_reg_result = mbt_reg_val_done && !mbt_reg_cmd_disable;
-  reg  val_is_commit;
-  wire mbt_reg_pass_enable = mbt_reg_result && mbt_reg_val_pass && !val_is_commit;
-  wire mbt_reg_pass_commit = mbt_reg_result && mbt_reg_val_pass && val_is_commit;
-  wire refused = mbt_reg_result && !mbt_reg_val_pass;
+  reg  mbt_reg_val_is_commit;
+  wire mbt_reg_pass_enable = mbt_reg_result && mbt_reg_val_pass && !mbt_reg_val_is_commit;
+  wire mbt_reg_pass_commit = mbt_reg_result && mbt_reg_val_pass && mbt_reg_val_is_commit;
+  wire mbt_reg_refused = mbt_reg_result && !mbt_reg_val_pass;
   wire mbt_reg_attach = mbt_ang_commit_attached && mbt_reg_commit_armed;
   wire mbt_reg_complete = mbt_glk_commit_done && mbt_reg_attached;
 
   // The heat check of the previous cycle withdraws the armed commit in this
   // cycle, before angle or an APB decision can see it, and refuses it at the
   // edge. A disable in the same cycle drops it without a refusal.
-  reg  armed;
-  wire heat_refused = armed && mbt_reg_val_heat_over && !mbt_reg_cmd_disable;
+  reg  mbt_reg_armed_state;
+  wire mbt_reg_heat_refused = mbt_reg_armed_state && mbt_reg_val_heat_over && !mbt_reg_cmd_disable;
 
-  assign mbt_reg_commit_armed = armed && !mbt_reg_val_heat_over;
+  assign mbt_reg_commit_armed = mbt_reg_armed_state && !mbt_reg_val_heat_over;
 
   assign mbt_reg_val_start = mbt_reg_cmd_enable || mbt_reg_cmd_commit;
   assign mbt_reg_val_commit = mbt_reg_cmd_commit;
@@ -171,9 +171,9 @@ module mbt_reg_ctl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      val_is_commit <= 1'b0;
+      mbt_reg_val_is_commit <= 1'b0;
     end else if (mbt_reg_val_start) begin
-      val_is_commit <= mbt_reg_cmd_commit;
+      mbt_reg_val_is_commit <= mbt_reg_cmd_commit;
     end
   end
 
@@ -182,13 +182,13 @@ module mbt_reg_ctl (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_reg_enable     <= 1'b0;
-      mbt_reg_cfg_load   <= 1'b0;
-      armed              <= 1'b0;
-      mbt_reg_attached   <= 1'b0;
-      mbt_reg_hist_clear <= 1'b0;
-      mbt_reg_heat_init  <= 1'b0;
-      mbt_reg_safe_clear <= 1'b0;
+      mbt_reg_enable      <= 1'b0;
+      mbt_reg_cfg_load    <= 1'b0;
+      mbt_reg_armed_state <= 1'b0;
+      mbt_reg_attached    <= 1'b0;
+      mbt_reg_hist_clear  <= 1'b0;
+      mbt_reg_heat_init   <= 1'b0;
+      mbt_reg_safe_clear  <= 1'b0;
     end else begin
       mbt_reg_cfg_load   <= mbt_reg_pass_enable;
       mbt_reg_hist_clear <= (mbt_reg_pass_enable && mbt_reg_val_clear) || mbt_reg_cmd_hist_clear;
@@ -202,11 +202,11 @@ module mbt_reg_ctl (
       end
 
       if (mbt_reg_attach) begin
-        armed <= 1'b0;
-      end else if (mbt_reg_cmd_disable || mbt_reg_cmd_cancel || heat_refused) begin
-        armed <= 1'b0;
+        mbt_reg_armed_state <= 1'b0;
+      end else if (mbt_reg_cmd_disable || mbt_reg_cmd_cancel || mbt_reg_heat_refused) begin
+        mbt_reg_armed_state <= 1'b0;
       end else if (mbt_reg_pass_commit) begin
-        armed <= 1'b1;
+        mbt_reg_armed_state <= 1'b1;
       end
 
       if (mbt_reg_attach) begin
@@ -266,8 +266,8 @@ module mbt_reg_ctl (
       mbt_reg_commit_count <= 32'd0;
     end else begin
       if (mbt_reg_result) begin
-        mbt_reg_val_result <= {1'b1, val_is_commit, mbt_reg_val_reasons};
-      end else if (heat_refused) begin
+        mbt_reg_val_result <= {1'b1, mbt_reg_val_is_commit, mbt_reg_val_reasons};
+      end else if (mbt_reg_heat_refused) begin
         mbt_reg_val_result <= {1'b1, 1'b1, HEAT_REASON};
       end
       if (mbt_reg_complete) begin
@@ -276,11 +276,11 @@ module mbt_reg_ctl (
     end
   end
 
-  assign mbt_reg_val_evt_push = refused || heat_refused;
-  assign mbt_reg_val_evt_code = (val_is_commit || heat_refused) ? MBT_EVT_COMMIT_REF :
+  assign mbt_reg_val_evt_push = mbt_reg_refused || mbt_reg_heat_refused;
+  assign mbt_reg_val_evt_code = (mbt_reg_val_is_commit || mbt_reg_heat_refused) ? MBT_EVT_COMMIT_REF :
       MBT_EVT_ENABLE_REF;
   assign mbt_reg_val_evt_data = {
-    {(MBT_EVT_DATA_W - MBT_REF_W) {1'b0}}, heat_refused ? HEAT_REASON : mbt_reg_val_reasons
+    {(MBT_EVT_DATA_W - MBT_REF_W) {1'b0}}, mbt_reg_heat_refused ? HEAT_REASON : mbt_reg_val_reasons
   };
   assign mbt_reg_done_evt_push = mbt_reg_complete;
   assign mbt_reg_done_evt_data = mbt_reg_commit_count + 32'd1;
@@ -297,8 +297,8 @@ module mbt_reg_ctl (
   assign mbt_reg_sticky_set[MBT_INT_EVT_OVERFLOW] = mbt_reg_evt_dropped;
   assign mbt_reg_sticky_set[MBT_INT_SAFE_ENTRY] = mbt_reg_safe_rise;
   assign mbt_reg_sticky_set[MBT_INT_COMMIT_DONE] = mbt_reg_complete;
-  assign mbt_reg_sticky_set[MBT_INT_COMMIT_REF] = (refused && val_is_commit) || heat_refused;
-  assign mbt_reg_sticky_set[MBT_INT_ENABLE_REF] = refused && !val_is_commit;
+  assign mbt_reg_sticky_set[MBT_INT_COMMIT_REF] = (mbt_reg_refused && mbt_reg_val_is_commit) || mbt_reg_heat_refused;
+  assign mbt_reg_sticky_set[MBT_INT_ENABLE_REF] = mbt_reg_refused && !mbt_reg_val_is_commit;
   assign mbt_reg_sticky_set[MBT_INT_ROT_CLOSE] = mbt_reg_stat_close;
 
   assign mbt_reg_sticky_clear = mbt_reg_int_clear ? mbt_reg_wdata[MBT_INT_W-1:0] : {MBT_INT_W{1'b0}};

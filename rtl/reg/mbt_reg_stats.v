@@ -75,19 +75,19 @@ module mbt_reg_stats (
   // ==========================================================================
   // Record stage
   // ==========================================================================
-  reg                   rec_valid_s1;
+  reg                   mbt_reg_rec_valid_s1;
   reg [MBT_FLAGS_W-1:0] mbt_reg_flags_s1;
   reg [   MBT_MA_W-1:0] mbt_reg_mafin_s1;
   reg [    MBT_P_W-1:0] mbt_reg_metric_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_valid_s1      <= 1'b0;
-      mbt_reg_flags_s1  <= {MBT_FLAGS_W{1'b0}};
-      mbt_reg_mafin_s1  <= {MBT_MA_W{1'b0}};
-      mbt_reg_metric_s1 <= {MBT_P_W{1'b0}};
+      mbt_reg_rec_valid_s1 <= 1'b0;
+      mbt_reg_flags_s1     <= {MBT_FLAGS_W{1'b0}};
+      mbt_reg_mafin_s1     <= {MBT_MA_W{1'b0}};
+      mbt_reg_metric_s1    <= {MBT_P_W{1'b0}};
     end else begin
-      rec_valid_s1 <= mbt_chk_rec_valid;
+      mbt_reg_rec_valid_s1 <= mbt_chk_rec_valid;
       if (mbt_chk_rec_valid) begin
         mbt_reg_flags_s1  <= mbt_chk_rec[MBT_REC_FLAGS_LSB+:MBT_FLAGS_W];
         mbt_reg_mafin_s1  <= mbt_chk_rec[MBT_REC_MAFIN_LSB+:MBT_MA_W];
@@ -97,37 +97,37 @@ module mbt_reg_stats (
   end
 
   wire [MBT_FLG_BOUND_W-1:0] mbt_reg_bound_s1 = mbt_reg_flags_s1[MBT_FLG_BOUND_LSB+:MBT_FLG_BOUND_W];
-  wire mbt_reg_good_s1 = rec_valid_s1 && !mbt_reg_flags_s1[MBT_FLG_CRC_BAD] && !mbt_reg_flags_s1[MBT_FLG_FRAME_ERR];
+  wire mbt_reg_good_s1 = mbt_reg_rec_valid_s1 && !mbt_reg_flags_s1[MBT_FLG_CRC_BAD] && !mbt_reg_flags_s1[MBT_FLG_FRAME_ERR];
 
   // The heat of a record settles three cycles after its final setpoint
   // returns, which is the cycle it reaches the link.
-  reg [MBT_STAT_HEAT_TAP-1:0] heat_pipe;
+  reg [MBT_STAT_HEAT_TAP-1:0] mbt_reg_heat_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      heat_pipe <= {MBT_STAT_HEAT_TAP{1'b0}};
+      mbt_reg_heat_pipe <= {MBT_STAT_HEAT_TAP{1'b0}};
     end else begin
-      heat_pipe <= {heat_pipe[MBT_STAT_HEAT_TAP-2:0], mbt_chk_rec_valid};
+      mbt_reg_heat_pipe <= {mbt_reg_heat_pipe[MBT_STAT_HEAT_TAP-2:0], mbt_chk_rec_valid};
     end
   end
 
-  wire                        mbt_reg_heat_tap = heat_pipe[MBT_STAT_HEAT_TAP-1];
+  wire                        mbt_reg_heat_tap = mbt_reg_heat_pipe[MBT_STAT_HEAT_TAP-1];
 
   // ==========================================================================
   // Close decision
   // ==========================================================================
-  reg                         live_has_rec;
+  reg                         mbt_reg_live_has_rec;
   reg                         mbt_reg_live_head;
   reg  [MBT_STAT_QUIET_W-1:0] mbt_reg_since_rec;
   wire                        mbt_reg_quiet;
-  wire                        close_full;
-  wire                        close_partial;
-  wire                        close;
+  wire                        mbt_reg_close_full;
+  wire                        mbt_reg_close_partial;
+  wire                        mbt_reg_close;
 
   assign mbt_reg_quiet = !mbt_chk_rec_valid && (mbt_reg_since_rec == QUIET);
-  assign close_full = rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_ROT_START] && live_has_rec;
-  assign close_partial = !mbt_reg_enable && mbt_reg_drained && mbt_reg_quiet && live_has_rec;
-  assign close = close_full || close_partial;
+  assign mbt_reg_close_full = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_ROT_START] && mbt_reg_live_has_rec;
+  assign mbt_reg_close_partial = !mbt_reg_enable && mbt_reg_drained && mbt_reg_quiet && mbt_reg_live_has_rec;
+  assign mbt_reg_close = mbt_reg_close_full || mbt_reg_close_partial;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,16 +143,16 @@ module mbt_reg_stats (
   // when it does not carry ROT_START.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_has_rec <= 1'b0;
+      mbt_reg_live_has_rec <= 1'b0;
       mbt_reg_live_head    <= 1'b0;
     end else if (mbt_reg_enable_pass) begin
-      live_has_rec <= 1'b0;
+      mbt_reg_live_has_rec <= 1'b0;
       mbt_reg_live_head    <= 1'b0;
-    end else if (close) begin
-      live_has_rec <= rec_valid_s1;
+    end else if (mbt_reg_close) begin
+      mbt_reg_live_has_rec <= mbt_reg_rec_valid_s1;
       mbt_reg_live_head    <= 1'b0;
-    end else if (rec_valid_s1 && !live_has_rec) begin
-      live_has_rec <= 1'b1;
+    end else if (mbt_reg_rec_valid_s1 && !mbt_reg_live_has_rec) begin
+      mbt_reg_live_has_rec <= 1'b1;
       mbt_reg_live_head    <= !mbt_reg_flags_s1[MBT_FLG_ROT_START];
     end
   end
@@ -162,9 +162,9 @@ module mbt_reg_stats (
   // ==========================================================================
   wire [CNT_N-1:0] mbt_reg_count_inc;
 
-  assign mbt_reg_count_inc[MBT_STAT_VIEWS] = rec_valid_s1;
-  assign mbt_reg_count_inc[MBT_STAT_CRC_BAD] = rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_CRC_BAD];
-  assign mbt_reg_count_inc[MBT_STAT_FRAME_ERR]    = rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_FRAME_ERR];
+  assign mbt_reg_count_inc[MBT_STAT_VIEWS] = mbt_reg_rec_valid_s1;
+  assign mbt_reg_count_inc[MBT_STAT_CRC_BAD] = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_CRC_BAD];
+  assign mbt_reg_count_inc[MBT_STAT_FRAME_ERR]    = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_FRAME_ERR];
   assign mbt_reg_count_inc[MBT_STAT_RUNTS]        = mbt_ing_evt_valid && (mbt_ing_evt_code == MBT_EVT_RUNT);
   assign mbt_reg_count_inc[MBT_STAT_FRAMES_NEW] = mbt_glk_frame_new;
   assign mbt_reg_count_inc[MBT_STAT_RESENDS] = mbt_glk_frame_resend;
@@ -172,40 +172,40 @@ module mbt_reg_stats (
   assign mbt_reg_count_inc[MBT_STAT_ACKS_UNKNOWN] = mbt_glk_ack_unknown;
   assign mbt_reg_count_inc[MBT_STAT_RB_MISMATCH] = mbt_glk_rb_mismatch;
   assign mbt_reg_count_inc[MBT_STAT_SAFE_ENTRIES] = mbt_reg_safe_rise;
-  assign mbt_reg_count_inc[MBT_STAT_PRED_ONLY]    = rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_PRED_ONLY];
-  assign mbt_reg_count_inc[MBT_STAT_REF_ONLY] = rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_REF_ONLY];
-  assign mbt_reg_count_inc[MBT_STAT_OPP_USED] = rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_OPP_USED];
-  assign mbt_reg_count_inc[MBT_STAT_FIT_USED] = rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_FIT_USED];
-  assign mbt_reg_count_inc[MBT_STAT_CAP_CUTS] = rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_CAP_CUT];
-  assign mbt_reg_count_inc[MBT_STAT_BOUND_MAX]    = rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_MAX);
-  assign mbt_reg_count_inc[MBT_STAT_BOUND_POWER]  = rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_POWER);
-  assign mbt_reg_count_inc[MBT_STAT_BOUND_HEAT]   = rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_HEAT);
-  assign mbt_reg_count_inc[MBT_STAT_BOUND_BUDGET] = rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_BUDGET);
-  assign mbt_reg_count_inc[MBT_STAT_BOUND_FLOOR]  = rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_FLOOR);
+  assign mbt_reg_count_inc[MBT_STAT_PRED_ONLY]    = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_PRED_ONLY];
+  assign mbt_reg_count_inc[MBT_STAT_REF_ONLY] = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_REF_ONLY];
+  assign mbt_reg_count_inc[MBT_STAT_OPP_USED] = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_OPP_USED];
+  assign mbt_reg_count_inc[MBT_STAT_FIT_USED] = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_FIT_USED];
+  assign mbt_reg_count_inc[MBT_STAT_CAP_CUTS] = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_CAP_CUT];
+  assign mbt_reg_count_inc[MBT_STAT_BOUND_MAX]    = mbt_reg_rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_MAX);
+  assign mbt_reg_count_inc[MBT_STAT_BOUND_POWER]  = mbt_reg_rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_POWER);
+  assign mbt_reg_count_inc[MBT_STAT_BOUND_HEAT]   = mbt_reg_rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_HEAT);
+  assign mbt_reg_count_inc[MBT_STAT_BOUND_BUDGET] = mbt_reg_rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_BUDGET);
+  assign mbt_reg_count_inc[MBT_STAT_BOUND_FLOOR]  = mbt_reg_rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_FLOOR);
 
-  reg [CNT_N*CNT_W-1:0] live_count;
-  reg [CNT_N*CNT_W-1:0] snap_count;
+  reg [CNT_N*CNT_W-1:0] mbt_reg_live_count;
+  reg [CNT_N*CNT_W-1:0] mbt_reg_snap_count;
 
   genvar k;
   generate
     for (k = 0; k < CNT_N; k = k + 1) begin : g_count
-      wire [CNT_W-1:0] mbt_reg_live = live_count[k*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] mbt_reg_live = mbt_reg_live_count[k*CNT_W+:CNT_W];
       wire [CNT_W-1:0] mbt_reg_step = {{(CNT_W - 1) {1'b0}}, mbt_reg_count_inc[k]};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          live_count[k*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-          snap_count[k*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+          mbt_reg_live_count[k*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+          mbt_reg_snap_count[k*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
         end else begin
           if (mbt_reg_enable_pass) begin
-            live_count[k*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-          end else if (close) begin
-            live_count[k*CNT_W+:CNT_W] <= mbt_reg_step;
+            mbt_reg_live_count[k*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+          end else if (mbt_reg_close) begin
+            mbt_reg_live_count[k*CNT_W+:CNT_W] <= mbt_reg_step;
           end else if (mbt_reg_count_inc[k] && (mbt_reg_live != CNT_FULL)) begin
-            live_count[k*CNT_W+:CNT_W] <= mbt_reg_live + 1'b1;
+            mbt_reg_live_count[k*CNT_W+:CNT_W] <= mbt_reg_live + 1'b1;
           end
-          if (close) begin
-            snap_count[k*CNT_W+:CNT_W] <= mbt_reg_live;
+          if (mbt_reg_close) begin
+            mbt_reg_snap_count[k*CNT_W+:CNT_W] <= mbt_reg_live;
           end
         end
       end
@@ -223,11 +223,11 @@ module mbt_reg_stats (
   reg [MBT_HEAT_W-1:0] mbt_reg_live_heat_lim;
   reg [MBT_HEAT_W-1:0] mbt_reg_live_heat_chk;
 
-  wire [MBT_MA_W-1:0] mbt_reg_ma_in = rec_valid_s1 ? mbt_reg_mafin_s1 : {MBT_MA_W{1'b0}};
+  wire [MBT_MA_W-1:0] mbt_reg_ma_in = mbt_reg_rec_valid_s1 ? mbt_reg_mafin_s1 : {MBT_MA_W{1'b0}};
   wire [MBT_P_W-1:0] mbt_reg_metric_in = mbt_reg_good_s1 ? mbt_reg_metric_s1 : {MBT_P_W{1'b0}};
   wire [MBT_HEAT_W-1:0] mbt_reg_heat_lim_in = mbt_reg_heat_tap ? mbt_lim_heat : {MBT_HEAT_W{1'b0}};
   wire [MBT_HEAT_W-1:0] mbt_reg_heat_chk_in = mbt_reg_heat_tap ? mbt_chk_heat : {MBT_HEAT_W{1'b0}};
-  wire [MBT_MA_W-1:0] mbt_reg_ma_min_in = rec_valid_s1 ? mbt_reg_mafin_s1 : {MBT_MA_W{1'b1}};
+  wire [MBT_MA_W-1:0] mbt_reg_ma_min_in = mbt_reg_rec_valid_s1 ? mbt_reg_mafin_s1 : {MBT_MA_W{1'b1}};
 
   wire [SUM_W:0] mbt_reg_ma_sum_next = {1'b0, mbt_reg_live_ma_sum} + {{(SUM_W + 1 - MBT_MA_W) {1'b0}}, mbt_reg_ma_in};
   wire [          SUM_W:0] mbt_reg_metric_sum_next = {1'b0, mbt_reg_live_metric_sum} +
@@ -250,7 +250,7 @@ module mbt_reg_stats (
       mbt_reg_live_metric_sum <= {SUM_W{1'b0}};
       mbt_reg_live_heat_lim   <= {MBT_HEAT_W{1'b0}};
       mbt_reg_live_heat_chk   <= {MBT_HEAT_W{1'b0}};
-    end else if (close) begin
+    end else if (mbt_reg_close) begin
       mbt_reg_live_ma_min     <= mbt_reg_ma_min_in;
       mbt_reg_live_ma_max     <= mbt_reg_ma_in;
       mbt_reg_live_ma_sum     <= {{(SUM_W - MBT_MA_W) {1'b0}}, mbt_reg_ma_in};
@@ -282,48 +282,48 @@ module mbt_reg_stats (
   // ==========================================================================
   // Snapshot
   // ==========================================================================
-  reg  [          31:0] rotations;
+  reg  [          31:0] mbt_reg_rotations;
   reg                   mbt_reg_snap_head;
   reg                   mbt_reg_snap_tail;
   reg  [  MBT_MA_W-1:0] mbt_reg_snap_ma_min;
   reg  [  MBT_MA_W-1:0] mbt_reg_snap_ma_max;
-  reg  [     SUM_W-1:0] snap_ma_sum;
+  reg  [     SUM_W-1:0] mbt_reg_snap_ma_sum;
   reg  [   MBT_P_W-1:0] mbt_reg_snap_metric_max;
   reg  [     SUM_W-1:0] mbt_reg_snap_metric_sum;
-  reg  [MBT_HEAT_W-1:0] snap_heat_lim;
+  reg  [MBT_HEAT_W-1:0] mbt_reg_snap_heat_lim;
   reg  [MBT_HEAT_W-1:0] mbt_reg_snap_heat_chk;
 
-  wire [          31:0] mbt_reg_rotations_next = rotations + 32'd1;
+  wire [          31:0] mbt_reg_rotations_next = mbt_reg_rotations + 32'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rotations               <= 32'd0;
+      mbt_reg_rotations       <= 32'd0;
       mbt_reg_snap_head       <= 1'b0;
       mbt_reg_snap_tail       <= 1'b0;
       mbt_reg_snap_ma_min     <= {MBT_MA_W{1'b0}};
       mbt_reg_snap_ma_max     <= {MBT_MA_W{1'b0}};
-      snap_ma_sum             <= {SUM_W{1'b0}};
+      mbt_reg_snap_ma_sum     <= {SUM_W{1'b0}};
       mbt_reg_snap_metric_max <= {MBT_P_W{1'b0}};
       mbt_reg_snap_metric_sum <= {SUM_W{1'b0}};
-      snap_heat_lim           <= {MBT_HEAT_W{1'b0}};
+      mbt_reg_snap_heat_lim   <= {MBT_HEAT_W{1'b0}};
       mbt_reg_snap_heat_chk   <= {MBT_HEAT_W{1'b0}};
-    end else if (close) begin
-      rotations               <= mbt_reg_rotations_next;
+    end else if (mbt_reg_close) begin
+      mbt_reg_rotations       <= mbt_reg_rotations_next;
       mbt_reg_snap_head       <= mbt_reg_live_head;
-      mbt_reg_snap_tail       <= !close_full;
+      mbt_reg_snap_tail       <= !mbt_reg_close_full;
       mbt_reg_snap_ma_min     <= mbt_reg_live_ma_min;
       mbt_reg_snap_ma_max     <= mbt_reg_live_ma_max;
-      snap_ma_sum             <= mbt_reg_live_ma_sum;
+      mbt_reg_snap_ma_sum     <= mbt_reg_live_ma_sum;
       mbt_reg_snap_metric_max <= mbt_reg_live_metric_max;
       mbt_reg_snap_metric_sum <= mbt_reg_live_metric_sum;
-      snap_heat_lim           <= mbt_reg_live_heat_lim;
+      mbt_reg_snap_heat_lim   <= mbt_reg_live_heat_lim;
       mbt_reg_snap_heat_chk   <= mbt_reg_live_heat_chk;
     end
   end
 
-  assign mbt_reg_stat_close = close;
+  assign mbt_reg_stat_close = mbt_reg_close;
   assign mbt_reg_stat_evt_data = {
-    !close_full, mbt_reg_live_head, mbt_reg_rotations_next[MBT_STAT_EVT_COUNT_W-1:0]
+    !mbt_reg_close_full, mbt_reg_live_head, mbt_reg_rotations_next[MBT_STAT_EVT_COUNT_W-1:0]
   };
 
   // ==========================================================================
@@ -333,13 +333,13 @@ module mbt_reg_stats (
 
   generate
     for (k = 0; k < CNT_N / 2; k = k + 1) begin : g_pair
-      assign mbt_reg_snap_pair[k] = snap_count[k*2*CNT_W+:2*CNT_W];
+      assign mbt_reg_snap_pair[k] = mbt_reg_snap_count[k*2*CNT_W+:2*CNT_W];
     end
   endgenerate
 
   always @(*) begin
     case (mbt_reg_stat_word)
-      MBT_RA_STAT_ROTATIONS:  mbt_reg_stat_rdata = rotations;
+      MBT_RA_STAT_ROTATIONS:  mbt_reg_stat_rdata = mbt_reg_rotations;
       MBT_RA_STAT_INFO:       mbt_reg_stat_rdata = {30'd0, mbt_reg_snap_tail, mbt_reg_snap_head};
       MBT_RA_STAT_VIEWS:      mbt_reg_stat_rdata = mbt_reg_snap_pair[MBT_STAT_VIEWS/2];
       MBT_RA_STAT_ERRORS:     mbt_reg_stat_rdata = mbt_reg_snap_pair[MBT_STAT_FRAME_ERR/2];
@@ -352,8 +352,8 @@ module mbt_reg_stats (
       MBT_RA_STAT_BOUND_PH:   mbt_reg_stat_rdata = mbt_reg_snap_pair[MBT_STAT_BOUND_POWER/2];
       MBT_RA_STAT_BOUND_BF:   mbt_reg_stat_rdata = mbt_reg_snap_pair[MBT_STAT_BOUND_BUDGET/2];
       MBT_RA_STAT_MA_RANGE:   mbt_reg_stat_rdata = {mbt_reg_snap_ma_max, mbt_reg_snap_ma_min};
-      MBT_RA_STAT_MA_SUM:     mbt_reg_stat_rdata = snap_ma_sum;
-      MBT_RA_STAT_HEAT_LIM:   mbt_reg_stat_rdata = snap_heat_lim;
+      MBT_RA_STAT_MA_SUM:     mbt_reg_stat_rdata = mbt_reg_snap_ma_sum;
+      MBT_RA_STAT_HEAT_LIM:   mbt_reg_stat_rdata = mbt_reg_snap_heat_lim;
       MBT_RA_STAT_HEAT_CHK:   mbt_reg_stat_rdata = mbt_reg_snap_heat_chk;
       MBT_RA_STAT_METRIC_MAX: mbt_reg_stat_rdata = {16'd0, mbt_reg_snap_metric_max};
       MBT_RA_STAT_METRIC_SUM: mbt_reg_stat_rdata = mbt_reg_snap_metric_sum;

@@ -176,9 +176,9 @@ module mbt_reg_valid (
   wire                   mbt_reg_eng_load;
   wire                   mbt_reg_div_step;
   wire                   mbt_reg_mul_reload;
-  wire                   mul_load;
+  wire                   mbt_reg_mul_load;
   wire                   mbt_reg_mul_step;
-  reg  [    COUNT_W-1:0] mul_left;
+  reg  [    COUNT_W-1:0] mbt_reg_mul_left;
   reg  [  OPERAND_W-1:0] mbt_reg_mul_a;
   reg  [  OPERAND_W-1:0] mbt_reg_mul_b;
   reg  [ DIVIDEND_W-1:0] mbt_reg_div_n;
@@ -196,8 +196,8 @@ module mbt_reg_valid (
   // Round 0 reloads the multiplier once its first product is done and forms
   // kV * k_heat * max in the same round, so the margin costs no cycle.
   assign mbt_reg_mul_reload = (mbt_reg_state == S_STEP) && (mbt_reg_round == 2'd0) && (mbt_reg_count == RELOAD_STEP);
-  assign mul_load = mbt_reg_eng_load || mbt_reg_mul_reload;
-  assign mbt_reg_mul_step = (mul_left != {COUNT_W{1'b0}});
+  assign mbt_reg_mul_load = mbt_reg_eng_load || mbt_reg_mul_reload;
+  assign mbt_reg_mul_step = (mbt_reg_mul_left != {COUNT_W{1'b0}});
 
   // a refusal waits for its event slot
   assign mbt_reg_done = (mbt_reg_state == S_DONE) && ((mbt_reg_reasons == {MBT_REF_W{1'b0}}) || mbt_reg_val_slot_free);
@@ -315,13 +315,13 @@ module mbt_reg_valid (
   // multiplier steps left in the present product
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mul_left <= {COUNT_W{1'b0}};
+      mbt_reg_mul_left <= {COUNT_W{1'b0}};
     end else if (mbt_reg_val_abort) begin
-      mul_left <= {COUNT_W{1'b0}};
-    end else if (mul_load) begin
-      mul_left <= (mbt_reg_round == 2'd2) ? MUL_STEPS : MUL_HEAT_STEPS;
+      mbt_reg_mul_left <= {COUNT_W{1'b0}};
+    end else if (mbt_reg_mul_load) begin
+      mbt_reg_mul_left <= (mbt_reg_round == 2'd2) ? MUL_STEPS : MUL_HEAT_STEPS;
     end else if (mbt_reg_mul_step) begin
-      mul_left <= mul_left - 1'b1;
+      mbt_reg_mul_left <= mbt_reg_mul_left - 1'b1;
     end
   end
 
@@ -330,7 +330,7 @@ module mbt_reg_valid (
   ) u_mul (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .mbt_reg_mul_load        (mul_load),
+      .mbt_reg_mul_load        (mbt_reg_mul_load),
       .mbt_reg_mul_step        (mbt_reg_mul_step),
       .mbt_reg_mul_multiplicand(mbt_reg_mul_a),
       .mbt_reg_mul_multiplier  (mbt_reg_mul_b),
@@ -396,24 +396,24 @@ module mbt_reg_valid (
   // that limit on every record ahead of the marked one.
   localparam [MARGIN_W-1:0] HEAT_RECORDS = MBT_REG_HEAT_RECORDS;
 
-  reg [  MARGIN_W-1:0] heat_margin;
+  reg [  MARGIN_W-1:0] mbt_reg_heat_margin;
   reg [MBT_HEAT_W-1:0] mbt_reg_heat_ceiling;
   reg                  mbt_reg_ceiling_none;
   reg                  mbt_reg_limit_kept;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      heat_margin <= {MARGIN_W{1'b0}};
+      mbt_reg_heat_margin  <= {MARGIN_W{1'b0}};
       mbt_reg_heat_ceiling <= {MBT_HEAT_W{1'b0}};
       mbt_reg_ceiling_none <= 1'b0;
-      mbt_reg_limit_kept <= 1'b0;
+      mbt_reg_limit_kept   <= 1'b0;
     end else begin
       // a constant factor, so synthesis builds an adder
-      heat_margin <= mbt_reg_commit_mode ? {2'b00, mbt_reg_heat_max} * HEAT_RECORDS : {MARGIN_W{1'b0}};
+      mbt_reg_heat_margin <= mbt_reg_commit_mode ? {2'b00, mbt_reg_heat_max} * HEAT_RECORDS : {MARGIN_W{1'b0}};
 
-      mbt_reg_heat_ceiling <= mbt_reg_shd_heat_limit - heat_margin[MBT_HEAT_W-1:0];
-      mbt_reg_ceiling_none <= (heat_margin[MARGIN_W-1:MBT_HEAT_W] != {(MARGIN_W - MBT_HEAT_W) {1'b0}}) ||
-          (heat_margin[MBT_HEAT_W-1:0] > mbt_reg_shd_heat_limit);
+      mbt_reg_heat_ceiling <= mbt_reg_shd_heat_limit - mbt_reg_heat_margin[MBT_HEAT_W-1:0];
+      mbt_reg_ceiling_none <= (mbt_reg_heat_margin[MARGIN_W-1:MBT_HEAT_W] != {(MARGIN_W - MBT_HEAT_W) {1'b0}}) ||
+          (mbt_reg_heat_margin[MBT_HEAT_W-1:0] > mbt_reg_shd_heat_limit);
       mbt_reg_limit_kept <= mbt_reg_commit_mode && (mbt_reg_shd_heat_limit >= mbt_reg_limit_in_force);
     end
   end
