@@ -319,19 +319,12 @@ view and error in the test log.
   pipelines of limiter and checker); the limiter's path for an
   outstanding record at a snapshot cannot be taken.
 - Names outside the house style. Literal widths remain in the partial
-  products of the heat bound modules of limiter and checker. In the
-  register unit 32 names keep their old form because the bound checker
-  `mbt_reg_sva` reaches them by name (`attached`, `val_busy`, `val_done`,
-  `val_pass`, `val_reasons`, `int_status`, `int_enable`, `evt_pop`,
-  `evt_empty`, `enable_pass` and `rd_word` in `mbt_reg`, `armed`,
-  `val_is_commit`, `heat_refused` and `refused` in `mbt_reg_ctl`,
-  `heat_margin`, `mul_load` and `mul_left` in `mbt_reg_valid`, `decide`,
-  `refuse` and `refuse_code` in `mbt_reg_apb`, and eleven names of the live
-  set and snapshot in `mbt_reg_stats`). The shared blocks `mbt_fifo`,
-  `mbt_ram_sp`, `mbt_step_mul`, `mbt_crc32_step` and `mbt_rst_sync` keep
-  their generic port names, because every unit connects to them, and the
-  FIFO, the RAM wrapper and the step multiplier also their internal names.
-  The generated tables keep the names their generators write.
+  products of the heat bound modules of limiter and checker. The shared
+  blocks `mbt_fifo`, `mbt_ram_sp`, `mbt_step_mul`, `mbt_crc32_step` and
+  `mbt_rst_sync` keep their generic port names, because every unit
+  connects to them, and the FIFO, the RAM wrapper and the step multiplier
+  also their internal names. The generated tables keep the names their
+  generators write.
 - Style passes are checked by an eqy run of each unit against the code
   before. The limiter and checker decay and heat bound modules were found
   equal in 366 and 629 partitions. The pass over the other units was
