@@ -342,7 +342,12 @@ view and error in the test log.
   link and the register unit's event block was proved in every partition
   for the limiter (793), the checker (1,695), the link (1,945) and the event
   block (650). The limiter and checker runs cut the budget ring to 16
-  entries, as the mutant proofs do.
+  entries, as the mutant proofs do. The pass that put the register unit's
+  last 32 module-local names under the unit prefix was proved for the whole
+  unit (top `mbt_reg`, modules kept as a hierarchy, memories mapped) in
+  every one of its 2,611 partitions. The settings of the earlier run of
+  1,134 partitions are not kept in the repository, so the two counts are
+  not compared.
 - `top_latency` takes the largest latency over every top-level test,
   including `top_safe_offsets_ready_low_default`, which holds command ready
   low, so its 112 cycles are not a ready-high figure. The proved bound with
