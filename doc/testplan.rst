@@ -1199,6 +1199,8 @@ cycle r + 3, r + 15 and r + 16
 heat of the last view unchanged
 11.3: map, reset values, left-out features            ``reg_apb``, ``reg_apb_min``,
                                                       ``top_apb_map``
+11.3.1: release number in ``FEATURE`` 31:16, equal    ``top_apb_map``, ``top_model_selftest``
+in the model and in ``sw/mbt_regs.h``
 11.4: enable, history clear and heat load             ``reg_commit``, ``reg_valid``
 11.5: commit, cancel, attach and completion races     ``reg_commit``, ``top_commit``
 11.5.1: heat limit lowered by a commit while the      ``top_commit_heat``, ``reg_commit_heat``

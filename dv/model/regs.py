@@ -136,3 +136,34 @@ def check_header(path=None):
             diffs.append("%s at 0x%04x in the header, 0x%04x in the map" % (name, found[name], addr))
     missing = [n for n in REGS if n not in found]
     return diffs, missing
+
+
+def header_release(path=None):
+    """Release fields of the software header: the values of
+    ``MBT_RELEASE_MAJOR`` and ``MBT_RELEASE_MINOR``, and the two field macros
+    applied to this map's ``FEATURE_RELEASE``. None when the header does not
+    exist, and None in place of a value the header does not define."""
+    path = path or header_path()
+    if not os.path.exists(path):
+        return None
+    text = open(path).read()
+    found = {"MBT_RELEASE_MAJOR": None, "MBT_RELEASE_MINOR": None,
+             "MBT_FEATURE_MAJOR": None, "MBT_FEATURE_MINOR": None}
+    for name in ("MBT_RELEASE_MAJOR", "MBT_RELEASE_MINOR"):
+        m = re.search(r"^\s*#define\s+%s\s+\(?(0x[0-9A-Fa-f]+|[0-9]+)[uU]?\)?\s*$" % name,
+                      text, re.M)
+        if m:
+            digits = m.group(1)
+            found[name] = int(digits, 16 if digits.lower().startswith("0x") else 10)
+
+    # The field macros are evaluated on FEATURE_RELEASE, so a header that
+    # moves the fields disagrees although its release values match.
+    for name in ("MBT_FEATURE_MAJOR", "MBT_FEATURE_MINOR"):
+        m = re.search(r"^\s*#define\s+%s\(v\)\s+(.+?)\s*$" % name, text, re.M)
+        if not m:
+            continue
+        body = re.sub(r"\b(0x[0-9A-Fa-f]+|[0-9]+)[uU]\b", r"\1", m.group(1))
+        body = body.replace("(v)", "(%d)" % FEATURE_RELEASE)
+        if re.fullmatch(r"[0-9A-Fa-fx()<>&|~+\- ]+", body):
+            found[name] = eval(body, {"__builtins__": {}})
+    return found

@@ -299,6 +299,18 @@ def test_phantom():
         report("register map against the software header", not diffs,
                "; ".join(diffs) + ("" if not missing else " (not in header: %s)" % " ".join(missing)))
 
+    release = R.header_release()
+    if release is None:
+        report("release number against the software header", False, "header missing")
+    else:
+        wanted = {"MBT_RELEASE_MAJOR": R.RELEASE_MAJOR, "MBT_RELEASE_MINOR": R.RELEASE_MINOR,
+                  "MBT_FEATURE_MAJOR": R.RELEASE_MAJOR, "MBT_FEATURE_MINOR": R.RELEASE_MINOR}
+        wrong = ["%s %s, model %d" % (name, "missing" if release[name] is None else release[name],
+                                      value)
+                 for name, value in wanted.items() if release[name] != value]
+        report("release number against the software header", not wrong,
+               "; ".join(wrong) if wrong else "%d.%d" % (R.RELEASE_MAJOR, R.RELEASE_MINOR))
+
 
 def test_block():
     block = Block(DEFAULT_BUILD)
