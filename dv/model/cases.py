@@ -167,7 +167,8 @@ class Top:
                 self.frames.append({"seq": frame.seq, "view": frame.view, "metric": frame.metric,
                                     "ppred": frame.ppred, "setpoint": frame.setpoint,
                                     "flags": frame.flags, "target": frame.target,
-                                    "mareq": frame.mareq, "heat": self.block.hist.h})
+                                    "mareq": frame.mareq, "heat": self.block.hist.h,
+                                    "fallback": self.block.active.fallback})
         fallback = self.block.active.fallback if self.block.active else 0
         self.case.expect("expected%d.txt" % self.segment, expected, fallback,
                          self.regs["ACK_DEADLINE"])

@@ -14,6 +14,7 @@ import math
 import os
 import sys
 
+import event_log
 import heat_check
 import stats
 from packets import FLG_RESEND, FLG_SAFE, decode_frame, encode_frame
@@ -49,11 +50,17 @@ def check_limits(config, new):
     kv = regs["KV%d" % sel] & 0xFF
     lo = regs["KV%d_LIMITS" % sel] & 0xFFFF
     hi = regs["KV%d_LIMITS" % sel] >> 16
+
+    # A commit changes the fallback from its record on, and a record queued
+    # ahead of it can still be lowered with the new one.
+    fallback = {m["seq"]: m["fallback"] for m in config.get("frames", []) if "fallback" in m}
     for f in new:
+        own = fallback.get(f["seq"], regs["FALLBACK"])
+        bound = max(own, fallback.get((f["seq"] - 1) & 0xFFFF, own))
         sp = f["setpoint"]
         if f["flags"] & FLG_SAFE:
-            if sp > regs["FALLBACK"]:
-                fail("seq %d in safe state at %d above the fallback" % (f["seq"], sp))
+            if sp > bound:
+                fail("seq %d in safe state at %d above the fallback %d" % (f["seq"], sp, bound))
             continue
         if sp < lo or sp > hi:
             fail("seq %d setpoint %d outside [%d, %d]" % (f["seq"], sp, lo, hi))
@@ -125,10 +132,13 @@ def check_episodes(config, folder, new):
     """Frames of the timed safe cases against the model's, listed by the
     episode (cause and clear offset) they belong to."""
     expected = {}
-    for line in open(os.path.join(folder, "expected1.txt")):
-        if line.startswith("F "):
-            data = line.split()[1]
-            expected[int(data[2:4] + data[0:2], 16)] = data
+    for name in sorted(os.listdir(folder)):
+        if not (name.startswith("expected") and name.endswith(".txt")):
+            continue
+        for line in open(os.path.join(folder, name)):
+            if line.startswith("F "):
+                data = line.split()[1]
+                expected[int(data[2:4] + data[0:2], 16)] = data
     seen = {f["seq"]: f["hex"] for f in new}
     for cause, offset, first, last in config["episodes"]:
         wrong = [seq for seq in range(first, last + 1) if seen.get(seq) != expected.get(seq)]
@@ -228,6 +238,8 @@ def main():
             failures.append(text)
     if "commit_heat" in config:
         heat_check.check(folder, config, fail)
+    if "event_log" in config:
+        event_log.check(folder, config, fail)
     print("checked %d frames, %d resends" % (len(new), len(resent)))
     if failures:
         print("FAIL %d frame checks" % len(failures))

@@ -111,6 +111,9 @@ EVT_SAFE_CLEAR = 0x0D
 EVT_SAFE_REDUCED = 0x0E
 EVT_CHK_FAIL = 0x0F
 
+# Event FIFO entries
+EVT_FIFO_DEPTH = 32
+
 # Validation sequencer, decision cycle to result
 VAL_LAT = 245
 

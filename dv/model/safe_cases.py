@@ -119,14 +119,16 @@ class Placed:
     the first, which carries the anchor mark. Safe entries, clears and ready
     holds are placed in the same count."""
 
-    def __init__(self, t, scan, first_view, deadline=DEADLINE):
+    def __init__(self, t, scan, first_view, deadline=DEADLINE, anchor=ANCHOR):
         self.t = t
         self.deadline = deadline
+        self.anchor = anchor
         self.scan = scan
         self.view = first_view
         self.items = []
         self.leave_after = LEAVE_AFTER_LAST_SAMPLE[t.build_name]
         self.writes = []
+        self.pops = []
         self.holds = []
         self.drops = {}
         self.done = 0
@@ -143,7 +145,7 @@ class Placed:
             trailer = self.items[-1]["trailer"] + idle + BEATS
         else:
             trailer = 0
-            packet.mark = ANCHOR
+            packet.mark = self.anchor
         item = {"packet": packet, "trailer": trailer, "ing": trailer + 1,
                 "leave": trailer - 1 + self.leave_after,
                 "seq": (self.first_seq + len(self.items)) & 0xFFFF}
@@ -168,6 +170,11 @@ class Placed:
     def write_at(self, cycle, name, value):
         """Register write whose access starts in ``cycle``."""
         self.writes.append((cycle, R.REGS[name], value))
+
+    def pop_at(self, cycle):
+        """EVT_HEAD read starting in ``cycle``, and EVT_DATA after it when the
+        head is valid. The testbench logs both for the event-log check."""
+        self.pops.append(cycle)
 
     def watchdog_entry(self):
         """Cycle of the next timeout when no view comes after the last one
@@ -208,6 +215,7 @@ class Placed:
             assert frame.seq == item["seq"], "sequence %d, placed as %d" % (frame.seq, item["seq"])
             item["packet"].seq = frame.seq
             item["frame"] = frame
+            item["fallback"] = block.active.fallback
             self.done += 1
 
     def schedule(self):
@@ -234,22 +242,29 @@ class Placed:
             self.t.frames.append({"seq": frame.seq, "view": frame.view, "metric": frame.metric,
                                   "ppred": frame.ppred, "setpoint": frame.setpoint,
                                   "flags": frame.flags, "target": frame.target,
-                                  "mareq": frame.mareq, "heat": block.hist.h})
+                                  "mareq": frame.mareq, "heat": block.hist.h,
+                                  "fallback": item["fallback"]})
         self.t.arrivals += len(expected)
         self.t.segment += 1
         fallback = block.active.fallback
         self.t.case.expect("expected%d.txt" % self.t.segment, expected, fallback, self.deadline)
         self.t.case.views("views%d.txt" % self.t.segment, [i["packet"] for i in self.items])
 
-        # ready holds, then the writes in cycle order and at least one access apart
+        # ready holds, then the accesses in cycle order, a write taking 4
+        # cycles and a pop 7
         for first, last in self.holds:
-            self.t.case.cmd("gen_hold_at", ANCHOR, first, last - first)
-        previous = None
-        for cycle, address, value in sorted(self.writes):
-            assert previous is None or cycle >= previous + 4, "writes at %d and %d" % (
-                previous, cycle)
-            previous = cycle
-            self.t.case.cmd("apb_write_at", ANCHOR, cycle, "%04x" % address, "%08x" % value)
+            self.t.case.cmd("gen_hold_at", self.anchor, first, last - first)
+        accesses = sorted([(cycle, 4, address, value) for cycle, address, value in self.writes] +
+                          [(cycle, 7, None, None) for cycle in self.pops])
+        free = None
+        for cycle, length, address, value in accesses:
+            assert free is None or cycle >= free, "access at %d before %d" % (cycle, free)
+            free = cycle + length
+            if address is None:
+                self.t.case.cmd("evt_pop_at", self.anchor, cycle)
+            else:
+                self.t.case.cmd("apb_write_at", self.anchor, cycle, "%04x" % address,
+                                "%08x" % value)
         self.t.case.cmd("wait_das")
         self.t.case.cmd("wait_frames", self.t.arrivals, 400000)
 
@@ -257,10 +272,10 @@ class Placed:
         timeline = block.timeline
         for cycle in sorted(set(self.entries + timeline.model_rises())):
             if not timeline.high(cycle - 1):
-                self.t.case.cmd("check_safe_at", ANCHOR, cycle, 1)
+                self.t.case.cmd("check_safe_at", self.anchor, cycle, 1)
         for cycle in self.clears:
             if timeline.high(cycle) and not timeline.high(cycle + 1):
-                self.t.case.cmd("check_safe_at", ANCHOR, cycle + 1, 0)
+                self.t.case.cmd("check_safe_at", self.anchor, cycle + 1, 0)
         block.safe = block.timeline.high(1 << 40)
         block.timeline = None
         return sched

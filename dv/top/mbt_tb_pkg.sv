@@ -225,6 +225,9 @@ package mbt_tb_pkg;
     int ready_low_pct = 0;
     int action_seq[$];
     int action_delay[$];
+    int also_seq[$];
+    int also_delay[$];
+    int also_ack[$];
     int ack_mark[int];
     bit ack_zero[int];
     int apply_after = 0;
@@ -259,6 +262,18 @@ package mbt_tb_pkg;
       if (applied.size() > apply_after) commanded = applied.pop_front();
       $fdisplay(fd, "%0d %0d %0d %0d", tb_state::cycle, seq, setpoint, flags[FLG_RESEND]);
       if (!acks_on) return;
+
+      // readback words for other sequence numbers, timed from this frame
+      if (!flags[FLG_RESEND])
+        foreach (also_seq[i])
+          if (also_seq[i] == int'(seq)) begin
+            ack.at = tb_state::cycle + also_delay[i] - 1;
+            ack.seq = 16'(also_ack[i]);
+            ack.mark = -1;
+            ack.zero = ack_zero.exists(also_ack[i]);
+            pending.push_back(ack);
+          end
+
       foreach (action_seq[i])
         if (action_seq[i] == int'(seq)) begin
           delay = action_delay[i];
@@ -340,6 +355,12 @@ package mbt_tb_pkg;
       action_delay.push_back(delay);
     endfunction
 
+    function void add_also(int seq, int delay, int ack_seq);
+      also_seq.push_back(seq);
+      also_delay.push_back(delay);
+      also_ack.push_back(ack_seq);
+    endfunction
+
     function void inject(logic [15:0] seq);
       ack_t ack;
       ack.at = 0;
@@ -417,6 +438,9 @@ package mbt_tb_pkg;
     logic [7:0] bytes[FRAME_BYTES];
     logic [7:0] sent[int][FRAME_BYTES];
     longint sent_end[int];
+    longint sent_safe_cycles[int];
+    longint safe_cycles = 0;
+    longint start_safe_cycles;
     longint first_at;
     int count = 0;
     int frames = 0;
@@ -490,7 +514,10 @@ package mbt_tb_pkg;
       want = sent[seq];
       flags = {want[3], want[2]} | 16'(1 << FLG_RESEND);
       setpoint = {want[9], want[8]};
-      if (start_safe) begin
+
+      // The ack table lowers a frame for good in every safe cycle after its
+      // first copy started, so a resend after a clear still carries it.
+      if (start_safe || start_safe_cycles > sent_safe_cycles[seq]) begin
         flags |= 16'(1 << FLG_SAFE);
         if (setpoint > 16'(fallback)) setpoint = 16'(fallback);
       end
@@ -570,6 +597,7 @@ package mbt_tb_pkg;
         end
       end
       sent[seq] = bytes;
+      sent_safe_cycles[seq] = start_safe_cycles;
     endfunction
 
     // A frame is formed in the cycle before its first byte is offered, so the
@@ -583,8 +611,10 @@ package mbt_tb_pkg;
         if (count == 0 && cmd.tvalid && !offered) begin
           offered = 1;
           start_safe = safe_before;
+          start_safe_cycles = safe_cycles;
         end
         safe_before = cmd.safe;
+        if (cmd.safe === 1'b1) safe_cycles++;
         if (!(cmd.tvalid && cmd.tready)) continue;
         if (count == 0) first_at = tb_state::cycle;
         bytes[count] = cmd.tdata;

@@ -18,6 +18,16 @@ module tb_top #(
   // rises, so the ports are ready from the second cycle on.
   localparam int READY_GRACE = 2;
 
+  localparam logic [15:0] REG_CMD        = 16'h0004;
+  localparam logic [15:0] REG_STATUS     = 16'h0008;
+  localparam logic [15:0] REG_INT_STATUS = 16'h0010;
+  localparam logic [15:0] REG_EVT_STATUS = 16'h0040;
+  localparam logic [15:0] REG_EVT_HEAD   = 16'h0044;
+  localparam logic [15:0] REG_EVT_DATA   = 16'h0048;
+  localparam logic [15:0] REG_EVT_DROPS  = 16'h004C;
+  localparam logic [31:0] CMD_SAFE_CLEAR = 32'h0000_0020;
+  localparam int          DRAIN_LIMIT    = 64;
+
   logic clk = 0;
   logic rst_n = 1;
   bit   reset_seen = 0;
@@ -147,6 +157,33 @@ module tb_top #(
   else tb_state::fail("command byte changed while stalled");
 
   // --------------------------------------------------------------------------
+  // APB and safe-state trace
+  // --------------------------------------------------------------------------
+  // Every transfer with its decision cycle, every change of safe_state and
+  // every reset, for the event-log check after the run. Lines are flushed
+  // as written, so a run that stops on an error leaves its trace.
+  int trace_fd = 0;
+  logic trace_safe_q = 1'b1;
+
+  function automatic void trace_put(string text);
+    if (trace_fd == 0) return;
+    $fdisplay(trace_fd, "%s", text);
+    $fflush(trace_fd);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready)
+      trace_put($sformatf("A %0d %0d %04h %08h %0d", tb_state::cycle - 1, apb_bus.pwrite,
+                          apb_bus.paddr, apb_bus.pwrite ? apb_bus.pwdata : apb_bus.prdata,
+                          apb_bus.pslverr));
+    if (rst_n && cmd_bus.safe !== trace_safe_q)
+      trace_put($sformatf("S %0d %0d", tb_state::cycle, cmd_bus.safe));
+    trace_safe_q <= rst_n ? cmd_bus.safe : 1'b1;
+  end
+
+  always @(posedge rst_n) trace_put($sformatf("X %0d", tb_state::cycle));
+
+  // --------------------------------------------------------------------------
   // Agents
   // --------------------------------------------------------------------------
   das_agent das;
@@ -180,6 +217,7 @@ module tb_top #(
     gen.pending.delete();
     board.sent.delete();
     board.sent_end.delete();
+    board.sent_safe_cycles.delete();
     das.last_sample_at.delete();
     rst_n <= 1;
     if (probe) begin
@@ -280,12 +318,68 @@ module tb_top #(
     while (tb_state::cycle < tb_state::marks[mark] + offset) @(posedge clk);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Event log
+  // --------------------------------------------------------------------------
+  // One pop as software does it, EVT_DATA only after a valid EVT_HEAD
+  task automatic pop_event(output bit popped);
+    logic [31:0] head, data;
+    bit err;
+    apb.access(0, REG_EVT_HEAD, 0, head, err);
+    popped = !err && head[31];
+    if (popped) apb.access(0, REG_EVT_DATA, 0, data, err);
+  endtask
+
+  task automatic drain_events();
+    bit popped;
+    int count = 0;
+    do begin
+      pop_event(popped);
+      if (popped) count++;
+    end while (popped && count <= DRAIN_LIMIT);
+    if (popped) tb_state::fail($sformatf("event FIFO not empty after %0d pops", count));
+  endtask
+
+  // Clears back to back, CLEARS of them between two looks at the FIFO
+  // count, until mark + offset. Every look pops one event, and more while
+  // the count is above BACKLOG, so the FIFO never fills and a drop can only
+  // come from a source queue.
+  task automatic clear_storm(int mark, int offset, int clears, int backlog);
+    logic [31:0] rdata, count;
+    bit err, popped;
+    while (tb_state::marks[mark] < 0) @(posedge clk);
+    while (tb_state::cycle < tb_state::marks[mark] + offset) begin
+      repeat (clears) begin
+        apb.access(1, REG_CMD, CMD_SAFE_CLEAR, rdata, err);
+        if (err) tb_state::fail("SAFE_CLEAR refused");
+      end
+      apb.access(0, REG_EVT_STATUS, 0, count, err);
+      for (int i = 0; i < int'(count[5:0]) && (i == 0 || int'(count[5:0]) - i > backlog); i++)
+        pop_event(popped);
+    end
+  endtask
+
+  // The log drained, then the registers it must agree with
+  task automatic quiet_check();
+    logic [15:0] reads[5] = '{REG_EVT_STATUS, REG_EVT_DROPS, REG_INT_STATUS, REG_STATUS,
+                              REG_EVT_HEAD};
+    logic [31:0] rdata;
+    bit err;
+    trace_put($sformatf("M %0d quiet", tb_state::cycle));
+    drain_events();
+    foreach (reads[i]) apb.access(0, reads[i], 0, rdata, err);
+
+    // the trace line of the last read is written at the edge that ends it
+    @(posedge clk);
+    trace_put($sformatf("M %0d quiet_end", tb_state::cycle));
+  endtask
+
   task automatic run_script(string path);
     int fd, n, a, b, c, d;
     string line, cmd, text;
     logic [31:0] rdata, value, mask, wdata;
     logic [15:0] addr;
-    bit err;
+    bit err, popped;
     int want_err;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -397,6 +491,9 @@ module tb_top #(
       end else if (cmd == "gen_copy") begin
         n = $sscanf(line, "%s %d %d", cmd, a, b);
         gen.add_action(a, b);
+      end else if (cmd == "gen_also") begin
+        n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
+        gen.add_also(a, b, c);
       end else if (cmd == "gen_apply") begin
         n = $sscanf(line, "%s %d", cmd, gen.apply_after);
       end else if (cmd == "gen_mark_ack") begin
@@ -427,6 +524,15 @@ module tb_top #(
       end else if (cmd == "sb_mark_resend") begin
         n = $sscanf(line, "%s %d %d", cmd, a, b);
         board.resend_mark[a] = b;
+      end else if (cmd == "evt_pop_at") begin
+        n = $sscanf(line, "%s %d %d", cmd, a, b);
+        wait_mark_offset(a, b, "pop");
+        pop_event(popped);
+      end else if (cmd == "evt_storm") begin
+        n = $sscanf(line, "%s %d %d %d %d", cmd, a, b, c, d);
+        clear_storm(a, b, c, d);
+      end else if (cmd == "evt_quiet") begin
+        quiet_check();
       end else if (cmd == "mark") begin
         n = $sscanf(line, "%s %d", cmd, a);
         tb_state::set_mark(a, tb_state::cycle);
@@ -445,6 +551,7 @@ module tb_top #(
 
   initial begin
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
+    trace_fd = $fopen({case_dir, "/apb_trace.txt"}, "w");
     for (int i = 0; i < MAX_MARKS; i++) tb_state::marks[i] = -1;
     das = new(das_bus);
     gen = new(cmd_bus, rb_bus, {case_dir, "/generator.txt"});
@@ -475,6 +582,8 @@ module tb_top #(
     board.finish();
     foreach (tb_state::safe_rises[i]) $display("safe_state rose in cycle %0d", tb_state::safe_rises[i]);
     $fclose(gen.fd);
+    $fclose(trace_fd);
+    trace_fd = 0;
     if (tb_state::errors != 0) begin
       $display("FAIL %0d errors", tb_state::errors);
       $fatal(1, "test failed");
