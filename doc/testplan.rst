@@ -817,6 +817,78 @@ Test                              Stimulus
                                   safe state high and ACK the only cause
 ================================  ==================================================
 
+3.5 Event log under clear storms
+--------------------------------
+
+Software reads the log with ``EVT_HEAD`` and ``EVT_DATA``, and the log must
+tell the same story as the safe-state line. The event-log cases let the
+testbench write every APB transfer with its decision cycle and every change
+of ``mbt_safe_state`` to ``apb_trace.txt``, and ``dv/model/event_log.py``
+checks the events popped after the run. ``EVT_DATA`` is read only after a
+valid ``EVT_HEAD``, so every popped event is seen with its code. The checker's
+events (SAFE_ENTRY, SAFE_CLEAR, CHK_FAIL) are replayed from the reset cause
+on, and the following must hold (checker section 10.9.7, registers section
+11.8):
+
+* every SAFE_ENTRY carries new cause bits only, and every SAFE_CLEAR clears
+  exactly the bits that the log shows as set,
+* a CHK_FAIL is followed by the SAFE_ENTRY of CAP unless CAP is already set,
+* the sequence fields of the checker's events never decrease,
+* one SAFE_CLEAR is logged for every clear whose pulse cycle has
+  ``mbt_safe_state`` high, and when safe state stays high in the cycle after
+  the pulse (a cause of the pulse cycle wins), the next event of the checker
+  is a SAFE_ENTRY,
+* at every quiet check the log is drained, ``EVT_STATUS``, ``EVT_DROPS`` and
+  ``INT_STATUS.EVT_OVERFLOW`` are zero, the next ``EVT_HEAD`` is empty, and
+  the causes the log leaves equal ``STATUS.CAUSE``, with ``STATUS.SAFE`` set
+  exactly when they are not empty,
+* no ``EVT_STATUS`` read shows a full FIFO, so a drop can only come from a
+  source queue.
+
+The following table lists the cases.
+
+================================  ==================================================
+Test                              Stimulus
+================================  ==================================================
+``top_safe_storm``                ``SAFE_CLEAR`` written back to back, four clears
+                                  (first round) or one (second round) between two
+                                  looks at ``EVT_STATUS``, each look popping one
+                                  event and more while over 16 wait. In each round,
+                                  14 zero acks taken two cycles apart with
+                                  ``RB_COUNT`` 1, so readback trips come as close
+                                  as the clears (default build), with CRC failures
+                                  and runts, then runs of three backward views with
+                                  CRC failures, zero acks, an unknown ack after
+                                  every frame and six frames whose acks are lost
+                                  (three evicted from the ack table, three given up
+                                  after the resend). The clears go on until past
+                                  the last cause of each phase, and a quiet check
+                                  follows. At the end the stream stops and the
+                                  watchdog trips after each of four clears. Frames
+                                  are compared by sequence and target, every frame
+                                  started in safe state at most the fallback, and
+                                  consecutive new frames within the up slew
+``top_safe_random1``, ``_2``      two scans with a history clear between them, each
+                                  of 760 views in episodes of drawn causes (all
+                                  those of ``top_safe_offsets``) with the clear at
+                                  an offset of −1 to 31 cycles from the entry (0 to
+                                  32 for the watchdog), so that it can fall in the
+                                  detection cycle, left out now and then so causes
+                                  add up, or followed by a second clear; commits of
+                                  a drawn fallback and up slew; two pops after every
+                                  episode and a quiet check at the end of each
+                                  scan. Every frame is compared byte for byte with
+                                  the model
+================================  ==================================================
+
+On the design as it stands, no event is dropped in either case. In
+``top_safe_storm`` up to four clears in a row, three cycles apart, each find
+a new cause, and the checker raises two events every three cycles for about
+25 cycles. The other unit sources raise few events meanwhile, so the register
+unit serves the checker's queue in nearly every cycle. A drop needs the
+queues of ingest, limiter and link busy at the same time, which this case
+does not reach.
+
 4 Unit rules
 ============
 
@@ -1132,6 +1204,8 @@ present reference, a commit raising the fallback      ``top_safe_dr17_ready_low`
 next to a safe entry
 10.9.4, 10.9.7: clear and a new cause in the cycle    ``top_safe_dr18``
 after a check failure, events in take-effect order
+10.9.7: log agrees with the safe state after clear    ``top_safe_storm``, ``top_safe_random1``,
+storms and drawn causes, clears and commits           ``top_safe_random2``
 ====================================================  ===========================================
 
 4.9 Link
@@ -1244,6 +1318,8 @@ cycle 151 refused, a shadow write in cycle 152
 accepted after a refusal
 11.6.3: validation latency of 151 cycles              ``reg_commit``
 11.8: source queues, round robin, FIFO and drops      ``reg_events``
+11.8: no event dropped while software pops the log    ``top_safe_storm``
+under a clear storm
 11.9: interrupt causes                                ``reg_events``
 11.10: reset and the first access after it            ``reg_apb``
 11.13: rotation close, partial close, enable clear,   ``reg_stats``

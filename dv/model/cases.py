@@ -1574,6 +1574,10 @@ from safe_cases import SAFE_CASES  # noqa: E402
 
 CASES.update(SAFE_CASES)
 
+from event_cases import EVENT_CASES  # noqa: E402
+
+CASES.update(EVENT_CASES)
+
 
 def main():
     if len(sys.argv) != 4 or sys.argv[1] not in CASES or sys.argv[2] not in ("default", "minimum"):

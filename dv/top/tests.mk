@@ -13,7 +13,7 @@ TOP_CASES    += stats_axial stats_errors stats_acks stats_caps stats_dr12 stats_
 TOP_BUILDS   := default minimum
 TOP_CASES    += dr11_opposite opposite_random1 opposite_random2 opposite_limits
 TOP_CASES    += halt_disable drain_heat commit_heat commit_heat_pass commit_heat_late commit_heat_keep
-TOP_CASES    += safe_dr17 safe_dr17_ready_low
+TOP_CASES    += safe_dr17 safe_dr17_ready_low safe_storm safe_random1 safe_random2
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 
 # These run their check failures on the limiter fault copy, below.
