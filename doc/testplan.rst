@@ -893,16 +893,20 @@ Test                              Stimulus
                                   started in safe state at most the fallback, and
                                   consecutive new frames within the up slew
 ``top_safe_random1``, ``_2``      two scans with a history clear between them, each
-                                  of 760 views in episodes of drawn causes (all
-                                  those of ``top_safe_offsets``) with the clear at
-                                  an offset of −1 to 31 cycles from the entry (0 to
-                                  32 for the watchdog), so that it can fall in the
-                                  detection cycle, left out now and then so causes
-                                  add up, or followed by a second clear; commits of
-                                  a drawn fallback and up slew; two pops after every
-                                  episode and a quiet check at the end of each
-                                  scan. Every frame is compared byte for byte with
-                                  the model
+                                  of 760 views in episodes of drawn causes (those
+                                  of ``top_safe_offsets`` on the design) with the
+                                  clear at an offset of −1 to 31 cycles from the
+                                  entry (0 to 32 for the watchdog), so that it can
+                                  fall in the detection cycle, left out now and
+                                  then so causes add up, or followed by a second
+                                  clear; commits of a drawn up slew and fallback;
+                                  four pops after every episode and a quiet check at
+                                  the end of each scan. A second run on the limiter
+                                  fault copy of ``top_cap_fault`` adds check
+                                  failures, because its command climbs past max
+                                  after every clear, and commits the up slew only.
+                                  Every frame is compared byte for byte with the
+                                  model
 ================================  ==================================================
 
 On the design as it stands, no event is dropped in either case. In

@@ -10,9 +10,9 @@ import numpy as np
 
 import regs as R
 from phantom import axis_ratio_phantom
-from safe_cases import (CAUSE_ACK, CAUSE_BACKWARD, CAUSE_NAMES, CAUSE_OVERFLOW, CAUSE_READBACK,
-                        CAUSE_WATCHDOG, EPISODES, FRAME_BYTES, Placed, begin_offsets, lead_in,
-                        values_with)
+from safe_cases import (CAP_MAX, CAUSE_ACK, CAUSE_BACKWARD, CAUSE_NAMES, CAUSE_OVERFLOW,
+                        CAUSE_READBACK, CAUSE_WATCHDOG, EPISODES, FRAME_BYTES, Placed, lead_in,
+                        offsets_values, values_with)
 from safe_timing import LEAVE_AFTER_LAST_SAMPLE
 from scan import Scan
 from tbfiles import Packet
@@ -196,6 +196,8 @@ ROTATION = 600
 COMMIT_FIRST = 40
 COMMIT_LAST = 420
 POP_GAP = 10
+POPS = 4
+POP_CYCLES = 7
 DETECTION_OFFSETS = {CAUSE_WATCHDOG: range(0, 33)}
 ANCHOR_FIRST = 40
 
@@ -222,26 +224,28 @@ class RandomPlaced(Placed):
             self.again = None
 
 
-def random_commit(t, placed, rng):
-    """A commit of a new fallback and up slew after the views placed so far,
-    attached by the model to the next rotation start."""
+def random_commit(t, placed, rng, fallback):
+    """A commit of a new up slew, and of a new fallback when ``fallback`` is
+    set, after the views placed so far, attached by the model to the next
+    rotation start."""
     placed.process()
     cycle = max(placed.last()["trailer"], placed.last_access) + 40
-    fallback = int(rng.integers(320, 4001))
-    slew = int(rng.integers(160, 1281))
-    placed.write_at(cycle, "FALLBACK", fallback)
-    placed.write_at(cycle + 4, "SLEW_UP", slew)
-    placed.write_at(cycle + 8, "CMD", R.CMD_COMMIT)
-    placed.last_access = cycle + 8
-    for name, value in (("FALLBACK", fallback), ("SLEW_UP", slew)):
+    changes = [("SLEW_UP", int(rng.integers(160, 1281)))]
+    if fallback:
+        changes.append(("FALLBACK", int(rng.integers(320, 4001))))
+    for name, value in changes:
+        placed.write_at(cycle, name, value)
         t.regs[name] = value
         t.block.write(name, value)
+        cycle += 4
+    placed.write_at(cycle, "CMD", R.CMD_COMMIT)
+    placed.last_access = cycle
     assert t.block.arm_commit(0) == 0
 
 
-def random_segment(t, scan, first_view, anchor, rng, causes, episodes):
+def random_segment(t, scan, first_view, anchor, rng, causes, episodes, fallback):
     """Episodes of drawn causes, clear offsets and phases, each followed by
-    two pops, with a commit in the first part of a rotation now and then.
+    four pops, with a commit in the first part of a rotation now and then.
     The stream stops at the end and the watchdog trips. Returns the next
     view and the frames resent."""
     placed = RandomPlaced(t, scan, first_view, anchor)
@@ -252,7 +256,7 @@ def random_segment(t, scan, first_view, anchor, rng, causes, episodes):
         rotation, place = divmod(placed.view, ROTATION)
         if committed_rotation != rotation and COMMIT_FIRST <= place <= COMMIT_LAST \
                 and rng.random() < 0.3:
-            random_commit(t, placed, rng)
+            random_commit(t, placed, rng, fallback)
             committed_rotation = rotation
             lead_in(placed, 2)
         # A clear may also fall in the detection cycle, where the cause wins.
@@ -276,9 +280,9 @@ def random_segment(t, scan, first_view, anchor, rng, causes, episodes):
         last = max(placed.last_access, placed.last()["ing"])
         if skipped:
             last = max(last, placed.entries[-1])
-        placed.pop_at(last + POP_GAP)
-        placed.pop_at(last + POP_GAP + 7)
-        placed.last_access = last + POP_GAP + 7
+        for pop in range(POPS):
+            placed.pop_at(last + POP_GAP + POP_CYCLES * pop)
+        placed.last_access = last + POP_GAP + POP_CYCLES * (POPS - 1)
         placed.process()
         cause = following
     lead_in(placed, 4)
@@ -287,10 +291,23 @@ def random_segment(t, scan, first_view, anchor, rng, causes, episodes):
     return placed.view, sorted(sched["resend_start"])
 
 
-def run_random(t, seed):
+def run_random(t, seed, cap=False):
+    """Two segments of random episodes with a history clear between them.
+    With ``cap`` the case runs on the limiter fault copy, whose command
+    climbs by the up slew past max after every clear, so check failures
+    join the drawn causes. The fallback then stays as it is, because the
+    scoreboard lowers a resend after a safe cycle with one fallback."""
     rng = np.random.default_rng(seed)
     scan = Scan(nch=16, nrg=1, nviews=ROTATION, phantom=axis_ratio_phantom(1.8), seed=seed)
-    begin_offsets(t, scan)
+    values = offsets_values()
+    if cap:
+        from cases import limiter_without_max
+        t.block.limit = limiter_without_max
+        values["KV0_LIMITS"] = (CAP_MAX << 16) | 320
+    t.start(values, scan)
+    t.case.cmd("sb_strict")
+    t.case.cmd("gen_delay", ACK_DELAY)
+    t.case.cmd("gen_lag", 1)
     causes = [CAUSE_WATCHDOG, CAUSE_BACKWARD, CAUSE_ACK, CAUSE_OVERFLOW]
     if t.build["READBACK_ON"]:
         causes.append(CAUSE_READBACK)
@@ -307,9 +324,11 @@ def run_random(t, seed):
             t.enable()
             t.safe_clear()
         view, resent = random_segment(t, scan, view, ANCHOR_FIRST + segment, rng, causes,
-                                      episodes)
+                                      episodes, not cap)
         resends += resent
         t.case.cmd("evt_quiet")
+    if cap:
+        assert len(t.block.events) > 20, "%d check failures" % len(t.block.events)
     t.config["resends"] = resends
     t.config["episodes"] = episodes
     t.config["event_log"] = {"quiet_checks": RANDOM_SEGMENTS, "least_clears": 40}
@@ -320,4 +339,6 @@ EVENT_CASES = {
     "safe_storm": case_storm,
     "safe_random1": lambda t: run_random(t, 811),
     "safe_random2": lambda t: run_random(t, 822),
+    "safe_random1_cap": lambda t: run_random(t, 813, cap=True),
+    "safe_random2_cap": lambda t: run_random(t, 824, cap=True),
 }

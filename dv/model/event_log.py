@@ -171,7 +171,10 @@ def check(folder, config, fail):
     epoch = epochs[-1]
     popped = pops(epoch, fail)
     checker = [e for e in popped if e["code"] in CHECKER_CODES]
-    causes_after = replay(checker, fail)
+    # A drop makes every later replay step fail, so the quiet checks, which
+    # name the drop, are reported first.
+    replay_failures = []
+    causes_after = replay(checker, replay_failures.append)
     issued = clears(epoch)
     if len(epoch.quiet) != setup["quiet_checks"]:
         fail("%d quiet checks in the trace, the case runs %d" % (len(epoch.quiet),
@@ -213,6 +216,9 @@ def check(folder, config, fail):
         if len(logged) != len(found):
             fail("%s: %d SAFE_CLEAR events, %d clears found the block in safe state" % (
                 label, len(logged), len(found)))
+
+    for text in replay_failures:
+        fail(text)
 
     # a clear that a cause of its own cycle overrides is followed by that
     # cause's SAFE_ENTRY, which joins the queue behind it

@@ -13,11 +13,11 @@ TOP_CASES    += stats_axial stats_errors stats_acks stats_caps stats_dr12 stats_
 TOP_BUILDS   := default minimum
 TOP_CASES    += dr11_opposite opposite_random1 opposite_random2 opposite_limits
 TOP_CASES    += halt_disable drain_heat commit_heat commit_heat_pass commit_heat_late commit_heat_keep
-TOP_CASES    += safe_dr17 safe_dr17_ready_low safe_queue_gap safe_storm safe_random1 safe_random2
+TOP_CASES    += safe_dr17 safe_dr17_ready_low safe_queue_gap safe_storm
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 
 # These run their check failures on the limiter fault copy, below.
-TOP_SAFE_CASES := safe_offsets safe_offsets_ready_low
+TOP_SAFE_CASES := safe_offsets safe_offsets_ready_low safe_random1 safe_random2
 TOP_TESTS      += $(foreach c,$(TOP_SAFE_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 TOP_TESTS      += $(foreach b,$(TOP_BUILDS),top_safe_dr18_$(b))
 
