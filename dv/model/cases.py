@@ -167,7 +167,8 @@ class Top:
                 self.frames.append({"seq": frame.seq, "view": frame.view, "metric": frame.metric,
                                     "ppred": frame.ppred, "setpoint": frame.setpoint,
                                     "flags": frame.flags, "target": frame.target,
-                                    "mareq": frame.mareq, "heat": self.block.hist.h})
+                                    "mareq": frame.mareq, "heat": self.block.hist.h,
+                                    "fallback": self.block.active.fallback})
         fallback = self.block.active.fallback if self.block.active else 0
         self.case.expect("expected%d.txt" % self.segment, expected, fallback,
                          self.regs["ACK_DEADLINE"])
@@ -1611,6 +1612,10 @@ CASES.update(STATS_CASES)
 from safe_cases import SAFE_CASES  # noqa: E402
 
 CASES.update(SAFE_CASES)
+
+from event_cases import EVENT_CASES  # noqa: E402
+
+CASES.update(EVENT_CASES)
 
 
 def main():
