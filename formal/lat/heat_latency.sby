@@ -16,7 +16,7 @@ cover: depth 38
 smtbmc yices
 
 [script]
-read_slang --top heat_latency_formal -G GAP=16 -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v spacing_cover.sv record_spacing.sv heat_latency_formal.sv
+read_slang --top heat_latency_formal -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v spacing_cover.sv record_spacing.sv heat_latency_formal.sv
 hierarchy -top heat_latency_formal
 setundef -undriven -anyseq
 prep -top heat_latency_formal
@@ -29,6 +29,7 @@ opt -full
 ../../rtl/include/mbt_defs.vh
 ../../rtl/include/mbt_lim_defs.vh
 ../../rtl/include/mbt_chk_defs.vh
+../../rtl/include/mbt_reg_defs.vh
 ../../rtl/lim/mbt_lim_decay.v
 ../../rtl/lim/mbt_lim_bound.v
 ../../rtl/lim/mbt_lim_hist.v

@@ -2,9 +2,7 @@
 // heat_latency_formal.sv : proof harness, record to heat update
 // ============================================================================
 
-module heat_latency_formal #(
-    parameter GAP = 16
-) (
+module heat_latency_formal (
     clk,
     in_valid,
     in_rec,
@@ -15,11 +13,16 @@ module heat_latency_formal #(
 
   `include "mbt_defs.vh"
   `include "mbt_lim_defs.vh"
+  `include "mbt_chk_defs.vh"
+  `include "mbt_reg_defs.vh"
 
-  localparam FREE_W = 512;
-  localparam LIM_LAT = 8;
-  localparam CHK_LAT = 6;
-  localparam ADD_LAT = 3;
+  // The register unit reads the heat MBT_STAT_HEAT_TAP cycles after the
+  // checker's record, the cycle after the add stage.
+  localparam FREE_W   = 512;
+  localparam GAP      = MBT_LIM_II;
+  localparam LIM_LAT  = MBT_LIM_LAT;
+  localparam CHK_LAT  = MBT_CHK_LAT;
+  localparam ADD_LAT  = MBT_STAT_HEAT_TAP - 1;
   localparam PATH_LAT = LIM_LAT + CHK_LAT + ADD_LAT;
 
   // ==========================================================================
@@ -191,10 +194,9 @@ module heat_latency_formal #(
   // Heat update
   // ==========================================================================
   // The final setpoint leaves with the record, and both heat registers take
-  // its heat at the edge that ends the third cycle after it, where the add
-  // stage is the write enable of H and no heat load can meet it. The add
-  // uses the decay of the present H, so a record raises H by its own heat
-  // at most.
+  // its heat in the add stage, ADD_LAT cycles after it. The add stage is
+  // the write enable of H and no heat load can meet it. The add uses the
+  // decay of the present H, so a record raises H by its own heat at most.
   wire                  lim_add = u_lim.u_hist.mbt_lim_add_s3;
   wire                  chk_add = u_chk.u_hist.mbt_chk_add_stage[2];
 

@@ -20,8 +20,8 @@ close_cover: depth 50
 smtbmc yices
 
 [script]
-stream: read_slang --top ing_latency_formal -I . ram_sp_free.sv crc32_step_free.sv mbt_ing_frame.v mbt_ing_corr.v mbt_ing_repl.v mbt_ing.v ing_latency_formal.sv
-close: read_slang --top ing_latency_formal -D ING_CLOSE -I . ram_sp_free.sv crc32_step_free.sv mbt_ing_frame.v mbt_ing_corr.v mbt_ing_repl.v mbt_ing.v ing_latency_formal.sv
+stream: read_slang --top ing_latency_formal -I . ram_sp_free.sv crc32_step_free.sv mbt_ing_frame.v mbt_ing_corr.v mbt_ing_repl.v mbt_ing.v ing_model.sv ing_latency_formal.sv
+close: read_slang --top ing_latency_formal -D ING_CLOSE -I . ram_sp_free.sv crc32_step_free.sv mbt_ing_frame.v mbt_ing_corr.v mbt_ing_repl.v mbt_ing.v ing_model.sv ing_latency_formal.sv
 hierarchy -top ing_latency_formal
 setundef -undriven -anyseq
 prep -top ing_latency_formal
@@ -36,5 +36,6 @@ opt -full
 ../../rtl/ing/mbt_ing_repl.v
 ../../rtl/ing/mbt_ing.v
 ram_sp_free.sv
+ing_model.sv
 ../glk/crc32_step_free.sv
 ing_latency_formal.sv

@@ -20,8 +20,6 @@ module ing_latency_formal (
   `include "mbt_defs.vh"
   `include "mbt_ing_defs.vh"
 
-  localparam ING_KIND_END = 2'd3;
-
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -101,53 +99,56 @@ module ing_latency_formal (
   );
 
   // ==========================================================================
-  // Expected stream
+  // Expected stream and record
   // ==========================================================================
-  // A beat's token is formed in the beat's own cycle and passes the four
-  // correction stages. I0 and CLOSE then leave through the holding stage,
-  // 6 cycles after their token. A sample is held until the next token
-  // comes out of correction, its right neighbour or the trailer's CLOSE,
-  // and leaves 5 cycles after that token. The last sample of a view is thus
-  // on the stream 6 cycles after its beat when the trailer follows it. A
-  // runt's end token releases a held sample and is not sent.
+  // The model (ing_model.sv) is the one the top proof takes as the ingest
+  // contract. Its stream follows the unit's own tokens, and its CLOSE rules
+  // count the unit's records.
   wire                  tok_valid = u_ing.mbt_ing_tok_valid;
   wire [MBT_KIND_W-1:0] tok_kind = u_ing.mbt_ing_tok_kind;
-  reg  [           4:1] token_valid;
-  reg  [MBT_KIND_W-1:0] token_kind   [1:4];
-  reg                   held_valid;
-  reg  [MBT_KIND_W-1:0] held_kind;
-  reg  [           2:0] held_age;
-  wire                  held_release = held_valid && (held_kind != MBT_KIND_SAMPLE || token_valid[4]);
-  reg                   out_expected;
-  reg  [MBT_KIND_W-1:0] out_kind;
-  integer i;
+  wire                  out_expected;
+  wire [MBT_KIND_W-1:0] out_kind;
+  wire                  record_expected;
+  wire [MBT_ING_CLS_W-1:0] packet_class;
+  wire                  close_token;
+  wire                  close_ahead;
+  wire [           5:0] since_record;
+  wire [           5:0] since_close;
+  wire                  close_with_record;
+  wire                  close_once;
+  wire                  record_spaced;
+  wire                  close_spaced;
+  wire                  close_after_record;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      token_valid  <= 4'd0;
-      held_valid   <= 1'b0;
-      held_age     <= 3'd0;
-      out_expected <= 1'b0;
-    end else begin
-      token_valid[1] <= tok_valid;
-      token_kind[1]  <= tok_kind;
-      for (i = 2; i <= 4; i = i + 1) begin
-        token_valid[i] <= token_valid[i-1];
-        token_kind[i]  <= token_kind[i-1];
-      end
-      if (token_valid[4]) begin
-        held_valid <= 1'b1;
-        held_kind  <= token_kind[4];
-        held_age   <= 3'd5;
-      end else if (held_release) begin
-        held_valid <= 1'b0;
-      end else if (held_age != 3'd7) begin
-        held_age <= held_age + 1'b1;
-      end
-      out_expected <= held_release && (held_kind != ING_KIND_END);
-      out_kind     <= held_kind;
-    end
-  end
+  ing_model u_model (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tok_valid         (tok_valid),
+      .tok_kind          (tok_kind),
+      .das_tvalid        (das_tvalid),
+      .das_tlast         (das_tlast),
+      .enable            (enable),
+      .view_timeout      (view_timeout),
+      .rec_valid         (rec_valid),
+      .out_valid         (out_expected),
+      .out_kind          (out_kind),
+      .record_valid      (record_expected),
+      .packet_class      (packet_class),
+      .close_token       (close_token),
+      .close_ahead       (close_ahead),
+      .since_record      (since_record),
+      .since_close       (since_close),
+      .close_with_record (close_with_record),
+      .close_once        (close_once),
+      .record_spaced     (record_spaced),
+      .close_spaced      (close_spaced),
+      .close_after_record(close_after_record)
+  );
+
+  wire                  held_valid = u_model.held_valid;
+  wire [MBT_KIND_W-1:0] held_kind = u_model.held_kind;
+  wire [           4:0] packet_beats = u_model.packet_beats;
+  wire                  cut = u_model.cut;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -155,48 +156,9 @@ module ing_latency_formal (
       if (out_expected) assert (smp_kind == out_kind);
 
       // I0, CLOSE and runt ends leave the holding stage in the cycle they
-      // enter it, 5 cycles after their token
-      if (held_valid && held_kind != MBT_KIND_SAMPLE) assert (held_age == 3'd5);
-    end
-  end
+      // enter it, one cycle less than the stream latency after their token
+      if (held_valid && held_kind != MBT_KIND_SAMPLE) assert (u_model.held_age == MBT_ING_TOK_LAT - 1);
 
-  // ==========================================================================
-  // Record
-  // ==========================================================================
-  // A packet that starts while enabled is a candidate. It ends with its
-  // TLAST beat, or with a view timeout that cuts it, and is accepted with
-  // at least 21 beats (the beats before the cycle of a timeout). Its record
-  // leaves in the cycle after the end.
-  localparam CLS_NONE = 2'd0;
-  localparam CLS_CAND = 2'd1;
-  localparam CLS_SKIP = 2'd2;
-  localparam CLS_CUT = 2'd3;
-
-  reg  [1:0] packet_class;
-  reg  [4:0] packet_beats;
-  reg        record_expected;
-  wire       cut = view_timeout && (packet_class == CLS_CAND);
-  wire [1:0] class_now = (packet_class == CLS_NONE) ? (enable ? CLS_CAND : CLS_SKIP) : packet_class;
-  wire       counted_beat = das_tvalid && !cut && (class_now == CLS_CAND);
-  wire       packet_end = (counted_beat && das_tlast) || cut;
-  wire [5:0] end_beats = {1'b0, packet_beats} + (cut ? 6'd0 : 6'd1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      packet_class    <= CLS_NONE;
-      packet_beats    <= 5'd0;
-      record_expected <= 1'b0;
-    end else begin
-      record_expected <= packet_end && (end_beats >= MBT_MIN_BEATS);
-      if (cut) packet_class <= (das_tvalid && das_tlast) ? CLS_NONE : CLS_CUT;
-      else if (das_tvalid) packet_class <= das_tlast ? CLS_NONE : class_now;
-      if (packet_end) packet_beats <= 5'd0;
-      else if (counted_beat && packet_beats != 5'd31) packet_beats <= packet_beats + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
       assert (rec_valid == record_expected);
     end
   end
@@ -230,14 +192,14 @@ module ing_latency_formal (
   // ==========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (u_ing.u_corr.mbt_ing_valid_s1 == token_valid[1]);
-      assert (u_ing.u_corr.mbt_ing_valid_s2 == token_valid[2]);
-      assert (u_ing.u_corr.mbt_ing_valid_s3 == token_valid[3]);
-      assert (u_ing.mbt_ing_cor_valid_s4 == token_valid[4]);
-      if (token_valid[1]) assert (u_ing.u_corr.mbt_ing_kind_s1 == token_kind[1]);
-      if (token_valid[2]) assert (u_ing.u_corr.mbt_ing_kind_s2 == token_kind[2]);
-      if (token_valid[3]) assert (u_ing.u_corr.mbt_ing_kind_s3 == token_kind[3]);
-      if (token_valid[4]) assert (u_ing.mbt_ing_cor_kind_s4 == token_kind[4]);
+      assert (u_ing.u_corr.mbt_ing_valid_s1 == u_model.token_valid[1]);
+      assert (u_ing.u_corr.mbt_ing_valid_s2 == u_model.token_valid[2]);
+      assert (u_ing.u_corr.mbt_ing_valid_s3 == u_model.token_valid[3]);
+      assert (u_ing.mbt_ing_cor_valid_s4 == u_model.token_valid[4]);
+      if (u_model.token_valid[1]) assert (u_ing.u_corr.mbt_ing_kind_s1 == u_model.token_kind[1]);
+      if (u_model.token_valid[2]) assert (u_ing.u_corr.mbt_ing_kind_s2 == u_model.token_kind[2]);
+      if (u_model.token_valid[3]) assert (u_ing.u_corr.mbt_ing_kind_s3 == u_model.token_kind[3]);
+      if (u_model.token_valid[4]) assert (u_ing.mbt_ing_cor_kind_s4 == u_model.token_kind[4]);
       assert (u_ing.u_repl.mbt_ing_hold_valid_s5 == held_valid);
       assert (u_ing.u_frame.mbt_ing_cls_q == packet_class);
       if (packet_beats != 5'd31) assert (u_ing.u_frame.mbt_ing_len_q == packet_beats);
@@ -252,18 +214,11 @@ module ing_latency_formal (
   // Record and CLOSE pairing
   // ==========================================================================
   // Each accepted view gives one CLOSE token and one record, the token no
-  // later than the record, so CLOSE is on the stream at most 6 cycles after
-  // the record. Records come at least 21 cycles apart, and a CLOSE token at
-  // least 20 cycles after the previous token and the previous record. The
-  // spacing needs NCH of at least 16, the range of the register.
-  localparam SINCE_MAX = 6'd63;
-
-  wire       close_token = tok_valid && (tok_kind == MBT_KIND_CLOSE);
-  wire       in_excess = (u_ing.u_frame.mbt_ing_cls_q == MBT_ING_CLS_CAND) &&
-                         (u_ing.u_frame.mbt_ing_ph_q == MBT_ING_PH_EXCESS);
-  reg        close_ahead;
-  reg  [5:0] since_record;
-  reg  [5:0] since_close;
+  // later than the record, so CLOSE is on the stream at most
+  // MBT_ING_TOK_LAT cycles after the record. The spacing rules of the model
+  // need NCH of at least 16, the range of the register.
+  wire in_excess = (u_ing.u_frame.mbt_ing_cls_q == MBT_ING_CLS_CAND) &&
+                   (u_ing.u_frame.mbt_ing_ph_q == MBT_ING_PH_EXCESS);
 
   // NCH and NRG are static registers, so they hold while a packet is in
   // progress
@@ -284,32 +239,20 @@ module ing_latency_formal (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_ahead  <= 1'b0;
-      since_record <= SINCE_MAX;
-      since_close  <= SINCE_MAX;
-    end else begin
-      close_ahead  <= (close_ahead || close_token) && !rec_valid;
-      since_record <= rec_valid ? 6'd1 : (since_record == SINCE_MAX) ? SINCE_MAX : since_record + 1'b1;
-      since_close  <= close_token ? 6'd1 : (since_close == SINCE_MAX) ? SINCE_MAX : since_close + 1'b1;
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n) begin
-      if (rec_valid) assert (close_ahead || close_token);
-      if (close_token) assert (!close_ahead);
-      if (rec_valid) assert (since_record >= 6'd21);
-      if (close_token) assert (since_close >= 6'd20);
-      if (close_token) assert (since_record >= 6'd20);
+      assert (close_with_record);
+      assert (close_once);
+      assert (record_spaced);
+      assert (close_spaced);
+      assert (close_after_record);
 
       // every spacing above is met with equality
       cover (rec_valid && close_ahead);
       cover (rec_valid && close_token);
-      cover (rec_valid && since_record == 6'd21);
-      cover (close_token && since_record == 6'd20);
-      cover (close_token && since_close == 6'd20);
+      cover (rec_valid && since_record == u_model.RECORD_GAP);
+      cover (close_token && since_record == u_model.CLOSE_GAP);
+      cover (close_token && since_close == u_model.CLOSE_GAP);
 
       // induction invariants
       if (u_ing.u_frame.mbt_ing_cls_q != MBT_ING_CLS_CAND) begin

@@ -76,6 +76,11 @@ module join_latency_formal (
     if (met_valid) assume (mets < DEPTH || pair);
   end
 
+  // The model's depth is the join's own queue depth
+  always @(*) begin
+    assert (DEPTH == u_join.DEPTH);
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       assert (out_valid == paired);

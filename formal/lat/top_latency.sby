@@ -18,8 +18,8 @@ cover: depth 155
 smtbmc yices
 
 [script]
-bound: read_slang --top top_latency_formal -G OPTION_ON=1 -G FIRST_BYTE_LAT=104 -G HEAT_LAT=80 -I . fixed_latency.sv reg_contract.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
-bound_min: read_slang --top top_latency_formal -G OPTION_ON=0 -G FIRST_BYTE_LAT=101 -G HEAT_LAT=77 -I . fixed_latency.sv reg_contract.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
+bound: read_slang --top top_latency_formal -G OPTION_ON=1 -G FIRST_BYTE_LAT=104 -G HEAT_LAT=80 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
+bound_min: read_slang --top top_latency_formal -G OPTION_ON=0 -G FIRST_BYTE_LAT=101 -G HEAT_LAT=77 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
 hierarchy -top top_latency_formal
 setundef -undriven -anyseq
 prep -top top_latency_formal
@@ -46,6 +46,7 @@ opt -full
 ../../rtl/top/mbt_top.v
 contract/fixed_latency.sv
 contract/reg_contract.sv
+ing_model.sv
 contract/ing_contract.sv
 contract/log_contract.sv
 contract/red_contract.sv

@@ -4,24 +4,30 @@
 //
 // mbt_top is read as it is, with its own join, FIFOs and reset synchronizer.
 // Every unit is replaced by a model of its proved latency contract
-// (contract/*_contract.sv), which the following runs discharge.
+// (contract/*_contract.sv), which the following runs discharge. Models and
+// runs take each figure from the unit's constants in rtl/include.
 //
 //   Unit        Contract                                       Run
 //   ----------  ---------------------------------------------  ------------------------------
-//   ingest      record 1 cycle after TLAST or cut, stream 6    lat:ing_latency:stream
-//               after the token, CLOSE rules and spacing       lat:ing_latency:close
-//   log         12, any input                                  lat:unit_latency:log, log_min
-//   reduce      metric 6 after CLOSE, any input                lat:unit_latency:red
-//   angle       10, attach in s9, records 16 apart             lat:unit_latency:ang
-//   z reference 17, 1 without the z reference, 16 apart        lat:unit_latency:zrf, zrf_min
-//   fit         25, 16 apart                                   lat:unit_latency:fit, fit_min
-//   modulation  17, 16 apart                                   lat:unit_latency:mod, mod_min
-//   limiter     8, 16 apart                                    lat:unit_latency:lim
-//   checker     6, 16 apart                                    lat:unit_latency:chk
-//   heat        both heat ports 4 after the final setpoint     lat:heat_latency:heat
-//   link        first byte at most 17 after the record,        glk:glk_frames:latency
-//               ready high, records 20 apart
-//   join        real RTL, each side at most 4 ahead            lat:join_latency:pair
+//   ingest      record MBT_ING_REC_LAT after TLAST or cut,     lat:ing_latency:stream
+//               stream MBT_ING_TOK_LAT after the token, CLOSE  lat:ing_latency:close
+//               rules and spacing, one model (ing_model.sv)
+//   log         MBT_LOG_LAT, any input                         lat:unit_latency:log, log_min
+//   reduce      metric MBT_RED_LAT after CLOSE, any input      lat:unit_latency:red
+//   angle       MBT_ANG_LAT, attach one cycle before the       lat:unit_latency:ang
+//               output (s9), MBT_ANG_II apart
+//   z reference MBT_ZRF_LAT, MBT_ZRF_LAT_OFF without the z     lat:unit_latency:zrf, zrf_min
+//               reference, MBT_ZRF_II apart
+//   fit         MBT_FIT_LAT, MBT_FIT_II apart                  lat:unit_latency:fit, fit_min
+//   modulation  MBT_MOD_LAT, MBT_MOD_II apart                  lat:unit_latency:mod, mod_min
+//   limiter     MBT_LIM_LAT, MBT_LIM_II apart                  lat:unit_latency:lim
+//   checker     MBT_CHK_LAT, MBT_CHK_II apart                  lat:unit_latency:chk
+//   heat        both heat ports MBT_STAT_HEAT_TAP after the    lat:heat_latency:heat
+//               final setpoint
+//   link        first byte at most MBT_GLK_LAT_BUSY after the  glk:glk_frames:latency
+//               record, ready high, records 20 apart
+//   join        real RTL, each side at most its queue depth    lat:join_latency:pair
+//               ahead
 //   registers   free outputs, not proved
 //
 // Nets that a model leaves undriven are free in every cycle, because the
@@ -50,11 +56,63 @@ module top_latency_formal #(
 );
 
   `include "mbt_defs.vh"
+  `include "mbt_reg_defs.vh"
+  `include "mbt_ing_defs.vh"
+  `include "mbt_log_defs.vh"
+  `include "mbt_red_defs.vh"
+  `include "mbt_ang_defs.vh"
+  `include "mbt_zrf_defs.vh"
+  `include "mbt_fit_defs.vh"
+  `include "mbt_mod_defs.vh"
+  `include "mbt_lim_defs.vh"
+  `include "mbt_chk_defs.vh"
+  `include "mbt_glk_defs.vh"
 
   localparam LAT_BOUND  = 192;
   localparam HEAT_BOUND = 83;
   localparam AGE_W      = 8;
   localparam AGE_MAX    = {AGE_W{1'b1}};
+
+  // ==========================================================================
+  // Path figures
+  // ==========================================================================
+  // Ages follow from the units' constants, as the models do. A link model
+  // frame starts no earlier than LINK_MIN cycles after its record, which is
+  // the model's own structure and part of no unit figure.
+
+  // spacing of the ingest and link models
+  localparam RECORD_GAP  = MBT_MIN_BEATS;
+  localparam CLOSE_GAP   = 20;
+  localparam LINK_GAP    = 20;
+  localparam LINK_MIN    = 2;
+
+  // last sample and CLOSE token to the join
+  localparam REC_AGE     = MBT_ING_REC_LAT + 1;
+  localparam STREAM_AT   = MBT_ING_TOK_LAT;
+  localparam REDUCE_AT   = STREAM_AT + MBT_LOG_LAT;
+  localparam MET_AT      = REDUCE_AT + MBT_RED_LAT + 1;
+
+  // record to the join
+  localparam ZRF_LAT     = (OPTION_ON != 0) ? MBT_ZRF_LAT : MBT_ZRF_LAT_OFF;
+  localparam ATTACH_AT   = MBT_ANG_LAT - 1;
+  localparam INF         = MBT_ANG_LAT + ZRF_LAT + 1;
+  localparam JO_MIN      = INF + 1;
+  localparam JO_MAX      = ((INF > MET_AT) ? INF : MET_AT) + 1;
+  localparam JOIN_GAP    = (INF >= MET_AT) ? RECORD_GAP : CLOSE_GAP;
+
+  // join to the link and the heat ports
+  localparam FIT_AT      = 0;
+  localparam MOD_AT      = FIT_AT + MBT_FIT_LAT;
+  localparam LIM_AT      = MOD_AT + MBT_MOD_LAT;
+  localparam CHK_AT      = LIM_AT + MBT_LIM_LAT;
+  localparam GLK_AT      = CHK_AT + MBT_CHK_LAT;
+  localparam HEAT_TAP    = MBT_STAT_HEAT_TAP;
+  localparam FLIGHT      = MBT_LIM_LAT + MBT_CHK_LAT + HEAT_TAP - 1;
+  localparam QUEUE_MAX   = MBT_GLK_LAT_BUSY - 1;
+
+  // history lengths
+  localparam NP          = 48;
+  localparam NJ          = GLK_AT + LINK_GAP + 1;
 
   // ==========================================================================
   // Environment
@@ -138,9 +196,9 @@ module top_latency_formal #(
   // ==========================================================================
   // Ingest's sequence field is part of no latency contract, so the harness
   // sets bit 0 for the watched record only and follows that bit. The record
-  // leaves ingest 1 cycle after its TLAST beat, and at one beat per cycle
-  // the last sample beat is 1 cycle before TLAST, so the count from the last
-  // sample is 2 in the record's cycle.
+  // leaves ingest MBT_ING_REC_LAT cycles after its TLAST beat, and at one
+  // beat per cycle the last sample beat is 1 cycle before TLAST, so the
+  // count from the last sample is REC_AGE in the record's cycle.
   wire sys_rst_n = u_top.mbt_rst_sync_n;
   wire ing_valid = u_top.mbt_ing_rec_valid;
   wire ing_tag = u_top.mbt_ing_rec[MBT_REC_SEQ_LSB];
@@ -180,7 +238,7 @@ module top_latency_formal #(
     end else begin
       if (pick_now) begin
         lat_wait <= 1'b1;
-        lat_age  <= 3;
+        lat_age  <= REC_AGE + 1;
       end else if (watched_frame) begin
         lat_wait <= 1'b0;
       end else if (lat_wait && lat_age != AGE_MAX) begin
@@ -209,8 +267,8 @@ module top_latency_formal #(
   // The count starts in the cycle the watched record is in stage s9 of
   // angle, where a commit is attached. Both heat ports must carry its heat
   // within HEAT_LAT cycles. The limiter's port takes the heat that follows
-  // the watched final setpoint, because records are 16 cycles apart and the
-  // heat comes 4 cycles after its setpoint.
+  // the watched final setpoint, because records are further apart than the
+  // heat tap.
   wire             s9_tag = u_top.u_ang.s9_valid && u_top.u_ang.s9_seq[0];
   wire             chk_heat_tag = u_top.u_chk.heat_valid && u_top.u_chk.heat_seq[0];
   wire             fin_tag = u_top.mbt_chk_fin_valid && u_top.mbt_chk_rec[MBT_REC_SEQ_LSB];
@@ -259,8 +317,8 @@ module top_latency_formal #(
 
   always @(posedge clk) begin
     if (sys_rst_n) begin
-      if (u_top.mbt_zrf_rec_valid) assert (u_top.u_join.u_rec_fifo.fill < 3'd4 || join_fire);
-      if (u_top.mbt_red_valid) assert (u_top.u_join.u_met_fifo.fill < 3'd4 || join_fire);
+      if (u_top.mbt_zrf_rec_valid) assert (u_top.u_join.u_rec_fifo.fill < u_top.u_join.DEPTH || join_fire);
+      if (u_top.mbt_red_valid) assert (u_top.u_join.u_met_fifo.fill < u_top.u_join.DEPTH || join_fire);
       assert (u_top.u_chk.mbt_mod_rec_valid == u_top.u_lim.mbt_mod_rec_valid);
       assert (u_top.u_chk.mbt_lim_rec_valid == u_top.u_lim.mbt_lim_rec_valid);
       assert (u_top.u_chk.mbt_lim_rec == u_top.u_lim.mbt_lim_rec);
@@ -273,34 +331,21 @@ module top_latency_formal #(
   // ==========================================================================
   // Two histories carry the invariants: records leaving ingest (age p, with
   // the age of their CLOSE token when they left) and views leaving the join
-  // (age k). A record's metric is in the join queue from age 25 - lead, so
-  // it is joined at age max(INF, 25 - lead) and leaves the join one cycle
-  // later.
-  localparam ZRF_LAT = (OPTION_ON != 0) ? 17 : 1;
-  localparam INF     = 11 + ZRF_LAT;
-  localparam JO_MIN  = (OPTION_ON != 0) ? 29 : 13;
-  localparam JO_MAX  = (OPTION_ON != 0) ? 29 : 26;
-  localparam JOIN_GAP = (OPTION_ON != 0) ? 21 : 20;
-  localparam NP      = 48;
-  localparam NJ      = 77;
-  localparam FIT_AT  = 0;
-  localparam MOD_AT  = 25;
-  localparam LIM_AT  = 42;
-  localparam CHK_AT  = 50;
-  localparam GLK_AT  = 56;
-
+  // (age k). A record's metric is in the join queue from age MET_AT - lead,
+  // so it is joined at age max(INF, MET_AT - lead) and leaves the join one
+  // cycle later.
   function automatic [5:0] metric_age(input [4:0] lead);
-    metric_age = (lead >= 5'd24) ? 6'd1 : 6'd25 - lead;
+    metric_age = (lead >= MET_AT - 1) ? 6'd1 : MET_AT - lead;
   endfunction
 
   function automatic [5:0] join_age(input [4:0] lead);
     join_age = (metric_age(lead) > INF) ? metric_age(lead) : INF[5:0];
   endfunction
 
-  wire       close_token = u_top.u_ing.close_token;
-  wire [5:0] since_close = u_top.u_ing.since_close;
-  wire [5:0] since_record = u_top.u_ing.since_record;
-  wire       close_ahead = u_top.u_ing.close_ahead;
+  wire       close_token = u_top.u_ing.u_model.close_token;
+  wire [5:0] since_close = u_top.u_ing.u_model.since_close;
+  wire [5:0] since_record = u_top.u_ing.u_model.since_record;
+  wire       close_ahead = u_top.u_ing.u_model.close_ahead;
   wire [4:0] lead_now = close_token ? 5'd0 : (since_close > 6'd31) ? 5'd31 : since_close[4:0];
 
   reg [NP:1] rec_valid_h;
@@ -386,7 +431,7 @@ module top_latency_formal #(
 
   always @(*) begin
     rec_count = 8'd0;
-    met_count = (close_ahead && since_close >= 6'd25) ? 8'd1 : 8'd0;
+    met_count = (close_ahead && since_close >= MET_AT) ? 8'd1 : 8'd0;
     out_count = 8'd0;
     newest_rec = 8'd255;
     for (p = NP; p >= 1; p = p - 1) begin
@@ -401,17 +446,21 @@ module top_latency_formal #(
   end
 
   // the CLOSE token q cycles old, by stage
-  reg [24:1] close_at;
+  reg [MET_AT-1:1] close_at;
 
   always @(*) begin
-    for (q = 1; q <= 4; q = q + 1)
-      close_at[q] = u_top.u_ing.token_valid[q] && u_top.u_ing.token_kind[q] == MBT_KIND_CLOSE;
-    close_at[5] = u_top.u_ing.held_valid && u_top.u_ing.held_kind == MBT_KIND_CLOSE;
-    close_at[6] = u_top.u_ing.out_valid && u_top.u_ing.out_kind == MBT_KIND_CLOSE;
-    for (q = 7; q <= 18; q = q + 1)
-      close_at[q] = u_top.u_log.u_delay.valid[q-6] &&
-                    u_top.u_log.u_delay.kind[q-6] == MBT_KIND_CLOSE;
-    for (q = 19; q <= 24; q = q + 1) close_at[q] = u_top.u_red.u_delay.valid[q-18];
+    for (q = 1; q <= STREAM_AT - 2; q = q + 1)
+      close_at[q] = u_top.u_ing.u_model.token_valid[q] &&
+                    u_top.u_ing.u_model.token_kind[q] == MBT_KIND_CLOSE;
+    close_at[STREAM_AT-1] = u_top.u_ing.u_model.held_valid &&
+                            u_top.u_ing.u_model.held_kind == MBT_KIND_CLOSE;
+    close_at[STREAM_AT] = u_top.u_ing.u_model.out_valid &&
+                          u_top.u_ing.u_model.out_kind == MBT_KIND_CLOSE;
+    for (q = STREAM_AT + 1; q <= REDUCE_AT; q = q + 1)
+      close_at[q] = u_top.u_log.u_delay.valid[q-STREAM_AT] &&
+                    u_top.u_log.u_delay.kind[q-STREAM_AT] == MBT_KIND_CLOSE;
+    for (q = REDUCE_AT + 1; q <= MET_AT - 1; q = q + 1)
+      close_at[q] = u_top.u_red.u_delay.valid[q-REDUCE_AT];
   end
 
   always @(posedge clk) begin
@@ -421,18 +470,18 @@ module top_latency_formal #(
       else assert (since_record > NP);
       if (close_ahead && since_record != 6'd63) assert (since_close < since_record);
       if (close_ahead && since_record != 6'd63)
-        assert ({1'b0, since_record} >= {1'b0, since_close} + 7'd20);
+        assert ({1'b0, since_record} >= {1'b0, since_close} + CLOSE_GAP);
       for (p = 1; p <= NP; p = p + 1) begin
         for (q = p + 1; q <= NP; q = q + 1) begin
           if (rec_valid_h[p] && rec_valid_h[q]) begin
-            assert (q - p >= 21);
-            assert (q >= p + rec_lead_h[p] + 20);
+            assert (q - p >= RECORD_GAP);
+            assert (q >= p + rec_lead_h[p] + CLOSE_GAP);
           end
         end
       end
 
       // CLOSE tokens in flight belong to a record or are the one ahead
-      for (q = 1; q <= 24; q = q + 1) begin
+      for (q = 1; q <= MET_AT - 1; q = q + 1) begin
         close_count = (close_ahead && since_close == q) ? 8'd1 : 8'd0;
         for (p = 1; p <= NP; p = p + 1) begin
           if (rec_valid_h[p] && p + rec_lead_h[p] == q) close_count = close_count + 1'b1;
@@ -464,13 +513,14 @@ module top_latency_formal #(
       end
 
       // angle and z reference
-      for (p = 1; p <= 10; p = p + 1) begin
+      for (p = 1; p <= MBT_ANG_LAT; p = p + 1) begin
         assert (u_top.u_ang.u_delay.valid[p] == rec_valid_h[p]);
         if (rec_valid_h[p]) assert (u_top.u_ang.u_delay.seq[p][0] == rec_tag_h[p]);
       end
       for (p = 1; p <= ZRF_LAT; p = p + 1) begin
-        assert (u_top.u_zrf.u_delay.valid[p] == rec_valid_h[10+p]);
-        if (rec_valid_h[10+p]) assert (u_top.u_zrf.u_delay.seq[p][0] == rec_tag_h[10+p]);
+        assert (u_top.u_zrf.u_delay.valid[p] == rec_valid_h[MBT_ANG_LAT+p]);
+        if (rec_valid_h[MBT_ANG_LAT+p])
+          assert (u_top.u_zrf.u_delay.seq[p][0] == rec_tag_h[MBT_ANG_LAT+p]);
       end
     end
   end
@@ -488,13 +538,13 @@ module top_latency_formal #(
 
   always @(posedge clk) begin
     if (sys_rst_n) begin
-      assert (u_top.u_ang.u_delay.g_spacing.since_in == since_in(0, 16, 0));
-      assert (u_top.u_zrf.u_delay.g_spacing.since_in == since_in(10, 16, 0));
-      assert (u_top.u_fit.u_delay.g_spacing.since_in == since_in(FIT_AT, 16, 1));
-      assert (u_top.u_mod.u_delay.g_spacing.since_in == since_in(MOD_AT, 16, 1));
-      assert (u_top.u_lim.u_delay.g_spacing.since_in == since_in(LIM_AT, 16, 1));
-      assert (u_top.u_chk.u_delay.g_spacing.since_in == since_in(CHK_AT, 16, 1));
-      assert (u_top.u_glk.since_rec == since_in(GLK_AT, 20, 1));
+      assert (u_top.u_ang.u_delay.g_spacing.since_in == since_in(0, MBT_ANG_II, 0));
+      assert (u_top.u_zrf.u_delay.g_spacing.since_in == since_in(MBT_ANG_LAT, MBT_ZRF_II, 0));
+      assert (u_top.u_fit.u_delay.g_spacing.since_in == since_in(FIT_AT, MBT_FIT_II, 1));
+      assert (u_top.u_mod.u_delay.g_spacing.since_in == since_in(MOD_AT, MBT_MOD_II, 1));
+      assert (u_top.u_lim.u_delay.g_spacing.since_in == since_in(LIM_AT, MBT_LIM_II, 1));
+      assert (u_top.u_chk.u_delay.g_spacing.since_in == since_in(CHK_AT, MBT_CHK_II, 1));
+      assert (u_top.u_glk.since_rec == since_in(GLK_AT, LINK_GAP, 1));
     end
   end
 
@@ -515,24 +565,26 @@ module top_latency_formal #(
       end
 
       // fixed pipelines
-      for (k = 1; k <= 25; k = k + 1) begin
+      for (k = 1; k <= MBT_FIT_LAT; k = k + 1) begin
         assert (u_top.u_fit.u_delay.valid[k] == join_valid_h[FIT_AT+k]);
         if (join_valid_h[FIT_AT+k]) assert (u_top.u_fit.u_delay.seq[k][0] == join_tag_h[FIT_AT+k]);
       end
-      for (k = 1; k <= 17; k = k + 1) begin
+      for (k = 1; k <= MBT_MOD_LAT; k = k + 1) begin
         assert (u_top.u_mod.u_delay.valid[k] == join_valid_h[MOD_AT+k]);
         if (join_valid_h[MOD_AT+k]) assert (u_top.u_mod.u_delay.seq[k][0] == join_tag_h[MOD_AT+k]);
-        assert (u_top.u_lim.flight[k] == join_valid_h[MOD_AT+k+17]);
       end
-      for (k = 1; k <= 8; k = k + 1) begin
+      for (k = 1; k <= FLIGHT; k = k + 1) begin
+        assert (u_top.u_lim.flight[k] == join_valid_h[LIM_AT+k]);
+      end
+      for (k = 1; k <= MBT_LIM_LAT; k = k + 1) begin
         assert (u_top.u_lim.u_delay.valid[k] == join_valid_h[LIM_AT+k]);
         if (join_valid_h[LIM_AT+k]) assert (u_top.u_lim.u_delay.seq[k][0] == join_tag_h[LIM_AT+k]);
       end
-      for (k = 1; k <= 6; k = k + 1) begin
+      for (k = 1; k <= MBT_CHK_LAT; k = k + 1) begin
         assert (u_top.u_chk.u_delay.valid[k] == join_valid_h[CHK_AT+k]);
         if (join_valid_h[CHK_AT+k]) assert (u_top.u_chk.u_delay.seq[k][0] == join_tag_h[CHK_AT+k]);
       end
-      for (k = 1; k <= 4; k = k + 1) begin
+      for (k = 1; k <= HEAT_TAP; k = k + 1) begin
         assert (u_top.u_chk.u_heat.valid[k] == join_valid_h[GLK_AT+k]);
         if (join_valid_h[GLK_AT+k]) assert (u_top.u_chk.u_heat.seq[k][0] == join_tag_h[GLK_AT+k]);
         assert (u_top.u_lim.u_heat.valid[k] == join_valid_h[GLK_AT+k]);
@@ -541,11 +593,11 @@ module top_latency_formal #(
       // link queue and frame
       if (u_top.u_glk.queue_valid) begin
         assert (u_top.u_glk.queue_age == u_top.u_glk.since_rec);
-        assert (u_top.u_glk.queue_age <= 5'd16);
+        assert (u_top.u_glk.queue_age <= QUEUE_MAX);
         if (u_top.u_glk.busy) assert (u_top.u_glk.queue_age <= u_top.u_glk.byte_index + 1'b1);
         else assert (u_top.u_glk.queue_age == 5'd1);
       end
-      for (k = 1; k <= 16; k = k + 1) begin
+      for (k = 1; k <= QUEUE_MAX; k = k + 1) begin
         if (u_top.u_glk.queue_valid && u_top.u_glk.queue_age == k) begin
           assert (join_valid_h[GLK_AT+k]);
           assert (u_top.u_glk.queue_seq[0] == join_tag_h[GLK_AT+k]);
@@ -574,7 +626,8 @@ module top_latency_formal #(
     frame_found = 1'b0;
     queue_found = 1'b0;
     for (k = 0; k <= NJ; k = k + 1) begin
-      if (post_join[k] && k >= GLK_AT + 2 + frame_byte && k <= GLK_AT + 17 + frame_byte)
+      if (post_join[k] && k >= GLK_AT + LINK_MIN + frame_byte &&
+          k <= GLK_AT + MBT_GLK_LAT_BUSY + frame_byte)
         frame_found = 1'b1;
       if (post_join[k] && k == GLK_AT + u_top.u_glk.queue_age) queue_found = 1'b1;
     end
@@ -593,12 +646,12 @@ module top_latency_formal #(
 
       // the count follows the record
       for (p = 1; p <= NP; p = p + 1) begin
-        if (lat_wait && pre_join[p]) assert (lat_age == p + 2);
+        if (lat_wait && pre_join[p]) assert (lat_age == p + REC_AGE);
       end
       for (k = 0; k <= NJ; k = k + 1) begin
         if (lat_wait && post_join[k]) begin
-          assert (lat_age >= JO_MIN + k + 2);
-          assert (lat_age <= JO_MAX + k + 2);
+          assert (lat_age >= JO_MIN + k + REC_AGE);
+          assert (lat_age <= JO_MAX + k + REC_AGE);
         end
       end
       if (lat_wait) assert (located == 8'd1);
@@ -609,7 +662,8 @@ module top_latency_formal #(
           assert ((u_top.u_glk.queue_valid && u_top.u_glk.queue_seq[0] &&
                    k == GLK_AT + u_top.u_glk.queue_age) ||
                   (frame_new_tag && frame_byte <= 4'd2 &&
-                   k >= GLK_AT + 2 + frame_byte && k <= GLK_AT + 17 + frame_byte));
+                   k >= GLK_AT + LINK_MIN + frame_byte &&
+                   k <= GLK_AT + MBT_GLK_LAT_BUSY + frame_byte));
       end
       if (lat_wait && u_top.u_glk.queue_valid && u_top.u_glk.queue_seq[0]) assert (queue_found);
       if (lat_wait && frame_new_tag && frame_byte <= 4'd2) assert (frame_found);
@@ -623,17 +677,17 @@ module top_latency_formal #(
 
       // heat count
       for (p = 1; p <= NP; p = p + 1) begin
-        if ((chk_wait || lim_wait) && pre_join[p]) assert (p >= 10 && heat_age == p - 9);
+        if ((chk_wait || lim_wait) && pre_join[p]) assert (p > ATTACH_AT && heat_age == p - ATTACH_AT);
       end
       for (k = 0; k <= NJ; k = k + 1) begin
         if ((chk_wait || lim_wait) && post_join[k]) begin
-          assert (k <= GLK_AT + 4);
-          assert (heat_age + 9 >= JO_MIN + k);
-          assert (heat_age + 9 <= JO_MAX + k);
+          assert (k <= GLK_AT + HEAT_TAP);
+          assert (heat_age + ATTACH_AT >= JO_MIN + k);
+          assert (heat_age + ATTACH_AT <= JO_MAX + k);
         end
-        if (post_join[k] && k >= GLK_AT + 1 && k <= GLK_AT + 4) assert (fin_seen);
+        if (post_join[k] && k >= GLK_AT + 1 && k <= GLK_AT + HEAT_TAP) assert (fin_seen);
       end
-      if (fin_seen) assert (|post_join[GLK_AT+4:GLK_AT+1]);
+      if (fin_seen) assert (|post_join[GLK_AT+HEAT_TAP:GLK_AT+1]);
       if (chk_wait || lim_wait) assert (located == 8'd1);
       if (chk_wait != lim_wait) assert (0);
     end

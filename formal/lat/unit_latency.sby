@@ -60,18 +60,18 @@ mod_min_cover: depth 36
 smtbmc yices
 
 [script]
-log: read_slang --top unit_latency_formal -D UNIT_LOG -G LAT=12 -G GAP=1 -I . mbt_log_lntab.v mbt_log_bhc.v mbt_log.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-red: read_slang --top unit_latency_formal -D UNIT_RED -G LAT=6 -G GAP=1 -I . mbt_red.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-ang: read_slang --top unit_latency_formal -D RECORD_SEQ -D UNIT_ANG -G LAT=10 -G GAP=16 -I . mbt_sincos_rom.v mbt_sincos.v mbt_ang_div.v mbt_step_mul.v mbt_ang.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-zrf: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.g_zref.u_core.u_fifo -D REC_DEPTH=2 -D UNIT_ZRF -G LAT=17 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_step_mul.v mbt_zrf_core.v mbt_zrf.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-fit: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.u_queue -D REC_DEPTH=2 -D UNIT_FIT -G LAT=25 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_recip_rom.v mbt_fit_sums.v mbt_fit_opp.v mbt_fit_solve.v mbt_fit.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-mod: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.u_fifo -D REC_DEPTH=2 -D UNIT_MOD -G LAT=17 -G GAP=16 -I . mbt_fifo.v mbt_mod_exp2_rom.v mbt_mod_exp2.v mbt_mod_window.v mbt_mod.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-lim: read_slang --top unit_latency_formal -D RECORD_SEQ -D UNIT_LIM -G LAT=8 -G GAP=16 -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-chk: read_slang --top unit_latency_formal -D RECORD_SEQ -D UNIT_CHK -G LAT=6 -G GAP=16 -I . ram_sp_free.sv mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-log_min: read_slang --top unit_latency_formal -D UNIT_LOG -G LAT=12 -G OPTION_ON=0 -G GAP=1 -I . mbt_log_lntab.v mbt_log_bhc.v mbt_log.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-zrf_min: read_slang --top unit_latency_formal -D RECORD_SEQ -D UNIT_ZRF -G LAT=1 -G OPTION_ON=0 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_step_mul.v mbt_zrf_core.v mbt_zrf.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-fit_min: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.u_queue -D REC_DEPTH=2 -D UNIT_FIT -G LAT=25 -G OPTION_ON=0 -G GAP=16 -I . ram_sp_free.sv mbt_fifo.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_recip_rom.v mbt_fit_sums.v mbt_fit_opp.v mbt_fit_solve.v mbt_fit.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
-mod_min: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.u_fifo -D REC_DEPTH=2 -D UNIT_MOD -G LAT=17 -G OPTION_ON=0 -G GAP=16 -I . mbt_fifo.v mbt_mod_exp2_rom.v mbt_mod_exp2.v mbt_mod_window.v mbt_mod.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+log: read_slang --top unit_latency_formal -D UNIT_LOG -I . mbt_log_lntab.v mbt_log_bhc.v mbt_log.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+red: read_slang --top unit_latency_formal -D UNIT_RED -I . mbt_red.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+ang: read_slang --top unit_latency_formal -D RECORD_SEQ -D UNIT_ANG -I . mbt_sincos_rom.v mbt_sincos.v mbt_ang_div.v mbt_step_mul.v mbt_ang.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+zrf: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.g_zref.u_core.u_fifo -D UNIT_ZRF -I . ram_sp_free.sv mbt_fifo.v mbt_step_mul.v mbt_zrf_core.v mbt_zrf.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+fit: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.u_queue -D UNIT_FIT -I . ram_sp_free.sv mbt_fifo.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_recip_rom.v mbt_fit_sums.v mbt_fit_opp.v mbt_fit_solve.v mbt_fit.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+mod: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.u_fifo -D UNIT_MOD -I . mbt_fifo.v mbt_mod_exp2_rom.v mbt_mod_exp2.v mbt_mod_window.v mbt_mod.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+lim: read_slang --top unit_latency_formal -D RECORD_SEQ -D UNIT_LIM -I . ram_sp_free.sv mbt_lim_decay.v mbt_lim_bound.v mbt_lim_hist.v mbt_lim.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+chk: read_slang --top unit_latency_formal -D RECORD_SEQ -D UNIT_CHK -I . ram_sp_free.sv mbt_chk_bound.v mbt_chk_decay.v mbt_chk_hist.v mbt_chk_safe.v mbt_chk.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+log_min: read_slang --top unit_latency_formal -D UNIT_LOG -G OPTION_ON=0 -I . mbt_log_lntab.v mbt_log_bhc.v mbt_log.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+zrf_min: read_slang --top unit_latency_formal -D RECORD_SEQ -D UNIT_ZRF -G OPTION_ON=0 -I . ram_sp_free.sv mbt_fifo.v mbt_step_mul.v mbt_zrf_core.v mbt_zrf.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+fit_min: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.u_queue -D UNIT_FIT -G OPTION_ON=0 -I . ram_sp_free.sv mbt_fifo.v mbt_sincos_rom.v mbt_sincos.v mbt_fit_recip_rom.v mbt_fit_sums.v mbt_fit_opp.v mbt_fit_solve.v mbt_fit.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
+mod_min: read_slang --top unit_latency_formal -D RECORD_SEQ -D REC_FIFO=u_unit.u_fifo -D UNIT_MOD -G OPTION_ON=0 -I . mbt_fifo.v mbt_mod_exp2_rom.v mbt_mod_exp2.v mbt_mod_window.v mbt_mod.v spacing_cover.sv record_spacing.sv unit_latency_formal.sv
 hierarchy -top unit_latency_formal
 setundef -undriven -anyseq
 prep -top unit_latency_formal

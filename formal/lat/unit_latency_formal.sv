@@ -3,8 +3,6 @@
 // ============================================================================
 
 module unit_latency_formal #(
-    parameter LAT = 1,
-    parameter GAP = 16,
     parameter OPTION_ON = 1
 ) (
     clk,
@@ -17,6 +15,56 @@ module unit_latency_formal #(
   `include "mbt_defs.vh"
 
   localparam FREE_W = 512;
+
+  // ==========================================================================
+  // Figure under proof
+  // ==========================================================================
+  // Latency and record spacing are the unit's own constants, so the top
+  // proof's contract models and these runs state the same figure. Sample
+  // beats (log, reduce) come in any cycle.
+`ifdef UNIT_LOG
+  `include "mbt_log_defs.vh"
+  localparam LAT = MBT_LOG_LAT;
+  localparam GAP = 1;
+`endif
+`ifdef UNIT_RED
+  `include "mbt_red_defs.vh"
+  localparam LAT = MBT_RED_LAT;
+  localparam GAP = 1;
+`endif
+`ifdef UNIT_ANG
+  `include "mbt_ang_defs.vh"
+  localparam LAT = MBT_ANG_LAT;
+  localparam GAP = MBT_ANG_II;
+`endif
+`ifdef UNIT_ZRF
+  `include "mbt_zrf_defs.vh"
+  localparam LAT = (OPTION_ON != 0) ? MBT_ZRF_LAT : MBT_ZRF_LAT_OFF;
+  localparam GAP = MBT_ZRF_II;
+  localparam QUEUE_DEPTH = MBT_ZRF_FIFO_DEPTH;
+`endif
+`ifdef UNIT_FIT
+  `include "mbt_fit_defs.vh"
+  localparam LAT = MBT_FIT_LAT;
+  localparam GAP = MBT_FIT_II;
+  localparam QUEUE_DEPTH = MBT_FIT_QUEUE;
+`endif
+`ifdef UNIT_MOD
+  `include "mbt_mod_defs.vh"
+  localparam LAT = MBT_MOD_LAT;
+  localparam GAP = MBT_MOD_II;
+  localparam QUEUE_DEPTH = MBT_MOD_FIFO_DEPTH;
+`endif
+`ifdef UNIT_LIM
+  `include "mbt_lim_defs.vh"
+  localparam LAT = MBT_LIM_LAT;
+  localparam GAP = MBT_LIM_II;
+`endif
+`ifdef UNIT_CHK
+  `include "mbt_chk_defs.vh"
+  localparam LAT = MBT_CHK_LAT;
+  localparam GAP = MBT_CHK_II;
+`endif
 
   // ==========================================================================
   // Environment
@@ -437,7 +485,6 @@ module unit_latency_formal #(
   // ==========================================================================
   // Records wait in the unit's queue from the cycle after they arrive until
   // they leave, oldest at the read pointer.
-  localparam QUEUE_DEPTH = `REC_DEPTH;
   integer k;
   reg [3:0] in_queue;
   reg [MBT_SEQ_W-1:0] first_seq;

@@ -33,16 +33,16 @@ module mbt_ang (
   output wire mbt_ang_rec_valid;
   output wire [MBT_REC_W-1:0] mbt_ang_rec;
 
-  // Records 16 cycles apart or more leave 10 cycles later with their
-  // sequence number, and a commit is attached only in stage s9, one cycle
-  // before the record leaves (lat:unit_latency:ang)
+  // Records MBT_ANG_II cycles apart or more leave MBT_ANG_LAT cycles later
+  // with their sequence number, and a commit is attached only in stage s9,
+  // one cycle before the record leaves (lat:unit_latency:ang)
   wire [MBT_REC_W-1:0] rec_free;
   wire [MBT_SEQ_W-1:0] out_seq;
   reg  [MBT_REC_W-1:0] rec_out;
 
   fixed_latency #(
-      .LAT(10),
-      .GAP(16)
+      .LAT(MBT_ANG_LAT),
+      .GAP(MBT_ANG_II)
   ) u_delay (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -63,8 +63,8 @@ module mbt_ang (
 
   // attach stage
   wire                 attach_free;
-  wire                 s9_valid = u_delay.valid[9];
-  wire [MBT_SEQ_W-1:0] s9_seq = u_delay.seq[9];
+  wire                 s9_valid = u_delay.valid[MBT_ANG_LAT-1];
+  wire [MBT_SEQ_W-1:0] s9_seq = u_delay.seq[MBT_ANG_LAT-1];
 
   assign mbt_ang_commit_attached = attach_free && s9_valid;
 

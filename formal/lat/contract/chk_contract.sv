@@ -52,6 +52,7 @@ module mbt_chk (
   `include "mbt_defs.vh"
   `include "mbt_lim_defs.vh"
   `include "mbt_chk_defs.vh"
+  `include "mbt_reg_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -98,16 +99,16 @@ module mbt_chk (
   output wire [MBT_SEQ_W-1:0] mbt_chk_evt_seq;
   output wire [MBT_EVT_DATA_W-1:0] mbt_chk_evt_data;
 
-  // Records 16 cycles apart or more leave 6 cycles later with their
-  // sequence number (lat:unit_latency:chk), and the final setpoint leaves
-  // with the record (lat:heat_latency:heat)
+  // Records MBT_CHK_II cycles apart or more leave MBT_CHK_LAT cycles later
+  // with their sequence number (lat:unit_latency:chk), and the final
+  // setpoint leaves with the record (lat:heat_latency:heat)
   wire [MBT_REC_W-1:0] rec_free;
   wire [MBT_SEQ_W-1:0] out_seq;
   reg  [MBT_REC_W-1:0] rec_out;
 
   fixed_latency #(
-      .LAT(6),
-      .GAP(16)
+      .LAT(MBT_CHK_LAT),
+      .GAP(MBT_CHK_II)
   ) u_delay (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -131,13 +132,14 @@ module mbt_chk (
   // ==========================================================================
   // Heat update
   // ==========================================================================
-  // The heat port carries a record's heat from the fourth cycle after the
-  // record leaves (lat:heat_latency:heat)
+  // The heat port carries a record's heat MBT_STAT_HEAT_TAP cycles after
+  // the record leaves, the tap at which the register unit reads it
+  // (lat:heat_latency:heat)
   wire                 heat_valid;
   wire [MBT_SEQ_W-1:0] heat_seq;
 
   fixed_latency #(
-      .LAT(4),
+      .LAT(MBT_STAT_HEAT_TAP),
       .GAP(1)
   ) u_heat (
       .clk      (clk),

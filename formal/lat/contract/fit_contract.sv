@@ -37,15 +37,16 @@ module mbt_fit #(
   output wire mbt_fit_rec_valid;
   output wire [MBT_REC_W-1:0] mbt_fit_rec;
 
-  // Records 16 cycles apart or more leave 25 cycles later with their
-  // sequence number, in both builds (lat:unit_latency:fit and fit_min)
+  // Records MBT_FIT_II cycles apart or more leave MBT_FIT_LAT cycles later
+  // with their sequence number, in both builds (lat:unit_latency:fit and
+  // fit_min)
   wire [MBT_REC_W-1:0] rec_free;
   wire [MBT_SEQ_W-1:0] out_seq;
   reg  [MBT_REC_W-1:0] rec_out;
 
   fixed_latency #(
-      .LAT(25),
-      .GAP(16)
+      .LAT(MBT_FIT_LAT),
+      .GAP(MBT_FIT_II)
   ) u_delay (
       .clk      (clk),
       .rst_n    (rst_n),

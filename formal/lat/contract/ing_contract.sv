@@ -67,87 +67,48 @@ module mbt_ing (
   output wire [MBT_SEQ_W-1:0] mbt_ing_evt_seq;
   output wire [MBT_EVT_DATA_W-1:0] mbt_ing_evt_data;
 
-  localparam ING_KIND_END = 2'd3;
-
   // ==========================================================================
-  // Sample stream
+  // Stream and record
   // ==========================================================================
-  // Token slots are free, bound only by the CLOSE rules below. Each token
-  // passes four correction stages. I0, CLOSE and runt ends leave the holding
-  // stage at once, a sample waits there for the next token, and a runt end
-  // is not sent (lat:ing_latency:stream).
-  wire                  tok_valid;
-  wire [MBT_KIND_W-1:0] tok_kind;
-  reg  [           4:1] token_valid;
-  reg  [MBT_KIND_W-1:0] token_kind   [1:4];
-  reg                   held_valid;
-  reg  [MBT_KIND_W-1:0] held_kind;
-  wire                  held_release = held_valid && (held_kind != MBT_KIND_SAMPLE || token_valid[4]);
-  reg                   out_valid;
-  reg  [MBT_KIND_W-1:0] out_kind;
-  integer i;
+  // The model of the ingest proof (ing_model.sv) is the contract. Token
+  // slots are free, bound only by the CLOSE rules below, and ingest takes a
+  // beat in every cycle. The stream follows the tokens by MBT_ING_TOK_LAT
+  // cycles and a record leaves MBT_ING_REC_LAT cycles after its packet ends
+  // (lat:ing_latency:stream).
+  wire                     tok_valid;
+  wire [   MBT_KIND_W-1:0] tok_kind;
+  wire                     record_valid;
+  wire [MBT_ING_CLS_W-1:0] packet_class;
+  wire                     close_with_record;
+  wire                     close_once;
+  wire                     record_spaced;
+  wire                     close_spaced;
+  wire                     close_after_record;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      token_valid <= 4'd0;
-      held_valid  <= 1'b0;
-      out_valid   <= 1'b0;
-    end else begin
-      token_valid[1] <= tok_valid;
-      token_kind[1]  <= tok_kind;
-      for (i = 2; i <= 4; i = i + 1) begin
-        token_valid[i] <= token_valid[i-1];
-        token_kind[i]  <= token_kind[i-1];
-      end
-      if (token_valid[4]) begin
-        held_valid <= 1'b1;
-        held_kind  <= token_kind[4];
-      end else if (held_release) begin
-        held_valid <= 1'b0;
-      end
-      out_valid <= held_release && (held_kind != ING_KIND_END);
-      out_kind  <= held_kind;
-    end
-  end
-
-  assign mbt_ing_smp_valid = out_valid;
-  assign mbt_ing_smp_kind  = out_kind;
-
-  // ==========================================================================
-  // Record
-  // ==========================================================================
-  // A packet that starts while enabled is a candidate. It ends with its
-  // TLAST beat or with a view timeout that cuts it, and is accepted with at
-  // least 21 beats. Its record leaves in the cycle after the end
-  // (lat:ing_latency:stream). Ingest takes a beat in every cycle.
-  localparam CLS_NONE = 2'd0;
-  localparam CLS_CAND = 2'd1;
-  localparam CLS_SKIP = 2'd2;
-  localparam CLS_CUT = 2'd3;
-
-  reg  [1:0] packet_class;
-  reg  [4:0] packet_beats;
-  reg        record_valid;
-  wire       cut = mbt_chk_view_timeout && (packet_class == CLS_CAND);
-  wire [1:0] class_now = (packet_class == CLS_NONE) ?
-      (mbt_reg_enable ? CLS_CAND : CLS_SKIP) : packet_class;
-  wire       counted_beat = mbt_das_tvalid && !cut && (class_now == CLS_CAND);
-  wire       packet_end = (counted_beat && mbt_das_tlast) || cut;
-  wire [5:0] end_beats = {1'b0, packet_beats} + (cut ? 6'd0 : 6'd1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      packet_class <= CLS_NONE;
-      packet_beats <= 5'd0;
-      record_valid <= 1'b0;
-    end else begin
-      record_valid <= packet_end && (end_beats >= MBT_MIN_BEATS);
-      if (cut) packet_class <= (mbt_das_tvalid && mbt_das_tlast) ? CLS_NONE : CLS_CUT;
-      else if (mbt_das_tvalid) packet_class <= mbt_das_tlast ? CLS_NONE : class_now;
-      if (packet_end) packet_beats <= 5'd0;
-      else if (counted_beat && packet_beats != 5'd31) packet_beats <= packet_beats + 1'b1;
-    end
-  end
+  ing_model u_model (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tok_valid         (tok_valid),
+      .tok_kind          (tok_kind),
+      .das_tvalid        (mbt_das_tvalid),
+      .das_tlast         (mbt_das_tlast),
+      .enable            (mbt_reg_enable),
+      .view_timeout      (mbt_chk_view_timeout),
+      .rec_valid         (record_valid),
+      .out_valid         (mbt_ing_smp_valid),
+      .out_kind          (mbt_ing_smp_kind),
+      .record_valid      (record_valid),
+      .packet_class      (packet_class),
+      .close_token       (),
+      .close_ahead       (),
+      .since_record      (),
+      .since_close       (),
+      .close_with_record (close_with_record),
+      .close_once        (close_once),
+      .record_spaced     (record_spaced),
+      .close_spaced      (close_spaced),
+      .close_after_record(close_after_record)
+  );
 
   assign mbt_ing_rec_valid = record_valid;
   assign mbt_das_tready    = 1'b1;
@@ -155,38 +116,14 @@ module mbt_ing (
   // ==========================================================================
   // CLOSE rules
   // ==========================================================================
-  // Each record has one CLOSE token, in its own cycle or after the previous
-  // record. Records come at least 21 cycles apart, and a CLOSE token at
-  // least 20 cycles after the previous one and after the previous record
-  // (lat:ing_latency:close).
-  localparam SINCE_MAX = 6'd63;
-
-  wire       close_token = tok_valid && (tok_kind == MBT_KIND_CLOSE);
-  reg        close_ahead;
-  reg  [5:0] since_record;
-  reg  [5:0] since_close;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_ahead  <= 1'b0;
-      since_record <= SINCE_MAX;
-      since_close  <= SINCE_MAX;
-    end else begin
-      close_ahead  <= (close_ahead || close_token) && !record_valid;
-      since_record <= record_valid ? 6'd1 :
-          (since_record == SINCE_MAX) ? SINCE_MAX : since_record + 1'b1;
-      since_close  <= close_token ? 6'd1 :
-          (since_close == SINCE_MAX) ? SINCE_MAX : since_close + 1'b1;
-    end
-  end
-
+  // The rules that lat:ing_latency:close proves on the unit
   always @(*) begin
     if (rst_n) begin
-      if (record_valid) assume (close_ahead || close_token);
-      if (close_token) assume (!close_ahead);
-      if (record_valid) assume (since_record >= 6'd21);
-      if (close_token) assume (since_close >= 6'd20);
-      if (close_token) assume (since_record >= 6'd20);
+      assume (close_with_record);
+      assume (close_once);
+      assume (record_spaced);
+      assume (close_spaced);
+      assume (close_after_record);
     end
   end
 
@@ -203,7 +140,7 @@ module mbt_ing (
   always @(*) begin
     assume (mbt_reg_cfg_nch >= 11'd16 && mbt_reg_cfg_nch <= 11'd1024);
     assume (mbt_reg_cfg_nrg >= 4'd1 && mbt_reg_cfg_nrg <= 4'd8);
-    if (rst_n && packet_class == CLS_CAND) begin
+    if (rst_n && packet_class == MBT_ING_CLS_CAND) begin
       assume (mbt_reg_cfg_nch == nch_seen);
       assume (mbt_reg_cfg_nrg == nrg_seen);
     end

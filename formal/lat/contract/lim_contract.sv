@@ -41,6 +41,8 @@ module mbt_lim (
 
   `include "mbt_defs.vh"
   `include "mbt_lim_defs.vh"
+  `include "mbt_chk_defs.vh"
+  `include "mbt_reg_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -77,15 +79,15 @@ module mbt_lim (
   output wire [MBT_SEQ_W-1:0] mbt_lim_evt_seq;
   output wire [MBT_EVT_DATA_W-1:0] mbt_lim_evt_data;
 
-  // Records 16 cycles apart or more leave 8 cycles later with their
-  // sequence number (lat:unit_latency:lim)
+  // Records MBT_LIM_II cycles apart or more leave MBT_LIM_LAT cycles later
+  // with their sequence number (lat:unit_latency:lim)
   wire [MBT_REC_W-1:0] rec_free;
   wire [MBT_SEQ_W-1:0] out_seq;
   reg  [MBT_REC_W-1:0] rec_out;
 
   fixed_latency #(
-      .LAT(8),
-      .GAP(16)
+      .LAT(MBT_LIM_LAT),
+      .GAP(MBT_LIM_II)
   ) u_delay (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -107,13 +109,14 @@ module mbt_lim (
   // ==========================================================================
   // Heat update
   // ==========================================================================
-  // The heat port carries a record's heat from the fourth cycle after the
-  // checker's final setpoint (lat:heat_latency:heat). The pair must be
-  // connected as in that proof, which the top harness asserts.
+  // The heat port carries a record's heat MBT_STAT_HEAT_TAP cycles after
+  // the checker's final setpoint, the tap at which the register unit reads
+  // it (lat:heat_latency:heat). The pair must be connected as in that
+  // proof, which the top harness asserts.
   wire heat_valid;
 
   fixed_latency #(
-      .LAT(4),
+      .LAT(MBT_STAT_HEAT_TAP),
       .GAP(1)
   ) u_heat (
       .clk      (clk),
@@ -128,7 +131,7 @@ module mbt_lim (
 
   // The heat proof holds with no heat load and k_cool unchanged while a
   // record is in the limiter or the checker, which the register unit keeps
-  localparam PATH_LAT = 17;
+  localparam PATH_LAT = MBT_LIM_LAT + MBT_CHK_LAT + MBT_STAT_HEAT_TAP - 1;
 
   reg  [PATH_LAT:1] flight;
   reg  [      31:0] kcool_seen;

@@ -41,10 +41,10 @@ module mbt_log #(
   output wire [9:0] mbt_log_smp_ch;
   output wire [2:0] mbt_log_smp_rg;
 
-  // Every beat leaves 12 cycles after it arrives, whatever the sequence
-  // (lat:unit_latency:log and log_min)
+  // Every beat leaves MBT_LOG_LAT cycles after it arrives, whatever the
+  // sequence (lat:unit_latency:log and log_min)
   fixed_latency #(
-      .LAT(12),
+      .LAT(MBT_LOG_LAT),
       .GAP(1)
   ) u_delay (
       .clk      (clk),

@@ -39,15 +39,16 @@ module mbt_mod #(
   output wire mbt_mod_rec_valid;
   output wire [MBT_REC_W-1:0] mbt_mod_rec;
 
-  // Records 16 cycles apart or more leave 17 cycles later with their
-  // sequence number, in both builds (lat:unit_latency:mod and mod_min)
+  // Records MBT_MOD_II cycles apart or more leave MBT_MOD_LAT cycles later
+  // with their sequence number, in both builds (lat:unit_latency:mod and
+  // mod_min)
   wire [MBT_REC_W-1:0] rec_free;
   wire [MBT_SEQ_W-1:0] out_seq;
   reg  [MBT_REC_W-1:0] rec_out;
 
   fixed_latency #(
-      .LAT(17),
-      .GAP(16)
+      .LAT(MBT_MOD_LAT),
+      .GAP(MBT_MOD_II)
   ) u_delay (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -35,10 +35,10 @@ module mbt_red (
   output wire mbt_red_valid;
   output wire [MBT_P_W-1:0] mbt_red_metric;
 
-  // The metric follows the CLOSE beat of a view by 6 cycles, whatever the
-  // sequence (lat:unit_latency:red)
+  // The metric follows the CLOSE beat of a view by MBT_RED_LAT cycles,
+  // whatever the sequence (lat:unit_latency:red)
   fixed_latency #(
-      .LAT(6),
+      .LAT(MBT_RED_LAT),
       .GAP(1)
   ) u_delay (
       .clk      (clk),

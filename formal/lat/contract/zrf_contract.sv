@@ -41,16 +41,16 @@ module mbt_zrf #(
   output wire mbt_zrf_rec_valid;
   output wire [MBT_REC_W-1:0] mbt_zrf_rec;
 
-  // Records 16 cycles apart or more leave 17 cycles later with their
-  // sequence number, 1 cycle without the z reference
+  // Records MBT_ZRF_II cycles apart or more leave MBT_ZRF_LAT cycles later
+  // with their sequence number, MBT_ZRF_LAT_OFF without the z reference
   // (lat:unit_latency:zrf and zrf_min)
   wire [MBT_REC_W-1:0] rec_free;
   wire [MBT_SEQ_W-1:0] out_seq;
   reg  [MBT_REC_W-1:0] rec_out;
 
   fixed_latency #(
-      .LAT((ZREF_ON != 0) ? 17 : 1),
-      .GAP(16)
+      .LAT((ZREF_ON != 0) ? MBT_ZRF_LAT : MBT_ZRF_LAT_OFF),
+      .GAP(MBT_ZRF_II)
   ) u_delay (
       .clk      (clk),
       .rst_n    (rst_n),
