@@ -468,14 +468,15 @@ Run                         Property                                      Abstra
                             comes at least 20 cycles after the previous
                             token and the previous record
 ``lat:unit_latency:<u>``    output valid equals input valid delayed by    RAM read data, data and configuration     the unit's ``a_latency`` or
-                            the design figure of section 1 of the         inputs free, records 16 cycles apart for  ``a_fixed_latency``; ``mbt_ang_sva``:
-                            microarchitecture (log, red, ang, zrf, fit,   the view-path units                       ``a_attach_armed``, ``a_commit_flag``
-                            mod, lim, chk, and log, zrf, fit and mod
-                            with their option left out as ``<u>_min``),
-                            and for the view-path units the record
-                            leaving has the sequence number of the
-                            record that arrived; angle attaches a
-                            commit only in stage s9, one cycle before
+                            the unit's latency constant (``MBT_LOG_LAT``  inputs free, records 16 cycles apart for  ``a_fixed_latency``; ``mbt_ang_sva``:
+                            and so on), the design figure of section 1    the view-path units (the unit's           ``a_attach_armed``, ``a_commit_flag``
+                            of the microarchitecture (log, red, ang,      ``MBT_<U>_II``)
+                            zrf, fit, mod, lim, chk, and log, zrf, fit
+                            and mod with their option left out as
+                            ``<u>_min``), and for the view-path units
+                            the record leaving has the sequence number
+                            of the record that arrived; angle attaches
+                            a commit only in stage s9, one cycle before
                             the record leaves
 ``lat:join_latency:pair``   a view leaves 2 cycles after its later half   each side at most 4 ahead                 ``mbt_view_join_sva``:
                             with the sequence number of the oldest                                                  ``a_latency``, ``a_no_extra``
@@ -485,9 +486,10 @@ Run                         Property                                      Abstra
                             the record 14 cycles after the limiter's      k_cool unchanged while a record is in     ``a_decay_ready_for_snapshot``;
                             input, the checker forms its heat from the    flight                                    ``mbt_chk_sva``: ``a_final_with_record``,
                             final setpoint, and in the fourth cycle                                                 ``a_heat_pipeline_one_use``
-                            after it both heat ports carry that heat
-                            added to the decay of the present H and
-                            k_cool
+                            after it (``MBT_STAT_HEAT_TAP``, the cycle
+                            in which the register unit reads it) both
+                            heat ports carry that heat added to the
+                            decay of the present H and k_cool
 ``lat:top_latency:bound``   ``mbt_top`` with ready held high: the first   ``mbt_top`` with its join and FIFOs,      the latency check of the top-level
                             byte of every view's frame at most 104        every unit a model of its proved          testbench; ``mbt_heat_margin_sva``:
                             cycles after its last sample beat (101 in     contract, register outputs free, one      ``a_heat_records``
@@ -574,27 +576,51 @@ induction step hold at depth 4. The cover tasks ``bound_cover`` and
 view spacing of the build at the link.
 
 The following table lists the contracts along the path, with the latency of
-each stage and the runs that discharge them. The s9 count runs from the
-angle row to the heat row, and the latency from the first row to the link
-row without the heat row.
+each stage, the constant in ``rtl/include`` it is taken from and the runs
+that discharge it. The s9 count runs from the angle row to the heat row, and
+the latency from the first row to the link row without the heat row.
 
-==============================  ============  ============  ====================================================
-Stage                           Default       Minimum       Runs
-==============================  ============  ============  ====================================================
-last sample beat to record      2             2             ``lat:ing_latency:stream``
-angle, input to s9              9             9             ``lat:unit_latency:ang``
-angle, s9 to output             1             1             ``lat:unit_latency:ang``
-z reference                     17            1             ``lat:unit_latency:zrf``, ``zrf_min``
-wait for the metric at the      0             at most 13    ``lat:ing_latency:close``, ``stream``,
-join                                                        ``lat:unit_latency:log``, ``log_min``, ``red``
-join, after the later half      2             2             ``lat:join_latency:pair``
-fit                             25            25            ``lat:unit_latency:fit``, ``fit_min``
-modulation                      17            17            ``lat:unit_latency:mod``, ``mod_min``
-limiter                         8             8             ``lat:unit_latency:lim``, ``lat:heat_latency:heat``
-checker                         6             6             ``lat:unit_latency:chk``, ``lat:heat_latency:heat``
-heat in H, seen in P            4             4             ``lat:heat_latency:heat``
-link, record to first byte      at most 17    at most 17    ``glk:glk_frames:latency``
-==============================  ============  ============  ====================================================
+==============================  ============  ============  ========================  ====================================================
+Stage                           Default       Minimum       Constant                  Runs
+==============================  ============  ============  ========================  ====================================================
+last sample beat to record      2             2             ``MBT_ING_REC_LAT`` + 1   ``lat:ing_latency:stream``
+angle, input to s9              9             9             ``MBT_ANG_LAT`` − 1       ``lat:unit_latency:ang``
+angle, s9 to output             1             1             none                      ``lat:unit_latency:ang``
+z reference                     17            1             ``MBT_ZRF_LAT``,          ``lat:unit_latency:zrf``, ``zrf_min``
+                                                            ``MBT_ZRF_LAT_OFF``
+wait for the metric at the      0             at most 13    ``MBT_ING_TOK_LAT``,      ``lat:ing_latency:close``, ``stream``,
+join                                                        ``MBT_LOG_LAT``,          ``lat:unit_latency:log``, ``log_min``, ``red``
+                                                            ``MBT_RED_LAT``
+join, after the later half      2             2             none                      ``lat:join_latency:pair``
+fit                             25            25            ``MBT_FIT_LAT``           ``lat:unit_latency:fit``, ``fit_min``
+modulation                      17            17            ``MBT_MOD_LAT``           ``lat:unit_latency:mod``, ``mod_min``
+limiter                         8             8             ``MBT_LIM_LAT``           ``lat:unit_latency:lim``, ``lat:heat_latency:heat``
+checker                         6             6             ``MBT_CHK_LAT``           ``lat:unit_latency:chk``, ``lat:heat_latency:heat``
+heat in H, seen in P            4             4             ``MBT_STAT_HEAT_TAP``     ``lat:heat_latency:heat``
+link, record to first byte      at most 17    at most 17    ``MBT_GLK_LAT_BUSY``      ``glk:glk_frames:latency``
+==============================  ============  ============  ========================  ====================================================
+
+Every model takes its latency and its input spacing from the unit's own
+constants (``MBT_ANG_LAT``, ``MBT_ANG_II`` and so on), and the unit runs
+``lat:unit_latency``, ``lat:ing_latency`` and ``lat:heat_latency`` read the
+same constants, so a unit proof and the composition always state one
+figure. The ingest contract and ``lat:ing_latency`` share one model of the
+stream, the record and the CLOSE rules (``formal/lat/ing_model.sv``). The
+proof asserts the rules on the unit and the contract assumes them. The
+harness derives every age of its invariants from the same constants. The
+proved figures (104, 101, 80 and 77) are stated in ``top_latency.sby``, so a
+changed constant that moves them makes the top runs fail until the script
+and this section are brought up to date.
+
+A few figures are not unit constants and stay written in the proofs. These
+are the spacing rules of ingest (records 21 cycles apart, which is
+``MBT_MIN_BEATS``, and CLOSE tokens 20), the link spacing of 20 cycles in
+``glk:glk_frames:latency`` and the link model, the join's 2 cycles, which
+come from the structure of ``mbt_view_join``, and the history lengths of the
+harness. The join run asserts that its model depth equals the queue depth of
+``mbt_view_join``, and the top harness reads that depth from the RTL. The
+ingest model holds a record latency of one cycle and stops elaboration when
+``MBT_ING_REC_LAT`` differs.
 
 The metric side enters through the CLOSE contract of ingest. The CLOSE token
 of a view comes no later than the cycle in which its record leaves ingest,
