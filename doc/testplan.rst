@@ -382,10 +382,12 @@ fallback with ``SAFE``
 6: slew reference drops to the fallback on entry,     ``chk_safe``, ``glk_safe``
 first frames after a clear rise within the slew
 6: consecutive new frames within the up slew across   ``a_cmd_slew_up`` (section 3.3) in every
-every safe entry and clear, frames started in safe    top-level test, ``top_safe_offsets``,
-state at most the fallback in force                   ``top_safe_offsets_ready_low``,
-                                                      ``top_safe_dr17``,
-                                                      ``top_safe_dr17_ready_low``
+every safe entry and clear, and within one up slew    top-level test, ``top_safe_offsets``,
+per record across records dropped on queue            ``top_safe_offsets_ready_low``,
+overflow, frames started in safe state at most the    ``top_safe_dr17``,
+fallback in force                                     ``top_safe_dr17_ready_low``,
+                                                      ``top_safe_queue``,
+                                                      ``top_safe_queue_gap``
 6: other errors logged without safe state             ``top_errors``, ``glk_unknown``,
                                                       ``glk_late``, ``reg_apb``
 7: static and table writes only when disabled and     ``reg_apb``, ``top_disable_drain``
@@ -472,14 +474,15 @@ Run                         Property                                      Abstra
                             comes at least 20 cycles after the previous
                             token and the previous record
 ``lat:unit_latency:<u>``    output valid equals input valid delayed by    RAM read data, data and configuration     the unit's ``a_latency`` or
-                            the design figure of section 1 of the         inputs free, records 16 cycles apart for  ``a_fixed_latency``; ``mbt_ang_sva``:
-                            microarchitecture (log, red, ang, zrf, fit,   the view-path units                       ``a_attach_armed``, ``a_commit_flag``
-                            mod, lim, chk, and log, zrf, fit and mod
-                            with their option left out as ``<u>_min``),
-                            and for the view-path units the record
-                            leaving has the sequence number of the
-                            record that arrived; angle attaches a
-                            commit only in stage s9, one cycle before
+                            the unit's latency constant (``MBT_LOG_LAT``  inputs free, records 16 cycles apart for  ``a_fixed_latency``; ``mbt_ang_sva``:
+                            and so on), the design figure of section 1    the view-path units (the unit's           ``a_attach_armed``, ``a_commit_flag``
+                            of the microarchitecture (log, red, ang,      ``MBT_<U>_II``)
+                            zrf, fit, mod, lim, chk, and log, zrf, fit
+                            and mod with their option left out as
+                            ``<u>_min``), and for the view-path units
+                            the record leaving has the sequence number
+                            of the record that arrived; angle attaches
+                            a commit only in stage s9, one cycle before
                             the record leaves
 ``lat:join_latency:pair``   a view leaves 2 cycles after its later half   each side at most 4 ahead                 ``mbt_view_join_sva``:
                             with the sequence number of the oldest                                                  ``a_latency``, ``a_no_extra``
@@ -489,9 +492,10 @@ Run                         Property                                      Abstra
                             the record 14 cycles after the limiter's      k_cool unchanged while a record is in     ``a_decay_ready_for_snapshot``;
                             input, the checker forms its heat from the    flight                                    ``mbt_chk_sva``: ``a_final_with_record``,
                             final setpoint, and in the fourth cycle                                                 ``a_heat_pipeline_one_use``
-                            after it both heat ports carry that heat
-                            added to the decay of the present H and
-                            k_cool
+                            after it (``MBT_STAT_HEAT_TAP``, the cycle
+                            in which the register unit reads it) both
+                            heat ports carry that heat added to the
+                            decay of the present H and k_cool
 ``lat:top_latency:bound``   ``mbt_top`` with ready held high: the first   ``mbt_top`` with its join and FIFOs,      the latency check of the top-level
                             byte of every view's frame at most 104        every unit a model of its proved          testbench; ``mbt_heat_margin_sva``:
                             cycles after its last sample beat (101 in     contract, register outputs free, one      ``a_heat_records``
@@ -578,27 +582,51 @@ induction step hold at depth 4. The cover tasks ``bound_cover`` and
 view spacing of the build at the link.
 
 The following table lists the contracts along the path, with the latency of
-each stage and the runs that discharge them. The s9 count runs from the
-angle row to the heat row, and the latency from the first row to the link
-row without the heat row.
+each stage, the constant in ``rtl/include`` it is taken from and the runs
+that discharge it. The s9 count runs from the angle row to the heat row, and
+the latency from the first row to the link row without the heat row.
 
-==============================  ============  ============  ====================================================
-Stage                           Default       Minimum       Runs
-==============================  ============  ============  ====================================================
-last sample beat to record      2             2             ``lat:ing_latency:stream``
-angle, input to s9              9             9             ``lat:unit_latency:ang``
-angle, s9 to output             1             1             ``lat:unit_latency:ang``
-z reference                     17            1             ``lat:unit_latency:zrf``, ``zrf_min``
-wait for the metric at the      0             at most 13    ``lat:ing_latency:close``, ``stream``,
-join                                                        ``lat:unit_latency:log``, ``log_min``, ``red``
-join, after the later half      2             2             ``lat:join_latency:pair``
-fit                             25            25            ``lat:unit_latency:fit``, ``fit_min``
-modulation                      17            17            ``lat:unit_latency:mod``, ``mod_min``
-limiter                         8             8             ``lat:unit_latency:lim``, ``lat:heat_latency:heat``
-checker                         6             6             ``lat:unit_latency:chk``, ``lat:heat_latency:heat``
-heat in H, seen in P            4             4             ``lat:heat_latency:heat``
-link, record to first byte      at most 17    at most 17    ``glk:glk_frames:latency``
-==============================  ============  ============  ====================================================
+==============================  ============  ============  ========================  ====================================================
+Stage                           Default       Minimum       Constant                  Runs
+==============================  ============  ============  ========================  ====================================================
+last sample beat to record      2             2             ``MBT_ING_REC_LAT`` + 1   ``lat:ing_latency:stream``
+angle, input to s9              9             9             ``MBT_ANG_LAT`` − 1       ``lat:unit_latency:ang``
+angle, s9 to output             1             1             none                      ``lat:unit_latency:ang``
+z reference                     17            1             ``MBT_ZRF_LAT``,          ``lat:unit_latency:zrf``, ``zrf_min``
+                                                            ``MBT_ZRF_LAT_OFF``
+wait for the metric at the      0             at most 13    ``MBT_ING_TOK_LAT``,      ``lat:ing_latency:close``, ``stream``,
+join                                                        ``MBT_LOG_LAT``,          ``lat:unit_latency:log``, ``log_min``, ``red``
+                                                            ``MBT_RED_LAT``
+join, after the later half      2             2             none                      ``lat:join_latency:pair``
+fit                             25            25            ``MBT_FIT_LAT``           ``lat:unit_latency:fit``, ``fit_min``
+modulation                      17            17            ``MBT_MOD_LAT``           ``lat:unit_latency:mod``, ``mod_min``
+limiter                         8             8             ``MBT_LIM_LAT``           ``lat:unit_latency:lim``, ``lat:heat_latency:heat``
+checker                         6             6             ``MBT_CHK_LAT``           ``lat:unit_latency:chk``, ``lat:heat_latency:heat``
+heat in H, seen in P            4             4             ``MBT_STAT_HEAT_TAP``     ``lat:heat_latency:heat``
+link, record to first byte      at most 17    at most 17    ``MBT_GLK_LAT_BUSY``      ``glk:glk_frames:latency``
+==============================  ============  ============  ========================  ====================================================
+
+Every model takes its latency and its input spacing from the unit's own
+constants (``MBT_ANG_LAT``, ``MBT_ANG_II`` and so on), and the unit runs
+``lat:unit_latency``, ``lat:ing_latency`` and ``lat:heat_latency`` read the
+same constants, so a unit proof and the composition always state one
+figure. The ingest contract and ``lat:ing_latency`` share one model of the
+stream, the record and the CLOSE rules (``formal/lat/ing_model.sv``). The
+proof asserts the rules on the unit and the contract assumes them. The
+harness derives every age of its invariants from the same constants. The
+proved figures (104, 101, 80 and 77) are stated in ``top_latency.sby``, so a
+changed constant that moves them makes the top runs fail until the script
+and this section are brought up to date.
+
+A few figures are not unit constants and stay written in the proofs. These
+are the spacing rules of ingest (records 21 cycles apart, which is
+``MBT_MIN_BEATS``, and CLOSE tokens 20), the link spacing of 20 cycles in
+``glk:glk_frames:latency`` and the link model, the join's 2 cycles, which
+come from the structure of ``mbt_view_join``, and the history lengths of the
+harness. The join run asserts that its model depth equals the queue depth of
+``mbt_view_join``, and the top harness reads that depth from the RTL. The
+ingest model holds a record latency of one cycle and stops elaboration when
+``MBT_ING_REC_LAT`` differs.
 
 The metric side enters through the CLOSE contract of ingest. The CLOSE token
 of a view comes no later than the cycle in which its record leaves ingest,
@@ -694,17 +722,36 @@ checks the two rules below, which hold at the ports whatever cycle a safe
 entry or a clear falls in.
 
 A new frame is a frame with ``RESEND`` clear. Its setpoint may exceed the
-setpoint of the previous new frame by at most the up slew in force for its
-own record, when its sequence number follows that of the previous new frame
-and no history clear came between the two records. The first new frame of
-the first record limited after a history clear may carry at most min plus
-the up slew, because the clear sets the slew reference to min. The up slew
-in force for a record is ``SLEW_UP`` of the set that limiter and checker
-apply to it, which is the set loaded by the latest enable or carried by the
-latest record with ``COMMIT`` up to and including the record itself. A
-resend is not compared. A gap in the sequence numbers, which only a record
-dropped on queue overflow leaves, restarts the comparison, so the step over
-a dropped record is not checked.
+setpoint of the previous new frame by at most the sum of the up slews in
+force for every record after the previous new frame's, up to and including
+its own, when no history clear came between the two records. Without a gap
+in the sequence numbers that is the up slew of its own record. A resend is
+not compared.
+
+A gap is left only by records dropped on queue overflow (link section
+10.10.3). A dropped record was limited and checked like any other, and its
+final setpoint became the slew reference of the next record (limiter
+section 10.8.4), so each dropped record adds its own up slew. With the up
+slew unchanged, a gap of g sequence numbers allows g + 1 times the up slew.
+The generator can therefore receive two consecutive frames that differ by
+more than one up slew. The safe entry that follows the overflow lowers only
+setpoints above the fallback, so this happens when the setpoints lie below
+it. In ``top_safe_queue_gap`` the command climbs by an up slew of 8 towards
+a request of 9,000 with the fallback at 12,000. Six records are dropped,
+and the fourth of them starts a rotation and carries a commit that raises
+the up slew to 40. The frames before and after the gap carry 5,096 and
+5,280, which is 3 x 8 + 4 x 40 apart.
+
+The first new frame after a history clear may carry at most min plus the up
+slews of the records limited since the clear, because the clear sets the
+slew reference to min. The up slew in force for a record is ``SLEW_UP`` of
+the set that limiter and checker apply to it, which is the set loaded by
+the latest enable or carried by the latest record with ``COMMIT`` up to and
+including the record itself. A dropped record with ``COMMIT`` changes the
+set like any other. The checker sums the up slew of every record in the
+cycle it enters the checker and keeps the sum under the record's sequence
+number, with one entry for each of the 65,536 numbers, so a frame keeps its
+entry however many records are dropped while it waits.
 
 Every frame that starts in a cycle in which ``mbt_safe_state`` is high, new
 or resent, must have ``SAFE`` set and a setpoint at most the fallback in
@@ -719,13 +766,16 @@ The following table lists the assertions and cover points of the checker.
 =========================  ====================================================
 Name                       Checks or counts
 =========================  ====================================================
-``a_cmd_slew_up``          up slew between consecutive new frames, and min plus
-                           up slew for the first frame after a history clear
+``a_cmd_slew_up``          sum of the up slews between consecutive new frames,
+                           one per record including dropped records, and min
+                           plus the up slews since a history clear for the
+                           first frame after it
 ``a_cmd_safe_fallback``    ``SAFE`` and the fallback of a frame started in safe
                            state
 ``a_cmd_tagged``           every new frame belongs to a record seen entering
                            the checker
 ``c_cmd_step_follows``     new frames compared with the one before
+``c_cmd_step_gap``         new frames compared with the one before across a gap
 ``c_cmd_epoch_first``      first frames after a history clear
 ``c_cmd_safe_start``       frames started in safe state
 ``c_cmd_safe_resend``      resends started in safe state
@@ -820,6 +870,84 @@ Test                              Stimulus
                                   (CAP), SAFE_CLEAR (CAP), SAFE_ENTRY (ACK), with
                                   safe state high and ACK the only cause
 ================================  ==================================================
+
+3.5 Event log under clear storms
+--------------------------------
+
+Software reads the log with ``EVT_HEAD`` and ``EVT_DATA``, and the log must
+tell the same story as the safe-state line. The event-log cases let the
+testbench write every APB transfer with its decision cycle and every change
+of ``mbt_safe_state`` to ``apb_trace.txt``, and ``dv/model/event_log.py``
+checks the events popped after the run. ``EVT_DATA`` is read only after a
+valid ``EVT_HEAD``, so every popped event is seen with its code. The checker's
+events (SAFE_ENTRY, SAFE_CLEAR, CHK_FAIL) are replayed from the reset cause
+on, and the following must hold (checker section 10.9.7, registers section
+11.8):
+
+* every SAFE_ENTRY carries new cause bits only, and every SAFE_CLEAR clears
+  exactly the bits that the log shows as set,
+* a CHK_FAIL is followed by the SAFE_ENTRY of CAP unless CAP is already set,
+* the sequence fields of the checker's events never decrease,
+* one SAFE_CLEAR is logged for every clear whose pulse cycle has
+  ``mbt_safe_state`` high, and when safe state stays high in the cycle after
+  the pulse (a cause of the pulse cycle wins), the next event of the checker
+  is a SAFE_ENTRY,
+* at every quiet check the log is drained, ``EVT_STATUS``, ``EVT_DROPS`` and
+  ``INT_STATUS.EVT_OVERFLOW`` are zero, the next ``EVT_HEAD`` is empty, and
+  the causes the log leaves equal ``STATUS.CAUSE``, with ``STATUS.SAFE`` set
+  exactly when they are not empty,
+* no ``EVT_STATUS`` read shows a full FIFO, so a drop can only come from a
+  source queue.
+
+The following table lists the cases.
+
+================================  ==================================================
+Test                              Stimulus
+================================  ==================================================
+``top_safe_storm``                ``SAFE_CLEAR`` written back to back, four clears
+                                  (first round) or one (second round) between two
+                                  looks at ``EVT_STATUS``, each look popping one
+                                  event and more while over 16 wait. In each round,
+                                  14 zero acks taken two cycles apart with
+                                  ``RB_COUNT`` 1, so readback trips come as close
+                                  as the clears (default build), with CRC failures
+                                  and runts, then runs of three backward views with
+                                  CRC failures, zero acks, an unknown ack after
+                                  every frame and six frames whose acks are lost
+                                  (three evicted from the ack table, three given up
+                                  after the resend). The clears go on until past
+                                  the last cause of each phase, and a quiet check
+                                  follows. At the end the stream stops and the
+                                  watchdog trips after each of four clears. Frames
+                                  are compared by sequence and target, every frame
+                                  started in safe state at most the fallback, and
+                                  consecutive new frames within the up slew
+``top_safe_random1``, ``_2``      two scans with a history clear between them, each
+                                  of 760 views in episodes of drawn causes (those
+                                  of ``top_safe_offsets`` on the design) with the
+                                  clear at an offset of −1 to 31 cycles from the
+                                  entry (0 to 32 for the watchdog), so that it can
+                                  fall in the detection cycle, left out now and
+                                  then so causes add up, or followed by a second
+                                  clear; commits of a drawn up slew and fallback;
+                                  four pops after every episode and a quiet check at
+                                  the end of each scan. A second run on the limiter
+                                  fault copy of ``top_cap_fault`` adds check
+                                  failures, because its command climbs past max
+                                  after every clear, and commits the up slew only.
+                                  Every frame is compared byte for byte with the
+                                  model
+================================  ==================================================
+
+No event is dropped in either case. In ``top_safe_storm`` up to four clears
+in a row, three cycles apart, each find a new cause, and the checker raises
+two events every three cycles for about 25 cycles. The other unit sources
+raise few events meanwhile, so the register unit serves the checker's queue
+in nearly every cycle. A drop of the earlier design needed the queues of
+ingest, limiter and link busy at the same time, which this case does not
+reach and ``reg_clear_events`` does. A full checker queue now moves a second
+event into the FIFO in every cycle (registers section 11.8), so the checker
+loses no event whatever the other queues hold.
 
 4 Unit rules
 ============
@@ -1136,6 +1264,8 @@ present reference, a commit raising the fallback      ``top_safe_dr17_ready_low`
 next to a safe entry
 10.9.4, 10.9.7: clear and a new cause in the cycle    ``top_safe_dr18``
 after a check failure, events in take-effect order
+10.9.7: log agrees with the safe state after clear    ``top_safe_storm``, ``top_safe_random1``,
+storms and drawn causes, clears and commits           ``top_safe_random2``
 ====================================================  ===========================================
 
 4.9 Link
@@ -1148,7 +1278,8 @@ link tests compare the unit with a SystemVerilog reference cycle by cycle.
 Rule                                                  Tests
 ====================================================  ===========================================
 10.10.2: frame words and CRC                          ``glk_crc``
-10.10.3: queue overflow, drop counted                 ``glk_overflow``, ``top_safe_queue``
+10.10.3: queue overflow, drop counted                 ``glk_overflow``, ``top_safe_queue``,
+                                                      ``top_safe_queue_gap``
 10.10.3: latency 2 idle and at most 17                ``glk_latency``
 10.10.4: safe reduction of queue and ack table        ``glk_safe``, ``top_safe_offsets_ready_low``
 10.10.4, 10.10.7: fallback of a queued record loaded  ``top_safe_dr17``,
@@ -1203,6 +1334,8 @@ cycle r + 3, r + 15 and r + 16
 heat of the last view unchanged
 11.3: map, reset values, left-out features            ``reg_apb``, ``reg_apb_min``,
                                                       ``top_apb_map``
+11.3.1: release number in ``FEATURE`` 31:16, equal    ``top_apb_map``, ``top_model_selftest``
+in the model and in ``sw/mbt_regs.h``
 11.4: enable, history clear and heat load             ``reg_commit``, ``reg_valid``
 11.5: commit, cancel, attach and completion races     ``reg_commit``, ``top_commit``
 11.5.1: heat limit lowered by a commit while the      ``top_commit_heat``, ``reg_commit_heat``
@@ -1251,6 +1384,8 @@ allows, each with new causes, against the other       ``reg:evt_queue:drops`` (p
 units at their highest rate, no checker event
 dropped, the log in order and agreeing with the
 safe state when quiet
+11.8: no event dropped while software pops the log    ``top_safe_storm``
+under a clear storm
 11.9: interrupt causes                                ``reg_events``
 11.10: reset and the first access after it            ``reg_apb``
 11.13: rotation close, partial close, enable clear,   ``reg_stats``
@@ -2105,6 +2240,8 @@ CP-GLK-25  ``mbt_glk_acktab_cov.c_ack_unknown``             ack that matches no 
 CP-GLK-26  ``mbt_cmd_slew_sva.c_cmd_step_follows``          new frame compared with the new frame before it
 CP-GLK-27  ``mbt_cmd_slew_sva.c_cmd_epoch_first``           first new frame after a history clear
 CP-GLK-28  ``mbt_cmd_slew_sva.c_cmd_safe_start``            frame started in safe state
+CP-GLK-29  ``mbt_cmd_slew_sva.c_cmd_step_gap``              new frame compared with the new frame before it
+                                                            across records dropped on queue overflow
 =========  ===============================================  ==================================================
 
 Registers:

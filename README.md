@@ -304,9 +304,11 @@ view and error in the test log.
   `safe:safe_entry:events` and `glk:glk_frames:lowered`. The setpoint
   proof runs with one reset, static fields held, loads and history clears
   only with no record in flight, and heat and budget cut to free values.
-  The command-link checker does not compare frames across a gap in
-  sequence numbers, so a record dropped on queue overflow can let two
-  frames step by more than the up slew unseen. No top-level test starts a
+  Across records dropped on queue overflow the command-link checker
+  allows one up slew per record, dropped ones included, because each
+  dropped record still moved the slew reference. The generator can then
+  see two consecutive frames more than one up slew apart, which the
+  specification allows and the checker accepts. No top-level test starts a
   resend in safe state.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
@@ -315,19 +317,12 @@ view and error in the test log.
   pipelines of limiter and checker); the limiter's path for an
   outstanding record at a snapshot cannot be taken.
 - Names outside the house style. Literal widths remain in the partial
-  products of the heat bound modules of limiter and checker. In the
-  register unit 32 names keep their old form because the bound checker
-  `mbt_reg_sva` reaches them by name (`attached`, `val_busy`, `val_done`,
-  `val_pass`, `val_reasons`, `int_status`, `int_enable`, `evt_pop`,
-  `evt_empty`, `enable_pass` and `rd_word` in `mbt_reg`, `armed`,
-  `val_is_commit`, `heat_refused` and `refused` in `mbt_reg_ctl`,
-  `heat_margin`, `mul_load` and `mul_left` in `mbt_reg_valid`, `decide`,
-  `refuse` and `refuse_code` in `mbt_reg_apb`, and eleven names of the live
-  set and snapshot in `mbt_reg_stats`). The shared blocks `mbt_fifo`,
-  `mbt_ram_sp`, `mbt_step_mul`, `mbt_crc32_step` and `mbt_rst_sync` keep
-  their generic port names, because every unit connects to them, and the
-  FIFO, the RAM wrapper and the step multiplier also their internal names.
-  The generated tables keep the names their generators write.
+  products of the heat bound modules of limiter and checker. The shared
+  blocks `mbt_fifo`, `mbt_ram_sp`, `mbt_step_mul`, `mbt_crc32_step` and
+  `mbt_rst_sync` keep their generic port names, because every unit
+  connects to them, and the FIFO, the RAM wrapper and the step multiplier
+  also their internal names. The generated tables keep the names their
+  generators write.
 - Style passes are checked by an eqy run of each unit against the code
   before. The limiter and checker decay and heat bound modules were found
   equal in 366 and 629 partitions. The pass over the other units was
@@ -345,7 +340,12 @@ view and error in the test log.
   link and the register unit's event block was proved in every partition
   for the limiter (793), the checker (1,695), the link (1,945) and the event
   block (650). The limiter and checker runs cut the budget ring to 16
-  entries, as the mutant proofs do.
+  entries, as the mutant proofs do. The pass that put the register unit's
+  last 32 module-local names under the unit prefix was proved for the whole
+  unit (top `mbt_reg`, modules kept as a hierarchy, memories mapped) in
+  every one of its 2,611 partitions. The settings of the earlier run of
+  1,134 partitions are not kept in the repository, so the two counts are
+  not compared.
 - `top_latency` takes the largest latency over every top-level test,
   including `top_safe_offsets_ready_low_default`, which holds command ready
   low, so its 112 cycles are not a ready-high figure. The proved bound with
