@@ -306,6 +306,10 @@ module mbt_reg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       src_full[MBT_EVT_CHK_SOURCE] |-> src_pop[MBT_EVT_CHK_SOURCE]);
 
+  c_chk_second_move :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      src_pop[MBT_EVT_CHK_SOURCE] && ((src_pop & ~(4'b0001 << MBT_EVT_CHK_SOURCE)) != 4'b0000));
+
   a_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) evt_pop |-> !evt_empty);
 

@@ -2634,6 +2634,15 @@ module tb_reg;
     end
   end
 
+  // cycles in which a checker event moves beside another unit's
+  int second_moves;
+
+  always @(posedge clk) begin
+    if (chkm_on && dut.u_evt.mbt_reg_src_pop[2] && (dut.u_evt.mbt_reg_src_pop & 4'b1011) != 4'h0) begin
+      second_moves <= second_moves + 1;
+    end
+  end
+
   // other unit sources: four events each in four cycles, the highest rate
   ev_t unit_sent[3][$];
 
@@ -2676,6 +2685,7 @@ module tb_reg;
     chkm_detect   = 8'h00;
     chkm_fail     = 1'b0;
     clear_pulses  = 0;
+    second_moves  = 0;
     log_cause     = CAUSE_RESET;
     chk_popped    = 0;
     clears        = 0;
@@ -2759,9 +2769,11 @@ module tb_reg;
     check(clear_pulses == clears, $sformatf("%0d clears written, %0d pulses", clears,
                                             clear_pulses));
     check(chkm_overflow == 0, "checker model queue above three events");
+    check(second_moves > 0, "the checker's queue never moved a second event");
     rd(A_INT_STATUS, r);
     check(!r[INT_EVT_OVERFLOW], "overflow flag set");
-    $display("clears %0d, checker events %0d", clears, chk_popped);
+    $display("clears %0d, checker events %0d, second moves %0d", clears, chk_popped,
+             second_moves);
   endtask
 
   // ==========================================================================
