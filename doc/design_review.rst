@@ -442,12 +442,13 @@ and a full checker queue in the register unit moves an event in every cycle
        needed: six causes in consecutive cycles and a check failure raise
        seven events in seven cycles, which overflow the same queue.
      - Event log contradicts the safe-state line, events lost with the
-       FIFO empty
+       FIFO far from full
      - A full checker queue moves its head into the FIFO in every cycle, as
        a second event of the cycle when the round robin grants another
-       unit, so it never overflows at one event per cycle. A clear that
-       waits for the queue to empty was built first and proved with a queue
-       of eight, but it moved the clears of ``top_safe_offsets`` by one or
-       two cycles and was dropped.
+       unit, so it never overflows at one event per cycle. Holding back
+       the ``CMD`` write of a clear until the queue is empty would also
+       keep the events, with a queue of eight, but it delays a clear
+       written a few cycles after a cause (those of ``top_safe_offsets`` by
+       one or two cycles).
      - ``reg_clear_events``, ``reg:evt_queue:drops``, assertions
        ``a_source_rate`` and ``a_chk_full_moves``

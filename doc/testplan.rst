@@ -2277,6 +2277,7 @@ CP-REG-25  ``mbt_reg_stats_sva.c_rot_close``        rotation closed by a ``ROT_S
 CP-REG-26  ``mbt_reg_stats_sva.c_partial_close``    partial close after the disable drain
 CP-REG-28  ``mbt_reg_stats_sva.c_count_saturated``  record counted on a ``VIEWS`` counter at 0xFFFF
 CP-REG-29  ``mbt_reg_stats_sva.c_read_at_close``    statistics read decided in the cycle of a close
+CP-REG-30  ``mbt_reg_sva.c_chk_second_move``        checker event moved beside another unit's
 =========  =======================================  ==================================================
 
 CP-REG-27 (an enable that clears a live set holding records) is withdrawn.

@@ -603,7 +603,8 @@ its decision cycle. The checker owns the safe state and decides the outcome.
 
 Each event has a code (8 bits), a sequence number (16 bits) and data (32
 bits). Ingest, limiter, checker and link each raise at most one event per
-cycle and at most four in any 21 consecutive cycles. The register unit raises
+cycle, and ingest, limiter and link at most four in any 21 consecutive
+cycles. The register unit raises
 its own events, listed below. Their sequence number is ``mbt_ing_seq_next``
 in the cycle the event is raised.
 
@@ -650,8 +651,8 @@ full checker queue as given below. The four unit queues are served round
 robin and take precedence over the own events, which are served in the order
 commit done, rotation close, validation refusal, APB refusal. Every unit
 queue that holds an event is therefore served at least every fourth cycle.
-Ingest, limiter and link raise at most four events in any 21 consecutive
-cycles, so their queues never overflow. An APB access whose refusal slot is
+At four events in 21 cycles the queues of ingest, limiter and link never
+overflow. An APB access whose refusal slot is
 still occupied waits in its access phase, and a validation result that
 refuses waits while its slot is occupied, so no own event is lost either.
 
@@ -662,8 +663,8 @@ cause set and raises a ``MBT_EVT_SAFE_CLEAR`` of its own. Clears can be
 written every three cycles, so with new causes between them the checker
 raises an event in every cycle for as long as the clears go on. Six causes
 in consecutive cycles and a check failure raise seven events in seven cycles
-without any clear. Its round-robin turn drains one event in four cycles. A
-full checker queue therefore moves its head in every cycle. In a cycle that
+without any clear. While the other unit queues are busy, its round-robin turn
+drains one event in four cycles. A full checker queue therefore moves its head in every cycle. In a cycle that
 the round robin grants to another unit, the head enters the FIFO as a second
 event, behind the first. The checker raises at most one event per cycle, so
 its queue never overflows, whatever the pattern of causes and clears and
@@ -680,8 +681,8 @@ incremented (saturating at 0xFFFFFFFF) and ``INT_STATUS.EVT_OVERFLOW`` is set.
 When two events move and the FIFO has room for one, the first is stored and
 the checker's second is dropped. A source queue that is full when its source
 raises an event would drop it the same way, which the rates above and the
-second move of the checker prevent. ``EVT_STATUS`` holds the fill count in bits 5:0 and a copy of the
-overflow flag in bit 8.
+second move of the checker prevent. ``EVT_STATUS`` holds the fill count in
+bits 5:0 and a copy of the overflow flag in bit 8.
 
 Software reads ``EVT_HEAD`` and then ``EVT_DATA``. ``EVT_HEAD`` holds the
 head's code in bits 7:0, its sequence number in bits 23:8 and in bit 31 a
