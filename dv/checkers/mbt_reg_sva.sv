@@ -57,6 +57,7 @@ module mbt_reg_sva #(
     input logic [  3:0] src_pop,
     input logic         evt_pop,
     input logic         evt_empty,
+    input logic [  5:0] evt_count,
     input logic         mbt_chk_rec_valid
 );
 
@@ -306,6 +307,14 @@ module mbt_reg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       src_full[MBT_EVT_CHK_SOURCE] |-> src_pop[MBT_EVT_CHK_SOURCE]);
 
+  // the event FIFO takes up to two events and gives up one per cycle
+  a_fifo_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_count <= MBT_EVT_FIFO_DEPTH);
+
+  a_fifo_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> evt_count <= $past(evt_count) + 6'd2 && evt_count + 6'd1 >= $past(evt_count));
+
   c_chk_second_move :
   cover property (@(posedge clk) disable iff (!rst_n)
       src_pop[MBT_EVT_CHK_SOURCE] && ((src_pop & ~(4'b0001 << MBT_EVT_CHK_SOURCE)) != 4'b0000));
@@ -437,6 +446,7 @@ bind mbt_reg mbt_reg_sva #(
     .src_pop(u_evt.mbt_reg_src_pop),
     .evt_pop(mbt_reg_evt_pop),
     .evt_empty(mbt_reg_evt_empty),
+    .evt_count(mbt_reg_evt_count),
     .mbt_chk_rec_valid(mbt_chk_rec_valid)
 );
 
