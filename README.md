@@ -165,7 +165,7 @@ are cycle counts, taken from simulation or proved.
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, 77 in the minimum build, proved on `mbt_top` | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
 | Line and branch coverage | 90 % | 99.7 % of lines (5,528 of 5,544), 98.9 % of branches (3,066 of 3,099), 109 of 109 cover points, measured before the safe-state rules; the three cover points of the command-link checker added since have not been measured | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
-| Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing) | `make synth-unit` |
+| Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing), the register unit before the second write of its event FIFO | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner | no negative slack | +359.5 ps for the full design (218,083 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds (the minimum build on its netlist before the safe-state rules) | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the default netlist; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
@@ -266,7 +266,8 @@ view and error in the test log.
   runs without that method. The layouts of `mbt_lim` and `mbt_chk` predate
   the safe-state rules, the cooling timer and the checker's event queue,
   and those of `mbt_glk` and `mbt_reg` predate the link's fallback taken
-  from the checker and the renaming of the style pass; none was run again.
+  from the checker and the renaming of the style pass, `mbt_reg` also the
+  second write of its event FIFO; none was run again.
   Detailed routing took up to 1.7 hours and 19.5 GB (`mbt_chk`, 37,841
   cells, four macros), so only one unit with four macros can be routed at
   a time on the 24 GB machine. The full design (217,264 cells, 17 macros)
