@@ -98,6 +98,13 @@ queue then holds 4 records and none leaves in r. Such a record does not fit.
 It is dropped, and ``MBT_CAUSE_OVERFLOW`` is pulsed in cycle r+1. A dropped
 record still counts for ``mbt_glk_seq_next`` and for the commit rules.
 
+A dropped record was limited and checked, so its setpoint took its place in
+the slew history. The next new frame can therefore exceed the last one sent
+by the up slew of every view between them, which is the slew limit per view
+with no command sent for the dropped views. The overflow puts the block in
+safe state, so that frame carries at most the fallback unless the safe state
+is cleared before it starts.
+
 The link is free in a cycle when no frame is on it, or when the last byte of
 the frame on it is transferred in that cycle. A frame starts in a cycle in
 which the link is free, chosen in this order:
