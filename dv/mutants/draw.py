@@ -2,8 +2,9 @@
 # ============================================================================
 # draw.py : draws mutant lines and faults for units
 # ============================================================================
-"""Usage: draw.py [--list] UNIT...
-       draw.py --files FILE... [--control N] [--datapath N] UNIT
+"""Usage: draw.py [--list] [--wires] UNIT...
+       draw.py --files FILE... [--control N] [--datapath N] [--wires]
+               [--match REGEX] UNIT
 
 Appends the rows of each named unit to dv/mutants/mutants.tsv. Nothing is
 applied to the design. A unit that already has rows gets none added.
@@ -12,7 +13,12 @@ applied to the design. A unit that already has rows gets none added.
 With --files, rows are drawn for logic that a unit gained after its first
 draw: N control and N datapath lines from the named files only, each file
 of the unit's list, with a seed of its own. Lines that already have a row
-are not drawn again."""
+are not drawn again.
+
+--wires adds wire declarations with an initializer to the candidates and
+stops a line holding only generate from hiding the statement after it.
+Draws made without it keep the candidates and the rows they gave before.
+--match keeps only the lines of statements whose first line matches REGEX."""
 
 import argparse
 import pathlib
@@ -115,7 +121,11 @@ TEST_RULES = {
 # to assigns a one-bit signal, a counter (a signal plus or minus a term) or a
 # signal named for a valid, enable, state or count (CONTROL_WORDS). Every
 # other candidate is datapath. Bit selects and replication counts are never
-# mutated.
+# mutated. With --wires a wire declaration with an initializer is read as a
+# continuous assign of the declared wire, which is one bit wide when it has
+# no range, and a line holding only generate or endgenerate no longer hides
+# the statement below it. The condition of a named generate block selects a
+# build and is then never a candidate.
 DECLARATION = re.compile(
     r"^(input|output|inout|wire|reg|integer|genvar|localparam|parameter|real|"
     r"function|endfunction|task|endtask|module|endmodule|generate|endgenerate|"
@@ -135,6 +145,11 @@ LVALUE = re.compile(
 STATEMENT_ASSIGN = re.compile(
     r"(?:^\s*(?:[\w']+\s*:)?|\)|\belse\b|\bbegin\b)\s*[A-Za-z_]\w*(?:\s*\[[^\]]*\])*\s*(<=)"
 )
+WIRE_INIT = re.compile(
+    r"^wire\s+(?:signed\s+)?(\[[^\]]*\]\s*)?([A-Za-z_]\w*)\s*(=)(?!=)"
+)
+GENERATE = re.compile(r"^(generate|endgenerate)$")
+GENERATE_BLOCK = re.compile(r"\bbegin\s*:")
 IF_HEAD = re.compile(r"^(?:end\s+)?(?:else\s+)?if\s*\(")
 CASE_HEAD = re.compile(r"^(?:unique\s+|priority\s+)?case[zx]?\s*\(")
 SIZED = re.compile(r"(\d+)'([bdhoBDHO])([0-9a-fA-F_]+)")
@@ -291,7 +306,7 @@ def faults_of(code, mask, info):
     return found
 
 
-def one_bit_names(lines):
+def one_bit_names(lines, wires=False):
     names = set()
     for line in lines:
         m = re.match(r"^\s*(?:input|output|inout)?\s*(?:wire|reg)?\s*(?:signed\s+)?"
@@ -301,15 +316,20 @@ def one_bit_names(lines):
                 name = name.strip().split()[-1] if name.strip() else ""
                 if name and name not in ("wire", "reg", "signed"):
                     names.add(name)
+        declared = WIRE_INIT.match(line.strip())
+        if wires and declared and not declared.group(1):
+            names.add(declared.group(2))
     return names
 
 
-def scan(path):
-    """Yields (line number, text, class, faults) for every candidate line."""
+def scan(path, wires=False):
+    """Yields (line number, text, class, faults, statement head) for every
+    candidate line. The head is the first line of the statement."""
     lines = path.read_text().splitlines()
     if any("generated" in l for l in lines[:4]):
         return
-    one_bit = one_bit_names(lines)
+    one_bit = one_bit_names(lines, wires)
+    head = ""
     in_comment = False
     in_header = False
     statement = None   # kind and target of a statement spanning lines
@@ -342,8 +362,13 @@ def scan(path):
         if not text or text.startswith("`") or text.startswith("."):
             statement = None if text.endswith(";") else statement
             continue
-        if starts and (DECLARATION.match(text) and not re.match(r"^end\s+else\s+if\b", text)
-                       or re.match(r"^for\s*\(", text)):
+        declared = WIRE_INIT.match(text) if wires and starts else None
+        if wires and starts and (GENERATE.match(text) or
+                                 IF_HEAD.match(text) and GENERATE_BLOCK.search(text)):
+            continue
+        if starts and not declared and (
+                DECLARATION.match(text) and not re.match(r"^end\s+else\s+if\b", text)
+                or re.match(r"^for\s*\(", text)):
             if not (text.endswith(";") or opens or text.endswith("end")
                     or re.match(r"^(end|else|endcase|default)", text)):
                 statement = ("skip", None)
@@ -355,6 +380,11 @@ def scan(path):
 
         assign_at = None
         if starts:
+            head = text
+        if declared:
+            kind, target = "assign", declared.group(2)
+            assign_at = len(code) - len(code.lstrip()) + declared.start(3)
+        elif starts:
             if IF_HEAD.match(text) or CASE_HEAD.match(text):
                 kind, target = "cond", None
             else:
@@ -383,7 +413,7 @@ def scan(path):
             statement = (kind, target)
 
         if faults and "\t" not in line:
-            yield number, line, "control" if control else "datapath", faults
+            yield number, line, "control" if control else "datapath", faults, head
 
 
 # ----------------------------------------------------------------------------
@@ -441,7 +471,7 @@ def read_rows():
     return rows
 
 
-def draw(unit, rows, files=None, shares=None):
+def draw(unit, rows, files=None, shares=None, wires=False, match=None):
     if files is None and any(r[1] == unit for r in rows):
         print(f"{unit}: already drawn, nothing added")
         return []
@@ -453,8 +483,10 @@ def draw(unit, rows, files=None, shares=None):
     pools = {"control": [], "datapath": []}
     details = {}
     for file in files or listed:
-        for number, line, cls, faults in scan(ROOT / file):
+        for number, line, cls, faults, head in scan(ROOT / file, wires):
             if (file, line.strip()) in taken:
+                continue
+            if match and not re.search(match, head):
                 continue
             key = f"{file}:{number}"
             pools[cls].append(key)
@@ -491,17 +523,21 @@ def main():
     parser.add_argument("--files", nargs="+")
     parser.add_argument("--control", type=int, default=0)
     parser.add_argument("--datapath", type=int, default=0)
+    parser.add_argument("--wires", action="store_true")
+    parser.add_argument("--match")
     args = parser.parse_args()
     for unit in args.units:
         if unit not in SHARES:
             sys.exit(f"unknown unit {unit}")
     if args.files and len(args.units) != 1:
         sys.exit("--files takes exactly one unit")
+    if args.match and not args.files:
+        sys.exit("--match needs --files")
 
     if args.list:
         for unit in args.units:
             for file in unit_files(unit):
-                for number, line, cls, faults in scan(ROOT / file):
+                for number, line, cls, faults, _ in scan(ROOT / file, args.wires):
                     ops = ",".join(sorted({f[0] for f in faults}))
                     print(f"{cls:8s} {file}:{number}: {line.strip()}  [{ops}]")
         return 0
@@ -509,9 +545,10 @@ def main():
     rows = read_rows()
     added = []
     if args.files:
-        added = draw(args.units[0], rows, args.files, (args.control, args.datapath))
+        added = draw(args.units[0], rows, args.files, (args.control, args.datapath),
+                     args.wires, args.match)
     for unit in [] if args.files else args.units:
-        added += draw(unit, rows + added)
+        added += draw(unit, rows + added, wires=args.wires)
     if not added:
         return 0
     if not TABLE.exists():
