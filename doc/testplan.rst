@@ -126,8 +126,8 @@ loads the slot (M44). They break the reset state that the specification
 gives (limiter 10.8.8, checker 10.9.9, link 10.10.8), which the bound
 checker ``dv/checkers/mbt_reset_sva.sv`` checks in every cycle of reset
 after the first edge: the heat bound pipeline and history of the limiter,
-the active copies and check pipeline of the checker, and the slot and
-resend state of the frame on the link. Its assertion ``a_reset_clears``
+the active copies, check pipeline and seen flags of the checker, and the
+slot and resend state of the frame on the link. Its assertion ``a_reset_clears``
 kills the three rows, and M21 as well.
 
 The safe-state rules changed ``mbt_lim.v``, ``mbt_lim_hist.v`` and
@@ -1079,6 +1079,8 @@ only after an enabled cycle
 10.9.4: reset in safe state and with a record in      ``chk_safe_reset``
 flight, clear and new cause in the first cycle after
 reset
+10.9.9: seen flags of the safe-record window set in   bound assertion ``a_reset_clears``, in
+every cycle of reset                                  every test that binds it
 10.9.3, 10.8.4: final setpoint and slew reference in  ``chk_safe_setpoint``
 safe state and after the clear, reduced safe
 setpoint, records in flight over a cause and a clear
@@ -1099,6 +1101,11 @@ slew references checked after every case
 cycle from four before the record's stage s5 to one
 after it leaves, no final setpoint more than the up
 slew above the lowered reference
+10.8.4, 10.9.3: shadow fallback written 1, 2 and 6    ``chk_safe_fallback_commit``
+cycles after a commit record leaves the limiter,
+800 and 3,000, safe state rising before and after
+the write, both slew references lowered with the
+committed fallback
 10.9.4, 10.9.7: check failure with a clear and a new  ``chk_safe_event_order``
 cause 0 to 4 cycles later, then 60,000 cycles of
 random causes and clears at every spacing, clears at

@@ -359,7 +359,9 @@ final setpoint, within the 24 cycles budgeted for them.
 
 Reset sets the safe state and the reset cause, and clears the pipeline, the
 active copies, the watchdog, the backward-angle history, the events waiting
-and the history of section 10.8.4. A history clear and a heat load act as in the limiter. Enable
+and the history of section 10.8.4. The flags that mark safe state in the
+window of a record in flight (section 10.9.3) are set, because safe state is
+high in reset. A history clear and a heat load act as in the limiter. Enable
 loads the active copies, restarts the watchdog and forgets the previous good
 angle. A safe-state clear restarts the watchdog and has no effect on the
 history.

@@ -50,7 +50,7 @@ bind mbt_lim_hist mbt_reset_sva #(
 );
 
 // ============================================================================
-// Checker: active copies and check pipeline
+// Checker: active copies, check pipeline and safe-record window
 // ============================================================================
 bind mbt_chk mbt_reset_sva #(
     .WIDTH($bits(mbt_chk_act_up) + $bits(mbt_chk_act_down) + $bits(mbt_chk_act_power) +
@@ -77,6 +77,16 @@ bind mbt_chk mbt_reset_sva #(
     .clk  (clk),
     .rst_n(rst_n),
     .state({mbt_chk_rise_s1, mbt_chk_fall_s1, mbt_chk_fail_s2, mbt_chk_fail_s5})
+);
+
+// The seen flags of the safe-record window are set in reset, since safe
+// state is high there, so their inverse is checked
+bind mbt_chk mbt_reset_sva #(
+    .WIDTH(4)
+) u_mbt_chk_seen_reset_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .state(~{mbt_chk_seen_d1, mbt_chk_seen_d2, mbt_chk_seen_d3, mbt_chk_seen})
 );
 
 // ============================================================================

@@ -88,6 +88,7 @@ test-chk_bound_fault: $(CHK_FAULT_BUILD)/Vtb_limchk
 # ----------------------------------------------------------------------------
 SAFE_TESTS := clear_race clear_after_fail two_causes in_safe disabled setpoint setpoint_entry
 SAFE_TESTS += backward_edges events reset random sweep event_order dr17
+SAFE_TESTS += fallback_commit
 
 TESTS += $(addprefix chk_safe_,$(SAFE_TESTS))
 

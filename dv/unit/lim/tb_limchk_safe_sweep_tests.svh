@@ -310,6 +310,42 @@ task automatic test_safe_dr17();
 endtask
 
 // ==========================================================================
+// Shadow fallback written after a commit has left the limiter
+// ==========================================================================
+// Record C carries a commit and leaves the limiter in cycle c. The shadow
+// fallback changes from 1,600 in c + delay, and safe state rises in
+// c + rise. Limiter and checker keep the fallback that C loaded until the
+// next commit, so both lower their slew references to 1,600.
+task automatic fallback_commit_case(int unsigned shadow, int delay, int rise);
+  longint unsigned restart;
+  longint unsigned c;
+  int unsigned     high = 4000;
+  int unsigned     commit = 1 << limchk_safe_pkg::FLG_COMMIT;
+
+  safe_start();
+  sweep_prepare(high, restart);
+  c = safe_next(40);
+  plan_pair(c, high, high, commit);
+  plan(c + delay, ACT_FALLBACK, shadow);
+  plan(c + rise - 1, ACT_LINK, 1 << limchk_safe_pkg::CAUSE_ACK);
+  run_plan();
+  sweep_followup(c + 30, 1'b0);
+  sweep_case_done($sformatf("shadow fallback %0d at c + %0d, safe state at c + %0d", shadow,
+                            delay, rise));
+  cfg.fallback = 1600;
+endtask
+
+task automatic test_safe_fallback_commit();
+  int unsigned shadows[2] = '{800, 3000};
+  int          delays[3] = '{1, 2, 6};
+  int          rises[2] = '{1, 10};
+  foreach (shadows[s])
+  foreach (delays[d])
+  foreach (rises[r]) fallback_commit_case(shadows[s], delays[d], rises[r]);
+  $display("fallback commit: %0d cases, %0d with differences", sweep_cases, sweep_failed);
+endtask
+
+// ==========================================================================
 // Causes and clears at every spacing, against the order rule
 // ==========================================================================
 // The events are checked by the order rule alone, because the cycle in

@@ -1075,7 +1075,7 @@ function automatic bit is_safe_test(string name);
     "safe_clear_race", "safe_clear_after_fail", "safe_two_causes", "safe_in_safe",
         "safe_backward_edges",
         "safe_disabled", "safe_setpoint", "safe_setpoint_entry", "safe_events", "safe_reset",
-        "safe_random", "safe_sweep", "safe_event_order", "safe_dr17":
+        "safe_random", "safe_sweep", "safe_event_order", "safe_dr17", "safe_fallback_commit":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -1096,6 +1096,7 @@ task automatic run_safe_test(string name);
     "safe_sweep":      test_safe_sweep();
     "safe_event_order": test_safe_event_order();
     "safe_dr17":       test_safe_dr17();
+    "safe_fallback_commit": test_safe_fallback_commit();
     default:           test_safe_random();
   endcase
   safe_summary();
