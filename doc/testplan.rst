@@ -84,32 +84,63 @@ when that test fails on the fault, or when the test passes and the eqy proof
 of the row in ``dv/mutants/equivalence`` shows the fault to be equivalent.
 A build error or a wall-clock time-out counts as a failed row, and at most
 two survivors are waived (M01 and M09, ``dv/mutants/waivers.tsv``). The
-table holds 43 rows.
+table holds 49 rows.
 
 Rows M37 to M44 were drawn by ``draw.py --files`` from the limiter, checker
 and link files that the safe-state rules changed, with one control and one
 datapath line each from ``mbt_lim.v`` and ``mbt_lim_hist.v`` together and
 from ``mbt_glk.v``, and two of each from ``mbt_chk.v``. The draw takes every
 candidate line of the named files, so only M38 (history register) and M41
-(checker event queue) fall on changed lines. The safe record rule of the
-checker is held in wire declarations, which are never candidates. The
-following table gives the verdict of each row, run with
+(checker event queue) fall on changed lines.
+
+Rows M45 to M50 were drawn by ``draw.py --files --wires`` from the lines of
+the safe-state rules. With ``--wires`` a wire declaration with an
+initializer is a candidate and is read as a continuous assign of that wire,
+and a line holding only ``generate`` no longer hides the statement after it.
+``--match`` keeps only the statements whose first line matches a pattern.
+Without ``--wires`` the candidates are unchanged. The candidate lists of
+every unit are the same with and without the change on the present design
+and on the commits that drew M01 to M44, and M31 to M44 are drawn again
+unchanged there. The rows were drawn by the following commands, in this
+order. M45 falls on the OR of the seen flags and M46 on the lowered
+reference select of the checker::
+
+   draw.py --wires --files rtl/chk/mbt_chk.v \
+     --match 'mbt_chk_rec_safe =' --control 1 chk
+   draw.py --wires --files rtl/chk/mbt_chk.v \
+     --match 'mbt_chk_ref_read =' --datapath 1 chk
+   draw.py --wires --files rtl/chk/mbt_chk.v rtl/chk/mbt_chk_safe.v \
+     --match 'seen|rec_safe|ref_read|safe_rise|FLG_SAFE|safe_next|mbt_chk_kept|cause_next|watchdog_cause' \
+     --control 1 --datapath 1 chk
+   draw.py --wires --files rtl/lim/mbt_lim.v \
+     --match 'fallback_load|fallback_next|ref_read|slew_top' --control 1 --datapath 1 lim
+
+The following table gives the verdict of each row, run with
 ``dv/mutants/run.py --ids``.
 
-=====  ======================================  ========================  ===========================
-Row    Fault                                   Test                      Verdict
-=====  ======================================  ========================  ===========================
-M37    heat updated only when an added heat    ``lim_history``           killed (``a_decay_held``)
+=====  ======================================  ============================  ===========================
+Row    Fault                                   Test                          Verdict
+=====  ======================================  ============================  ===========================
+M37    heat updated only when an added heat    ``lim_history``               killed (``a_decay_held``)
        meets a cooling step
-M38    slew reference reset to all ones        ``lim_history``           killed (``a_reset_clears``)
-M39    c1 fail flags cleared to all ones       ``chk_safe``              equivalent (``M39.eqy``)
-M40    checker record captured without valid   ``chk_safe``              killed
-M41    entry merge ANDs the cause bits         ``chk_safe_event_order``  killed
-M42    checker power cap copy reset to         ``chk_safe``              killed (``a_reset_clears``)
+M38    slew reference reset to all ones        ``lim_history``               killed (``a_reset_clears``)
+M39    c1 fail flags cleared to all ones       ``chk_safe``                  equivalent (``M39.eqy``)
+M40    checker record captured without valid   ``chk_safe``                  killed
+M41    entry merge ANDs the cause bits         ``chk_safe_event_order``      killed
+M42    checker power cap copy reset to         ``chk_safe``                  killed (``a_reset_clears``)
        all ones
-M43    resend event raised without a resend    ``glk_backpressure``      killed
-M44    link sending slot reset to all ones     ``glk_backpressure``      killed (``a_reset_clears``)
-=====  ======================================  ========================  ===========================
+M43    resend event raised without a resend    ``glk_backpressure``          killed
+M44    link sending slot reset to all ones     ``glk_backpressure``          killed (``a_reset_clears``)
+M45    safe record only when safe state is     ``chk_safe_setpoint``         killed
+       high in its last cycles
+M46    checker reference lowered outside       ``chk_safe``                  killed
+       safe state                                                            (``a_ref_lowered_same_cycle``)
+M47    second seen flag reset to 0             ``chk_safe``                  killed (``a_reset_clears``)
+M48    entry bits take every cause not kept    ``chk_safe``                  killed
+M49    limiter fallback loaded while its last  ``chk_safe_fallback_commit``  killed
+       record carries a commit
+M50    lower slew edge adds the down slew      ``lim_random``                killed
+=====  ======================================  ============================  ===========================
 
 M41 passes ``chk_safe``, so its row names ``chk_safe_event_order``, the test
 of the checker event queue, which kills it. ``chk_safe_events`` kills it
@@ -136,6 +167,31 @@ M23 were proved again on the present limiter and checker. The eqy proof of
 M21 (reset value of the c5 fail flags) fails on the checker's event queue,
 which carries the flags into its slots, and M21 is now killed by
 ``a_reset_clears`` in ``chk_safe``, so its proof is no longer used.
+
+M45 passes ``chk_safe``, which never clears safe state while a record is in
+flight, so its row names ``chk_safe_setpoint``. ``chk_safe_random``,
+``chk_safe_sweep`` and ``chk_safe_event_order`` kill it too.
+
+M47 survived ``chk_safe``, 14 ``chk_safe_`` tests, ``lim_random``,
+``lim_history`` and ``lim_caps``. The second seen flag is read only by the
+third, and in the first cycle after reset the safe state is still high from
+reset, so its reset value never reaches a record. The checker specification
+(10.9.9) gives that reset sets the seen flags, and ``mbt_reset_sva.sv``
+checks them in every cycle of reset, which kills M47.
+
+M49 survived ``lim_random`` and 15 other ``lim_``, ``chk_safe`` and
+``chk_watchdog`` tests that were run on it. Its limiter loads the shadow
+fallback in every cycle in which its last record out carried a commit, so a
+shadow fallback written after a commit reaches the limiter before the next
+commit, and the two slew references part in the next safe cycle (limiter
+10.8.4). No test wrote the shadow fallback in that gap.
+``chk_safe_fallback_commit`` does, and 9 of its 12 cases show the fault.
+
+The rows of ``chk`` and ``lim`` run in ``make mutants`` because
+``dv/mutants/ci_units.txt`` lists both units. Each row adds one build of
+the limiter and checker testbench and one test run. With the ccache of
+earlier rows and the baselines taken from ``make test``, M45 to M50 took
+54 s of CPU time together.
 
 2 Requirement figures
 =====================

@@ -134,7 +134,10 @@ rows after a further 15 minutes when the measurement was stopped, with the
 eqy proof of M39 still running (its record is now committed, so later runs
 reuse it), so the whole run on two cores takes more than 78 minutes and was
 not measured to its end; it is within the 120 minutes of CI only if the
-remaining rows and `make coverage` take under 40 minutes. An earlier suite
+remaining rows and `make coverage` take under 40 minutes. The table now
+holds 49 rows, and the six rows added since (M45 to M50) took 54 s of CPU
+time together with the ccache of earlier rows (`dv/mutants/run.py --ids`
+with `--results`). An earlier suite
 took 12 minutes on six cores. The unit simulators are compiled without
 optimization and the top-level simulators at -O1, because compiling takes
 most of the time of `make test`.
@@ -247,12 +250,16 @@ view and error in the test log.
 - Mutants: M01 and M09 are waived survivors, both equivalent by reasoning.
   M09 (reset value of the angle's lookahead step) could not be proved by
   eqy, whose partitions holding the record registers contain both copies of
-  the sine tables. M21, M38, M42 and M44 are reset values that the
+  the sine tables. M21, M38, M42, M44 and M47 are reset values that the
   connected units never read; they are killed by the reset-state assertion
   `a_reset_clears` (`dv/checkers/mbt_reset_sva.sv`), which checks the
-  reset state the specification gives. The mutant script never draws a
-  line of a wire declaration, so the safe-record rule of the checker and
-  most of its event queue logic have no mutant row.
+  reset state the specification gives. The mutant script draws wire
+  declarations with an initializer only with `--wires`. M45 to M50 were
+  drawn that way from the safe-state rules of limiter and checker. M49
+  (limiter fallback loaded after its commit) is killed only by
+  `chk_safe_fallback_commit`, which writes the shadow fallback after a
+  commit. The checker's event queue logic, held mostly in wire
+  declarations, still has M41 as its only row.
 - Layout: 11 of the 13 layout targets pass. Every layout routes with no
   router violation and meets setup at both corners. `mbt_zrf` misses hold
   at BC by 3.3 ps on its first run with one clock tree for macros and
