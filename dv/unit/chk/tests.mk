@@ -67,8 +67,8 @@ TESTS += chk_bound_fault
 
 $(CHK_FAULT_BOUND): rtl/lim/mbt_lim_bound.v
 	mkdir -p $(@D)
-	sed "s/= 6'd63 - mbt_reg_cfg_heat_shift;/= 6'd62 - mbt_reg_cfg_heat_shift;/" $< > $@
-	grep -q "= 6'd62 - mbt_reg_cfg_heat_shift;" $@ || { rm -f $@; echo "FAIL fault not planted"; exit 1; }
+	sed "s/= SHIFT_MAX\[MBT_LIM_SHIFT_W-1:0\] - mbt_reg_cfg_heat_shift;/= SHIFT_MAX[MBT_LIM_SHIFT_W-1:0] - 6'd1 - mbt_reg_cfg_heat_shift;/" $< > $@
+	grep -q "= SHIFT_MAX\[MBT_LIM_SHIFT_W-1:0\] - 6'd1 - mbt_reg_cfg_heat_shift;" $@ || { rm -f $@; echo "FAIL fault not planted"; exit 1; }
 
 $(CHK_FAULT_BUILD)/Vtb_limchk: $(CHK_FAULT_RTL) dv/checkers/mbt_heat_sva.sv dv/checkers/mbt_chk_sva.sv \
     dv/checkers/mbt_reset_sva.sv \
