@@ -58,6 +58,8 @@ module mbt_reg_sva #(
     input logic         evt_pop,
     input logic         evt_empty,
     input logic [  5:0] evt_count,
+    input logic [ 31:0] evt_drops,
+    input logic         drops_clear,
     input logic         mbt_chk_rec_valid
 );
 
@@ -293,14 +295,42 @@ module mbt_reg_sva #(
   // --------------------------------------------------------------------------
   // Events and interrupt
   // --------------------------------------------------------------------------
-  genvar g;
-  generate
-    for (g = 0; g < 4; g++) begin : g_src
-      a_source_rate :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(src_valid[g] && src_full[g] && !src_pop[g]));
-    end
-  endgenerate
+  localparam int ING_SOURCE = 0;
+  localparam int LIM_SOURCE = 1;
+  localparam int GLK_SOURCE = 3;
+
+  logic [3:0] src_drop;
+  int unsigned src_drops_now;
+  longint unsigned drops_floor;
+
+  always_comb begin
+    src_drop = src_valid & src_full & ~src_pop;
+    src_drops_now = 0;
+    for (int i = 0; i < 4; i++) src_drops_now += int'(src_drop[i]);
+    drops_floor = (drops_clear ? 0 : longint'(evt_drops)) + longint'(src_drops_now);
+    if (drops_floor > 64'hFFFF_FFFF) drops_floor = 64'hFFFF_FFFF;
+  end
+
+  // Limiter and checker queues never overflow: the limiter by its rate, the
+  // checker by its second move.
+  a_source_rate_lim :
+  assert property (@(posedge clk) disable iff (!rst_n) !src_drop[LIM_SOURCE]);
+
+  a_source_rate_chk :
+  assert property (@(posedge clk) disable iff (!rst_n) !src_drop[MBT_EVT_CHK_SOURCE]);
+
+  // Ingest and link can outrun their queues under malformed input. Every
+  // drop of a unit queue is counted and flagged.
+  a_source_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      src_drop != 4'h0 |=> longint'(evt_drops) >= $past(
+      drops_floor
+  ) && int_status[MBT_INT_EVT_OVERFLOW]);
+
+  c_ing_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) src_drop[ING_SOURCE]);
+  c_glk_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) src_drop[GLK_SOURCE]);
 
   // a full checker queue moves its head in every cycle
   a_chk_full_moves :
@@ -447,6 +477,8 @@ bind mbt_reg mbt_reg_sva #(
     .evt_pop(mbt_reg_evt_pop),
     .evt_empty(mbt_reg_evt_empty),
     .evt_count(mbt_reg_evt_count),
+    .evt_drops(mbt_reg_evt_drops),
+    .drops_clear(mbt_reg_evt_drops_clear),
     .mbt_chk_rec_valid(mbt_chk_rec_valid)
 );
 

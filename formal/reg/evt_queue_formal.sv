@@ -26,6 +26,7 @@ module evt_queue_formal (
   localparam CNT_W = MBT_EVT_SRC_CNT_W;
   localparam CHK = MBT_EVT_CHK_SOURCE;
   localparam WAIT_W = 3;
+  localparam DROPS_W = 32;
 
   // ==========================================================================
   // Environment
@@ -59,6 +60,8 @@ module evt_queue_formal (
   // Event buffering
   // ==========================================================================
   wire evt_empty;
+  wire [DROPS_W-1:0] evt_drops;
+  wire evt_dropped;
 
   mbt_reg_evt u_evt (
       .clk                    (clk),
@@ -98,8 +101,8 @@ module evt_queue_formal (
       .mbt_reg_evt_head_code  (),
       .mbt_reg_evt_head_seq   (),
       .mbt_reg_evt_head_data  (),
-      .mbt_reg_evt_drops      (),
-      .mbt_reg_evt_dropped    ()
+      .mbt_reg_evt_drops      (evt_drops),
+      .mbt_reg_evt_dropped    (evt_dropped)
   );
 
   // ==========================================================================
@@ -123,6 +126,36 @@ module evt_queue_formal (
     end
   end
 
+  // unit queue drops seen from the queues' fill levels, and the count they
+  // must leave in EVT_DROPS one cycle later
+  reg  [       2:0] unit_drops;
+  reg  [DROPS_W:0] drops_floor;
+  reg  [DROPS_W-1:0] drops_floor_q;
+  reg                unit_dropped_q;
+  integer u;
+
+  always @(*) begin
+    unit_drops = 3'd0;
+    for (u = 0; u < UNITS; u = u + 1) begin
+      if (unit_valid[u] && u_evt.mbt_reg_src_count[u*CNT_W+:CNT_W] == MBT_EVT_SRC_DEPTH &&
+          !u_evt.mbt_reg_src_pop[u]) begin
+        unit_drops = unit_drops + 1'b1;
+      end
+    end
+    drops_floor = (drops_clear ? {(DROPS_W + 1) {1'b0}} : {1'b0, evt_drops}) +
+        {{(DROPS_W - 2) {1'b0}}, unit_drops};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_floor_q  <= {DROPS_W{1'b0}};
+      unit_dropped_q <= 1'b0;
+    end else begin
+      drops_floor_q  <= drops_floor[DROPS_W] ? {DROPS_W{1'b1}} : drops_floor[DROPS_W-1:0];
+      unit_dropped_q <= (unit_drops != 3'd0);
+    end
+  end
+
   integer g;
 
   always @(posedge clk) begin
@@ -130,6 +163,10 @@ module evt_queue_formal (
       // every checker event finds room, whatever the checker raises
       assert (!u_evt.mbt_reg_src_drop[CHK]);
       if (u_evt.mbt_reg_src_full[CHK]) assert (u_evt.mbt_reg_src_pop[CHK]);
+
+      // a drop of any unit queue raises the overflow flag and is counted
+      if (unit_drops != 3'd0) assert (evt_dropped);
+      if (unit_dropped_q) assert (evt_drops >= drops_floor_q);
 
       // the second move takes no turn from another unit: each queue that
       // holds an event still moves one within four cycles

@@ -3867,6 +3867,270 @@ module tb_reg;
   endtask
 
   // ==========================================================================
+  // Test: event floods from ingest and link
+  // ==========================================================================
+  localparam int FLOOD_CYCLES = 300;
+  localparam int FLOOD_BURSTS = 6;
+  localparam int FLOOD_BURST_CYCLES = 16;
+  localparam int FLOOD_GAP = 160;
+  localparam int LIM_SPACING = 21;
+  localparam int SRC_DEPTH = 4;
+  localparam int FIFO_DEPTH = 32;
+
+  // Unit queues and round robin as section 11.8 gives them, fed with the
+  // events on the source ports. Events that a full queue drops are counted
+  // and left out of the expected order.
+  bit  floodm_on;
+  ev_t floodm_queue [4][$];
+  ev_t floodm_expect[4][$];
+  int  floodm_rr;
+  int  floodm_drops  [4];
+  int  floodm_fifo_peak;
+  int  floodm_fifo_full;
+
+  always @(posedge clk) begin
+    if (floodm_on && rst_n) begin
+      int sel;
+      bit [3:0] moved;
+      sel   = -1;
+      moved = 4'h0;
+      for (int k = 0; k < 4; k++) begin
+        int idx;
+        idx = (floodm_rr + k) % 4;
+        if (sel < 0 && floodm_queue[idx].size() != 0) sel = idx;
+      end
+      if (sel >= 0) begin
+        moved[sel] = 1'b1;
+        floodm_rr  = (sel + 1) % 4;
+      end
+      if (floodm_queue[2].size() == SRC_DEPTH) moved[2] = 1'b1;
+      for (int i = 0; i < 4; i++) begin
+        if (moved[i]) void'(floodm_queue[i].pop_front());
+        if (src_valid[i]) begin
+          if (floodm_queue[i].size() == SRC_DEPTH) begin
+            floodm_drops[i]++;
+          end else begin
+            floodm_queue[i].push_back('{src_code[i], src_seq[i], src_data[i]});
+            floodm_expect[i].push_back('{src_code[i], src_seq[i], src_data[i]});
+          end
+        end
+      end
+      if (int'(dut.u_evt.mbt_reg_fifo_count) > floodm_fifo_peak) begin
+        floodm_fifo_peak = int'(dut.u_evt.mbt_reg_fifo_count);
+      end
+      if (int'(dut.u_evt.mbt_reg_fifo_count) == FIFO_DEPTH) floodm_fifo_full++;
+    end
+  end
+
+  function automatic void floodm_start();
+    for (int i = 0; i < 4; i++) begin
+      floodm_queue[i].delete();
+      floodm_expect[i].delete();
+      floodm_drops[i] = 0;
+    end
+    floodm_rr        = 0;
+    floodm_fifo_peak = 0;
+    floodm_fifo_full = 0;
+    floodm_on        = 1'b1;
+  endfunction
+
+  function automatic int floodm_dropped();
+    return floodm_drops[0] + floodm_drops[1] + floodm_drops[2] + floodm_drops[3];
+  endfunction
+
+  // One cycle of source events, driven at the falling edge
+  task automatic flood_cycle(input logic [3:0] which, input int k);
+    @(negedge clk);
+    for (int i = 0; i < 4; i++) begin
+      src_valid[i] = which[i];
+      if (which[i]) begin
+        src_code[i] = 8'h10 * 8'(i + 1) + 8'(k % 15);
+        src_seq[i]  = 16'(pushed);
+        src_data[i] = $urandom() | 32'h1;
+        pushed++;
+      end
+    end
+  endtask
+
+  // Pop one event with EVT_DATA alone and match it by its data, which is
+  // never zero, so zero marks an empty FIFO. With a full FIFO the events of
+  // one source may have gaps, never a change of order.
+  task automatic flood_pop(input int src, input bit exact, output bit got);
+    logic [31:0] d;
+    bit err;
+    int ws;
+    apb(1'b0, A_EVT_DATA, 32'h0, 4'h0, d, err, ws);
+    check(!err, "EVT_DATA read refused");
+    got = 1'b0;
+    if (d == 32'h0) return;
+    while (floodm_expect[src].size() != 0 && floodm_expect[src][0].data != d) begin
+      check(!exact, $sformatf("source %0d: event %08h missing from the log", src,
+                              floodm_expect[src][0].data));
+      void'(floodm_expect[src].pop_front());
+    end
+    check(floodm_expect[src].size() != 0, $sformatf("source %0d: event %08h out of order", src, d));
+    if (floodm_expect[src].size() != 0) void'(floodm_expect[src].pop_front());
+    got = 1'b1;
+  endtask
+
+  // One source raises an event in every cycle for FLOOD_CYCLES cycles while
+  // software pops as fast as APB allows. Two refused accesses are made near
+  // the end of the flood.
+  task automatic flood_alone(input int src, input string what);
+    logic [31:0] r, drops;
+    bit err, got, flooding;
+    int ws, n_pop, n_own, flood_end, refused_done, first_ws, second_ws;
+    logic [7:0] c;
+    logic [15:0] s;
+    logic [31:0] d;
+
+    reset_dut();
+    floodm_start();
+    pushed   = 0;
+    n_pop    = 0;
+    n_own    = 0;
+    flooding = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < FLOOD_CYCLES; k++) flood_cycle(4'b0001 << src, k);
+        @(negedge clk);
+        src_valid = 4'h0;
+        flood_end = cyc;
+        flooding  = 1'b0;
+      end
+      begin
+        while (flooding && pushed < FLOOD_CYCLES - 45) begin
+          flood_pop(src, 1'b0, got);
+          if (got) n_pop++;
+        end
+        apb(1'b1, A_FEATURE, 0, 4'hF, r, err, first_ws);
+        if (err) n_own++;
+        apb(1'b1, A_FEATURE, 0, 4'hF, r, err, second_ws);
+        if (err) n_own++;
+        refused_done = cyc;
+      end
+    join
+    idle(20);
+
+    check(n_own == 2, {what, ": both accesses refused"});
+    check(first_ws == 1, $sformatf("%s: first refusal took %0d wait states", what, first_ws));
+    check(refused_done > flood_end, $sformatf(
+          "%s: second refusal completed in cycle %0d, flood ended in %0d", what, refused_done,
+          flood_end));
+    check(floodm_dropped() == 0, $sformatf("%s: %0d events dropped by the unit queue", what,
+                                           floodm_dropped()));
+    check(floodm_fifo_full > 0, {what, ": FIFO never full"});
+
+    // own events are matched by code, the source's by data
+    v_drain_own(src, n_pop);
+    rd(A_EVT_DROPS, drops);
+    rd(A_INT_STATUS, r);
+    check(r[INT_EVT_OVERFLOW], {what, ": overflow flag"});
+    check(n_pop + int'(drops) == pushed + n_own, $sformatf(
+          "%s: %0d raised, %0d own, %0d popped, %0d counted as dropped", what, pushed, n_own,
+          n_pop, drops));
+    $display("%s: %0d events in %0d cycles, %0d popped, EVT_DROPS %0d, second refusal %0d wait states, FIFO full in %0d cycles",
+             what, pushed, FLOOD_CYCLES, n_pop, drops, second_ws, floodm_fifo_full);
+    floodm_on = 1'b0;
+  endtask
+
+  task automatic v_drain_own(input int src, inout int n_pop);
+    logic [31:0] head;
+    bit err, got;
+    int ws;
+    forever begin
+      apb(1'b0, A_EVT_HEAD, 32'h0, 4'h0, head, err, ws);
+      if (!head[31]) break;
+      if (head[7:0] == EV_APB_REF) begin
+        logic [31:0] d;
+        apb(1'b0, A_EVT_DATA, 32'h0, 4'h0, d, err, ws);
+        check(d == own_apb_data(REF_READ_ONLY, 1, A_FEATURE), "refusal event data");
+        n_pop++;
+      end else begin
+        flood_pop(src, 1'b0, got);
+        if (got) n_pop++;
+      end
+    end
+  endtask
+
+  task automatic test_event_flood();
+    logic [31:0] r, drops;
+    bit err, busy, v;
+    int ws, n_pop, model_drops;
+    logic [ 7:0] c;
+    logic [15:0] s;
+    logic [31:0] d;
+
+    // runts of one beat, then acks for no frame, each alone
+    flood_alone(0, "ingest flood");
+    flood_alone(3, "link flood");
+
+    // Ingest and link together in short bursts, the limiter at one event
+    // per record and the checker now and then. The FIFO keeps room, so every
+    // drop is a unit queue's.
+    reset_dut();
+    floodm_start();
+    pushed = 0;
+    n_pop  = 0;
+    busy   = 1'b1;
+    fork
+      begin
+        int k;
+        k = 0;
+        for (int b = 0; b < FLOOD_BURSTS; b++) begin
+          for (int j = 0; j < FLOOD_BURST_CYCLES + FLOOD_GAP; j++) begin
+            logic [3:0] which;
+            which = 4'h0;
+            if (j < FLOOD_BURST_CYCLES) which = 4'b1001;
+            if (k % LIM_SPACING == 0) which[1] = 1'b1;
+            if (j == 2 || j == 3 || j == 9) which[2] = 1'b1;
+            flood_cycle(which, k);
+            k++;
+          end
+        end
+        @(negedge clk);
+        src_valid = 4'h0;
+        busy = 1'b0;
+      end
+      begin
+        v = 1'b1;
+        while (busy || v) begin
+          pop(v, c, s, d);
+          if (v) begin
+            int src;
+            n_pop++;
+            src = int'(c[7:4]) - 1;
+            if (src < 0 || src > 3 || floodm_expect[src].size() == 0) begin
+              check(0, $sformatf("burst: unexpected event %02h", c));
+            end else begin
+              check(c == floodm_expect[src][0].code && s == floodm_expect[src][0].seq &&
+                    d == floodm_expect[src][0].data, $sformatf(
+                    "burst: source %0d event %02h/%04h is not the next kept one", src, c, s));
+              void'(floodm_expect[src].pop_front());
+            end
+          end
+        end
+      end
+    join
+    for (int i = 0; i < 4; i++) begin
+      check(floodm_expect[i].size() == 0, $sformatf("burst: %0d kept events of source %0d lost",
+                                                   floodm_expect[i].size(), i));
+    end
+    model_drops = floodm_dropped();
+    rd(A_EVT_DROPS, drops);
+    rd(A_INT_STATUS, r);
+    check(model_drops > 0, "burst: no unit queue overflowed");
+    check(floodm_drops[1] == 0 && floodm_drops[2] == 0, "burst: limiter or checker event dropped");
+    check(floodm_fifo_full == 0, "burst: FIFO full");
+    check(int'(drops) == model_drops, $sformatf("burst: EVT_DROPS %0d, model %0d", drops,
+                                                model_drops));
+    check(r[INT_EVT_OVERFLOW], "burst: overflow flag");
+    $display("bursts: %0d events, ingest %0d and link %0d dropped, EVT_DROPS %0d, FIFO peak %0d",
+             pushed, floodm_drops[0], floodm_drops[3], drops, floodm_fifo_peak);
+    floodm_on = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -3900,6 +4164,7 @@ module tb_reg;
       "stats_slot": test_stats_slot();
       "drain": test_drain();
       "commit_margin": test_commit_margin();
+      "event_flood": test_event_flood();
       default: begin
         $display("FAIL unknown test %s", test_name);
         errors++;

@@ -10,7 +10,7 @@ REG_DEPS  := $(REG_RTL) $(REG_SVA) $(REG_DIR)/tb_reg.sv rtl/include/mbt_defs.vh 
              rtl/include/mbt_reg_defs.vh
 REG_TB    := $(REG_BUILD)/obj_full/Vtb_reg
 REG_TBMIN := $(REG_BUILD)/obj_min/Vtb_reg
-REG_CASES := apb valid commit commit_heat events clear_events stats stats_pair stats_slot drain commit_margin
+REG_CASES := apb valid commit commit_heat events clear_events stats stats_pair stats_slot drain commit_margin event_flood
 
 TESTS += $(addprefix reg_,$(REG_CASES)) reg_apb_min
 
