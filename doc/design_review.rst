@@ -451,4 +451,20 @@ and a full checker queue in the register unit moves an event in every cycle
        written a few cycles after a cause (those of ``top_safe_offsets`` by
        one or two cycles).
      - ``reg_clear_events``, ``reg:evt_queue:drops``, assertions
-       ``a_source_rate`` and ``a_chk_full_moves``
+       ``a_source_rate_chk`` and ``a_chk_full_moves``
+   * - EVT-3
+     - A DAS ends a packet on every beat, so every beat is a runt, while the
+       generator returns an ack for no frame in every cycle. Ingest and link
+       each raise an event in every cycle, against the four in 21 cycles
+       that the queue sizing assumed. Each queue is served every other
+       cycle, and in six bursts of 16 cycles 77 events were dropped by the
+       two queues with the FIFO never above 27 entries. Alone, either
+       source is served in every cycle and only the FIFO drops, because
+       software pops at most once in three cycles.
+     - Events lost under malformed input
+     - The drops are kept and specified. Every drop of a unit queue is
+       counted in ``EVT_DROPS`` and sets ``INT_STATUS.EVT_OVERFLOW``, and
+       events of limiter and checker are never dropped. Merging repeated
+       runts in ingest would need a change to its finished layout.
+     - ``reg_event_flood``, ``reg:evt_queue:drops``, assertions
+       ``a_source_drop_counted`` and ``a_source_rate_lim``

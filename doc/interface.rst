@@ -262,7 +262,10 @@ falls in.
 
 Other errors are logged and counted without safe state: CRC failure, framing
 error, runt, an ack for no outstanding frame, a late ack, a refused commit or
-enable, and a refused APB access.
+enable, and a refused APB access. A DAS or generator that repeats such an
+error in every cycle can raise events faster than the event log takes them.
+Those events are then dropped, and every drop is counted in ``EVT_DROPS``
+and sets ``INT_STATUS.EVT_OVERFLOW``.
 
 7 Configuration and commit
 ==========================
@@ -309,6 +312,9 @@ attached
 event push and pop in one cycle                  given in the register section
 events of the checker and of other units in      a full checker queue moves a second event
 one cycle                                        into the FIFO, none is dropped before it
+ingest and link events in every cycle            each unit queue served every other cycle,
+(one-beat runts, an ack in every cycle)          drops counted in ``EVT_DROPS``, register
+                                                 section 11.8
 ack in the exact deadline cycle                  given in the link section
 safe-state entry while a frame is on the link    the frame completes as formed when it
                                                  started; the next frame to start is lowered

@@ -192,12 +192,15 @@ pulse on ``*_req`` with ``*_we``, address and write data. Read data is valid
 
 Ingest, limiter, checker and link each have one event port: a one-cycle
 valid with a code, the sequence number concerned and 32 bits of data. A
-source raises at most one event per cycle, and ingest, limiter and link at
-most four in any 21 consecutive cycles. The checker raises more while clears
-and causes follow each other closely, and its queue in the register unit
-moves a second event into the FIFO in every cycle in which it is full. The
-register unit buffers every source, so no event is lost before the event
-FIFO.
+source raises at most one event per cycle. The limiter raises at most four in
+any 21 consecutive cycles. The checker raises more while clears and causes
+follow each other closely, and its queue in the register unit moves a second
+event into the FIFO in every cycle in which it is full, so no event of
+limiter or checker is lost before the event FIFO. Ingest and link keep four
+in 21 cycles only under well-formed input. Runts of one beat each or an ack
+in every cycle raise an event in every cycle, and their queues in the
+register unit then drop events, each counted in ``EVT_DROPS`` with
+``INT_STATUS.EVT_OVERFLOW`` set (registers, section 11.8).
 
 8 Safe state
 ============

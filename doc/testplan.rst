@@ -517,9 +517,11 @@ Run                         Property                                      Abstra
                             in its three-entry queue, and one leaves in   and link causes on the link bits only     ``a_evt_none_lost``,
                             every cycle in which events wait                                                        ``a_evt_head_leaves``
 ``reg:evt_queue:drops``     every checker event finds room in its queue   ``mbt_reg_evt`` alone, every source,      ``mbt_reg_sva``:
-                            of the register unit, whatever the checker    slot push and pop free in every cycle     ``a_source_rate``,
-                            raises, and every unit queue that holds an                                              ``a_chk_full_moves``
-                            event moves one within four cycles
+                            of the register unit, whatever the checker    slot push and pop free in every cycle     ``a_source_rate_chk``,
+                            raises, every unit queue that holds an                                                  ``a_chk_full_moves``,
+                            event moves one within four cycles, and                                                 ``a_source_drop_counted``
+                            every drop of a unit queue sets the drop
+                            flag and is counted in ``EVT_DROPS``
 ``lat:ing_latency:stream``  I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
                             their token, a sample 5 after the next                                                  ``a_token_latency``,
                             token, the record 1 cycle after TLAST or the                                            ``a_sample_latency``,
@@ -1005,6 +1007,25 @@ reach and ``reg_clear_events`` does. A full checker queue now moves a second
 event into the FIFO in every cycle (registers section 11.8), so the checker
 loses no event whatever the other queues hold.
 
+Ingest and link are not held to four events in 21 cycles at the ports.
+``reg_event_flood`` drives their event ports in every cycle, as one-beat runts
+and acks in every cycle would, and its results are given in the following
+table. The bound assertion ``a_source_rate`` covered all four unit queues
+before and failed on the link queue in the bursts, so it now covers limiter
+and checker only, and ``a_source_drop_counted`` checks that every drop of a
+unit queue is counted.
+
+=================================  =======================================================
+Case                               Result
+=================================  =======================================================
+ingest alone, 300 cycles           no unit queue drop, FIFO full in 281 cycles, 116
+                                   popped, ``EVT_DROPS`` 186 (with two refusal events)
+link alone, 300 cycles             the same figures
+second refused access in a flood   waits 44 cycles, until the flood ends
+ingest and link, six bursts of 16  40 ingest and 37 link events dropped by their queues,
+cycles, limiter and checker        ``EVT_DROPS`` 77 as the round-robin model, FIFO peak 27
+=================================  =======================================================
+
 4 Unit rules
 ============
 
@@ -1449,6 +1470,15 @@ dropped, the log in order and agreeing with the
 safe state when quiet
 11.8: no event dropped while software pops the log    ``top_safe_storm``
 under a clear storm
+11.8: one ingest or link event in every cycle for     ``reg_event_flood``
+300 cycles with pops back to back, no unit queue
+drop, the FIFO full and every drop counted; a
+refused access waits until the flood ends
+11.8: ingest and link together in bursts of 16        ``reg_event_flood``,
+cycles with the limiter and checker, unit queue       assertions ``a_source_drop_counted``,
+drops equal to a model of the round robin, the        ``a_source_rate_lim``,
+kept events in order, ``EVT_DROPS`` and the           ``a_source_rate_chk``
+overflow flag
 11.9: interrupt causes                                ``reg_events``
 11.10: reset and the first access after it            ``reg_apb``
 11.13: rotation close, partial close, enable clear,   ``reg_stats``
@@ -2341,6 +2371,8 @@ CP-REG-26  ``mbt_reg_stats_sva.c_partial_close``    partial close after the disa
 CP-REG-28  ``mbt_reg_stats_sva.c_count_saturated``  record counted on a ``VIEWS`` counter at 0xFFFF
 CP-REG-29  ``mbt_reg_stats_sva.c_read_at_close``    statistics read decided in the cycle of a close
 CP-REG-30  ``mbt_reg_sva.c_chk_second_move``        checker event moved beside another unit's
+CP-REG-31  ``mbt_reg_sva.c_ing_drop``                ingest event dropped by its full unit queue
+CP-REG-32  ``mbt_reg_sva.c_glk_drop``                link event dropped by its full unit queue
 =========  =======================================  ==================================================
 
 CP-REG-27 (an enable that clears a live set holding records) is withdrawn.

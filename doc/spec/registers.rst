@@ -603,9 +603,13 @@ its decision cycle. The checker owns the safe state and decides the outcome.
 
 Each event has a code (8 bits), a sequence number (16 bits) and data (32
 bits). Ingest, limiter, checker and link each raise at most one event per
-cycle, and ingest, limiter and link at most four in any 21 consecutive
-cycles. The register unit raises
-its own events, listed below. Their sequence number is ``mbt_ing_seq_next``
+cycle. The limiter raises at most one per record and therefore at most four
+in any 21 consecutive cycles. Ingest and link keep that rate only while the
+DAS and the generator follow their protocols. A DAS that ends a packet on
+every beat makes ingest raise ``MBT_EVT_RUNT`` in every cycle (section
+10.1), and a generator that returns an ack in every cycle makes the link
+raise ``MBT_EVT_ACK_UNKNOWN`` or ``MBT_EVT_ACK_LATE`` in every cycle
+(section 10.10.5). The register unit raises its own events, listed below. Their sequence number is ``mbt_ing_seq_next``
 in the cycle the event is raised.
 
 ==========================  ============================================================
@@ -651,10 +655,45 @@ full checker queue as given below. The four unit queues are served round
 robin and take precedence over the own events, which are served in the order
 commit done, rotation close, validation refusal, APB refusal. Every unit
 queue that holds an event is therefore served at least every fourth cycle.
-At four events in 21 cycles the queues of ingest, limiter and link never
-overflow. An APB access whose refusal slot is
-still occupied waits in its access phase, and a validation result that
-refuses waits while its slot is occupied, so no own event is lost either.
+At four events in 21 cycles the limiter's queue never overflows. An APB
+access whose refusal slot is still occupied waits in its access phase, and a
+validation result that refuses waits while its slot is occupied, so no own
+event is lost either.
+
+Under malformed input the queues of ingest and link can overflow. A source
+that raises an event in every cycle while no other unit queue holds one is
+granted in every cycle, so its queue does not overflow, but the FIFO fills
+unless software pops in every cycle. Software pops at most once in three
+cycles (section 11.2.1). When ingest and link raise an event in every cycle
+together, each queue is served every other cycle and drops about every
+second event once it is full. The following table lists the events that
+can be dropped before the FIFO and the input that causes it.
+
+==========================  ======  ==================================================
+Event                       Source  Dropped by its unit queue when
+==========================  ======  ==================================================
+``MBT_EVT_RUNT``            ing     runts of 1 to 3 beats follow each other faster
+                                    than the round robin serves the ingest queue
+``MBT_EVT_FRAME_ERR``,      ing     raised while such runts keep the queue full
+``MBT_EVT_CRC_FAIL``
+``MBT_EVT_ACK_UNKNOWN``,    glk     acks follow each other faster than the round
+``MBT_EVT_ACK_LATE``                robin serves the link queue
+``MBT_EVT_RESEND``          glk     raised while such acks keep the queue full
+==========================  ======  ==================================================
+
+A queue is served in every cycle when it alone holds events, every other
+cycle when two queues do, and every fourth cycle when all four do. Every
+drop of a unit queue is counted in ``EVT_DROPS`` and sets
+``INT_STATUS.EVT_OVERFLOW``, like a drop at the FIFO. Events of the limiter
+and of the checker are never dropped before the FIFO, whatever the input.
+Note that a ``MBT_EVT_RESEND`` that the link overwrites in its own one-entry
+buffer under acks in every cycle (section 10.10.5) never reaches the
+register unit and is not counted.
+While a unit source raises an event in every cycle the round robin grants a
+unit queue in every cycle and the own events wait. A refused APB access
+whose slot is occupied then waits in its access phase until the flood ends,
+a refused validation result waits likewise, and a commit done or rotation
+close that finds its slot or queue full is dropped and counted.
 
 The checker is not bound by that rate. Between two clears it raises at most
 one ``MBT_EVT_SAFE_ENTRY`` for each of its six cause bits and one
@@ -679,9 +718,9 @@ in cycle t is counted in ``EVT_STATUS`` from cycle t + 2 at the earliest.
 An event that moves while the FIFO is full is dropped, ``EVT_DROPS`` is
 incremented (saturating at 0xFFFFFFFF) and ``INT_STATUS.EVT_OVERFLOW`` is set.
 When two events move and the FIFO has room for one, the first is stored and
-the checker's second is dropped. A source queue that is full when its source
-raises an event would drop it the same way, which the rates above and the
-second move of the checker prevent. ``EVT_STATUS`` holds the fill count in
+the checker's second is dropped. A unit queue that is full when its source
+raises an event drops it the same way, which only the ingest and link queues
+can do. ``EVT_STATUS`` holds the fill count in
 bits 5:0 and a copy of the overflow flag in bit 8.
 
 Software reads ``EVT_HEAD`` and then ``EVT_DATA``. ``EVT_HEAD`` holds the

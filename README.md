@@ -318,6 +318,20 @@ view and error in the test log.
   see two consecutive frames more than one up slew apart, which the
   specification allows and the checker accepts. No top-level test starts a
   resend in safe state.
+- Event floods: ingest and link raise four events in 21 cycles only under
+  well-formed input. One-beat runts from the DAS or an ack in every cycle
+  from the generator raise `MBT_EVT_RUNT` or `MBT_EVT_ACK_UNKNOWN` (and
+  `MBT_EVT_ACK_LATE`) in every cycle. A flood from one source fills the
+  event FIFO, and floods from both make their unit queues drop events too
+  (`reg_event_flood`). Every such drop is counted in `EVT_DROPS` and sets
+  `INT_STATUS.EVT_OVERFLOW`. Limiter and checker events are never dropped
+  before the FIFO. While a flood lasts the own events of the register unit
+  get no turn, so a refused APB access whose slot is occupied waits until
+  the flood ends, a refused validation result waits too, and a rotation
+  close or commit done that finds its queue or slot full is dropped and
+  counted. A resend event that the link overwrites in its own buffer under
+  acks in every cycle is not counted. No top-level test drives such a
+  flood through ingest or the link.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
   of `mbt_mod`; hazards that rest on records at least 16 cycles apart and
   are guarded by a comment and an assertion only (the solve restart in
