@@ -313,8 +313,8 @@ event push and pop in one cycle                  given in the register section
 events of the checker and of other units in      a full checker queue moves a second event
 one cycle                                        into the FIFO, none is dropped before it
 ingest and link events in every cycle            each unit queue served every other cycle,
-(one-beat runts, an ack in every cycle)          drops counted in ``EVT_DROPS``, register
-                                                 section 11.8
+                                                 drops counted in ``EVT_DROPS``, given in
+                                                 the register section
 ack in the exact deadline cycle                  given in the link section
 safe-state entry while a frame is on the link    the frame completes as formed when it
                                                  started; the next frame to start is lowered

@@ -657,8 +657,8 @@ commit done, rotation close, validation refusal, APB refusal. Every unit
 queue that holds an event is therefore served at least every fourth cycle.
 At four events in 21 cycles the limiter's queue never overflows. An APB
 access whose refusal slot is still occupied waits in its access phase, and a
-validation result that refuses waits while its slot is occupied, so no own
-event is lost either.
+validation result that refuses waits while its slot is occupied, so no
+refusal event is lost.
 
 Under malformed input the queues of ingest and link can overflow. A source
 that raises an event in every cycle while no other unit queue holds one is
@@ -669,17 +669,18 @@ together, each queue is served every other cycle and drops about every
 second event once it is full. The following table lists the events that
 can be dropped before the FIFO and the input that causes it.
 
-==========================  ======  ==================================================
-Event                       Source  Dropped by its unit queue when
-==========================  ======  ==================================================
-``MBT_EVT_RUNT``            ing     runts of 1 to 3 beats follow each other faster
-                                    than the round robin serves the ingest queue
-``MBT_EVT_FRAME_ERR``,      ing     raised while such runts keep the queue full
-``MBT_EVT_CRC_FAIL``
-``MBT_EVT_ACK_UNKNOWN``,    glk     acks follow each other faster than the round
-``MBT_EVT_ACK_LATE``                robin serves the link queue
-``MBT_EVT_RESEND``          glk     raised while such acks keep the queue full
-==========================  ======  ==================================================
+=========================  ======  =====================================================
+Event                      Source  Dropped by its unit queue when
+=========================  ======  =====================================================
+``MBT_EVT_RUNT``           ing     runts of 1 to 3 beats follow each other faster than
+                                   the round robin serves the ingest queue
+``MBT_EVT_FRAME_ERR``      ing     raised while such runts keep the queue full
+``MBT_EVT_CRC_FAIL``       ing     raised while such runts keep the queue full
+``MBT_EVT_ACK_UNKNOWN``    glk     acks follow each other faster than the round robin
+                                   serves the link queue
+``MBT_EVT_ACK_LATE``       glk     as ``MBT_EVT_ACK_UNKNOWN``
+``MBT_EVT_RESEND``         glk     raised while such acks keep the queue full
+=========================  ======  =====================================================
 
 A queue is served in every cycle when it alone holds events, every other
 cycle when two queues do, and every fourth cycle when all four do. Every
@@ -689,13 +690,14 @@ and of the checker are never dropped before the FIFO, whatever the input.
 Note that a ``MBT_EVT_RESEND`` that the link overwrites in its own one-entry
 buffer under acks in every cycle (section 10.10.5) never reaches the
 register unit and is not counted.
+
 While a unit source raises an event in every cycle the round robin grants a
 unit queue in every cycle and the own events wait. A refused APB access
 whose slot is occupied then waits in its access phase until the flood ends,
 a refused validation result waits likewise, and a commit done or rotation
 close that finds its slot or queue full is dropped and counted.
 
-The checker is not bound by that rate. Between two clears it raises at most
+The checker is not bound by four events in 21 cycles either. Between two clears it raises at most
 one ``MBT_EVT_SAFE_ENTRY`` for each of its six cause bits and one
 ``MBT_EVT_CHK_FAIL`` for each failing record, but every clear empties the
 cause set and raises a ``MBT_EVT_SAFE_CLEAR`` of its own. Clears can be

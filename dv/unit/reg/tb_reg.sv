@@ -3955,7 +3955,7 @@ module tb_reg;
   // Pop one event with EVT_DATA alone and match it by its data, which is
   // never zero, so zero marks an empty FIFO. With a full FIFO the events of
   // one source may have gaps, never a change of order.
-  task automatic flood_pop(input int src, input bit exact, output bit got);
+  task automatic flood_pop(input int src, output bit got);
     logic [31:0] d;
     bit err;
     int ws;
@@ -3964,8 +3964,6 @@ module tb_reg;
     got = 1'b0;
     if (d == 32'h0) return;
     while (floodm_expect[src].size() != 0 && floodm_expect[src][0].data != d) begin
-      check(!exact, $sformatf("source %0d: event %08h missing from the log", src,
-                              floodm_expect[src][0].data));
       void'(floodm_expect[src].pop_front());
     end
     check(floodm_expect[src].size() != 0, $sformatf("source %0d: event %08h out of order", src, d));
@@ -3979,10 +3977,7 @@ module tb_reg;
   task automatic flood_alone(input int src, input string what);
     logic [31:0] r, drops;
     bit err, got, flooding;
-    int ws, n_pop, n_own, flood_end, refused_done, first_ws, second_ws;
-    logic [7:0] c;
-    logic [15:0] s;
-    logic [31:0] d;
+    int n_pop, n_own, flood_end, refused_done, first_ws, second_ws;
 
     reset_dut();
     floodm_start();
@@ -4000,7 +3995,7 @@ module tb_reg;
       end
       begin
         while (flooding && pushed < FLOOD_CYCLES - 45) begin
-          flood_pop(src, 1'b0, got);
+          flood_pop(src, got);
           if (got) n_pop++;
         end
         apb(1'b1, A_FEATURE, 0, 4'hF, r, err, first_ws);
@@ -4021,8 +4016,7 @@ module tb_reg;
                                            floodm_dropped()));
     check(floodm_fifo_full > 0, {what, ": FIFO never full"});
 
-    // own events are matched by code, the source's by data
-    v_drain_own(src, n_pop);
+    flood_drain(src, n_pop);
     rd(A_EVT_DROPS, drops);
     rd(A_INT_STATUS, r);
     check(r[INT_EVT_OVERFLOW], {what, ": overflow flag"});
@@ -4034,7 +4028,8 @@ module tb_reg;
     floodm_on = 1'b0;
   endtask
 
-  task automatic v_drain_own(input int src, inout int n_pop);
+  // Empty the FIFO, refusal events matched by code, the source's by data
+  task automatic flood_drain(input int src, inout int n_pop);
     logic [31:0] head;
     bit err, got;
     int ws;
@@ -4047,7 +4042,7 @@ module tb_reg;
         check(d == own_apb_data(REF_READ_ONLY, 1, A_FEATURE), "refusal event data");
         n_pop++;
       end else begin
-        flood_pop(src, 1'b0, got);
+        flood_pop(src, got);
         if (got) n_pop++;
       end
     end
@@ -4055,8 +4050,8 @@ module tb_reg;
 
   task automatic test_event_flood();
     logic [31:0] r, drops;
-    bit err, busy, v;
-    int ws, n_pop, model_drops;
+    bit busy, v;
+    int n_pop, model_drops;
     logic [ 7:0] c;
     logic [15:0] s;
     logic [31:0] d;
