@@ -1010,10 +1010,10 @@ loses no event whatever the other queues hold.
 Ingest and link are not held to four events in 21 cycles at the ports.
 ``reg_event_flood`` drives their event ports in every cycle, as one-beat runts
 and acks in every cycle would, and its results are given in the following
-table. The bound assertion ``a_source_rate`` covered all four unit queues
-before and failed on the link queue in the bursts, so it now covers limiter
-and checker only, and ``a_source_drop_counted`` checks that every drop of a
-unit queue is counted.
+table. A rate assertion over all four unit queues fails on the link queue
+in the bursts, so ``a_source_rate_lim`` and ``a_source_rate_chk`` cover
+limiter and checker only, and ``a_source_drop_counted`` checks that every
+drop of a unit queue is counted.
 
 =================================  =======================================================
 Case                               Result
