@@ -7,7 +7,7 @@ drops
 
 [options]
 mode prove
-depth 10
+depth 24
 
 [engines]
 smtbmc yices

@@ -26,14 +26,21 @@ module evt_queue_formal (
   localparam CNT_W = MBT_EVT_SRC_CNT_W;
   localparam CHK = MBT_EVT_CHK_SOURCE;
   localparam WAIT_W = 3;
+  localparam OWNS = 4;
+  localparam OWN_WAIT_W = 5;
+  localparam OWN_WAIT_MAX = 19;
+  localparam LIM = 1;
+  localparam LIM_WINDOW = 21;
+  localparam LIM_EVENTS = 4;
   localparam DROPS_W = 32;
 
   // ==========================================================================
   // Environment
   // ==========================================================================
   // Every input is free in every cycle. The checker's port may carry an
-  // event in every cycle, which covers every pattern of causes and clears,
-  // and the other sources are not held to their rate either.
+  // event in every cycle, which covers every pattern of causes and clears.
+  // Ingest, link and the own events are not held to any rate. Only the
+  // limiter keeps its four events in any 21 cycles.
   input wire clk;
   input wire [UNITS-1:0] unit_valid;
   input wire [MBT_EVT_CODE_W*UNITS-1:0] unit_code;
@@ -54,6 +61,26 @@ module evt_queue_formal (
 
   always @(posedge clk) begin
     first_cycle <= 1'b0;
+  end
+
+  // limiter rate over the last LIM_WINDOW cycles
+  reg [LIM_WINDOW-2:0] lim_history;
+  integer h;
+  reg [4:0] lim_recent;
+
+  always @(posedge clk) begin
+    lim_history <= {lim_history[LIM_WINDOW-3:0], unit_valid[LIM]};
+  end
+
+  always @(*) begin
+    lim_recent = {4'd0, unit_valid[LIM]};
+    for (h = 0; h < LIM_WINDOW - 1; h = h + 1) begin
+      lim_recent = lim_recent + {4'd0, lim_history[h]};
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) assume (lim_recent <= LIM_EVENTS);
   end
 
   // ==========================================================================
@@ -126,6 +153,42 @@ module evt_queue_formal (
     end
   end
 
+  // cycles each own slot has held an event without moving it
+  wire [OWNS-1:0] own_valid = {
+    u_evt.mbt_reg_apb_slot_valid,
+    u_evt.mbt_reg_val_slot_valid,
+    u_evt.mbt_reg_rot_slot_valid,
+    u_evt.mbt_reg_done_slot_valid
+  };
+  wire [OWNS-1:0] own_take = {
+    u_evt.mbt_reg_apb_slot_take,
+    u_evt.mbt_reg_val_slot_take,
+    u_evt.mbt_reg_rot_slot_take,
+    u_evt.mbt_reg_done_slot_take
+  };
+  reg [OWN_WAIT_W*OWNS-1:0] own_waited;
+  reg [WAIT_W-1:0] own_place_waited;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_waited       <= {(OWN_WAIT_W * OWNS) {1'b0}};
+      own_place_waited <= {WAIT_W{1'b0}};
+    end else begin
+      for (i = 0; i < OWNS; i = i + 1) begin
+        if (!own_valid[i] || own_take[i]) begin
+          own_waited[i*OWN_WAIT_W+:OWN_WAIT_W] <= {OWN_WAIT_W{1'b0}};
+        end else begin
+          own_waited[i*OWN_WAIT_W+:OWN_WAIT_W] <= own_waited[i*OWN_WAIT_W+:OWN_WAIT_W] + 1'b1;
+        end
+      end
+      if (own_valid == {OWNS{1'b0}} || u_evt.mbt_reg_own_grant) begin
+        own_place_waited <= {WAIT_W{1'b0}};
+      end else begin
+        own_place_waited <= own_place_waited + 1'b1;
+      end
+    end
+  end
+
   // unit queue drops seen from the queues' fill levels, and the count they
   // must leave in EVT_DROPS one cycle later
   reg  [       2:0] unit_drops;
@@ -168,10 +231,21 @@ module evt_queue_formal (
       if (unit_drops != 3'd0) assert (evt_dropped);
       if (unit_dropped_q) assert (evt_drops >= drops_floor_q);
 
-      // the second move takes no turn from another unit: each queue that
-      // holds an event still moves one within four cycles
+      // the limiter's queue never overflows at its rate
+      assert (!u_evt.mbt_reg_src_drop[LIM]);
+
+      // the second move takes no turn from another place: each queue that
+      // holds an event still moves one within five cycles
       for (g = 0; g < UNITS; g = g + 1) begin
-        assert (waited[g*WAIT_W+:WAIT_W] <= 3'd3);
+        assert (waited[g*WAIT_W+:WAIT_W] <= 3'd4);
+      end
+
+      // the own place comes round within five cycles and each own slot
+      // moves its event within 20, whatever the unit queues hold
+      assert (own_place_waited <= 3'd4);
+      if (own_valid == {OWNS{1'b0}}) assert (u_evt.mbt_reg_own_next == 2'd0);
+      for (g = 0; g < OWNS; g = g + 1) begin
+        assert (own_waited[g*OWN_WAIT_W+:OWN_WAIT_W] <= OWN_WAIT_MAX);
       end
 
       // a second event is written only behind a first one
@@ -182,6 +256,8 @@ module evt_queue_formal (
       for (g = 0; g < UNITS; g = g + 1) begin
         assert (u_evt.mbt_reg_src_count[g*CNT_W+:CNT_W] <= MBT_EVT_SRC_DEPTH);
       end
+      assert (u_evt.mbt_reg_rot_count <= MBT_EVT_ROT_DEPTH);
+      assert (u_evt.mbt_reg_rr_next <= UNITS);
       assert (u_evt.mbt_reg_fifo_count <= MBT_EVT_FIFO_DEPTH);
       assert (u_evt.mbt_reg_fifo_count[MBT_EVT_FIFO_CNT_W-2:0] ==
               u_evt.mbt_reg_fifo_wr - u_evt.mbt_reg_fifo_rd);

@@ -226,8 +226,8 @@ module mbt_reg_evt (
   end
 
   // A rotation close can follow the previous one by 15 cycles at the end of a
-  // scan, while the unit queues may hold the FIFO for as long, so closes wait
-  // in a queue of two.
+  // scan, sooner than the own place may come round, so closes wait in a
+  // queue of two.
   wire mbt_reg_rot_empty;
   // Fill level is watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -256,51 +256,102 @@ module mbt_reg_evt (
   assign mbt_reg_val_evt_free   = !mbt_reg_val_slot_valid;
 
   // ==========================================================================
-  // Arbiter, unit queues round robin ahead of the slots
+  // Arbiter, five places round robin
   // ==========================================================================
-  reg     [    SEL_W-1:0] mbt_reg_rr_next;
-  reg                     mbt_reg_unit_grant;
-  reg     [    SEL_W-1:0] mbt_reg_unit_sel;
-  reg     [    UNITS-1:0] mbt_reg_unit_onehot;
+  // Places 0 to 3 are the unit queues and place 4 the own events, taken only
+  // when an own event waits, so a flood of unit events delays an own event
+  // but cannot hold it. Within the own place the order is commit done,
+  // rotation close, validation refusal, APB refusal. The order rotates past
+  // a served slot while others wait, because a fixed order would let a
+  // refilled slot hold the ones behind it, and starts again at commit done
+  // once no other waits.
+  localparam PLACES = UNITS + 1;
+  localparam PLACE_W = 3;
+  localparam OWN_PLACE = UNITS;
+  localparam OWNS = 4;
+  localparam OWN_W = 2;
+  localparam OWN_DONE = 0;
+  localparam OWN_ROT = 1;
+  localparam OWN_VAL = 2;
+  localparam OWN_APB = 3;
+
+  wire    [     OWNS-1:0] mbt_reg_own_wait;
+  wire    [   PLACES-1:0] mbt_reg_place_wait;
+  reg     [  PLACE_W-1:0] mbt_reg_rr_next;
+  reg                     mbt_reg_grant;
+  reg     [  PLACE_W-1:0] mbt_reg_place_sel;
+  reg     [    OWN_W-1:0] mbt_reg_own_next;
+  reg     [    OWN_W-1:0] mbt_reg_own_sel;
+  reg     [     OWNS-1:0] mbt_reg_own_onehot;
+  wire                    mbt_reg_unit_grant;
+  wire                    mbt_reg_own_grant;
+  wire    [    SEL_W-1:0] mbt_reg_unit_sel;
+  wire    [    UNITS-1:0] mbt_reg_unit_onehot;
   reg                     mbt_reg_move_valid;
   reg     [MBT_EVT_W-1:0] mbt_reg_move_event;
   integer                 k;
-  reg     [    SEL_W-1:0] mbt_reg_idx;
+  integer                 n;
+  reg     [    PLACE_W:0] mbt_reg_place;
+  reg     [    OWN_W-1:0] mbt_reg_idx;
 
+  assign mbt_reg_own_wait = {
+    mbt_reg_apb_slot_valid, mbt_reg_val_slot_valid, mbt_reg_rot_slot_valid, mbt_reg_done_slot_valid
+  };
+  assign mbt_reg_place_wait = {(mbt_reg_own_wait != {OWNS{1'b0}}), ~mbt_reg_src_empty};
+
+  // place grant
   always @(*) begin
-    mbt_reg_unit_grant  = 1'b0;
-    mbt_reg_unit_sel    = {SEL_W{1'b0}};
-    mbt_reg_unit_onehot = {UNITS{1'b0}};
-    for (k = 0; k < UNITS; k = k + 1) begin
-      mbt_reg_idx = mbt_reg_rr_next + k[SEL_W-1:0];
-      if (!mbt_reg_unit_grant && !mbt_reg_src_empty[mbt_reg_idx]) begin
-        mbt_reg_unit_grant = 1'b1;
-        mbt_reg_unit_sel   = mbt_reg_idx;
+    mbt_reg_grant     = 1'b0;
+    mbt_reg_place_sel = {PLACE_W{1'b0}};
+    for (k = 0; k < PLACES; k = k + 1) begin
+      mbt_reg_place = {1'b0, mbt_reg_rr_next} + k[PLACE_W:0];
+      if (mbt_reg_place >= PLACES[PLACE_W:0]) begin
+        mbt_reg_place = mbt_reg_place - PLACES[PLACE_W:0];
+      end
+      if (!mbt_reg_grant && mbt_reg_place_wait[mbt_reg_place[PLACE_W-1:0]]) begin
+        mbt_reg_grant     = 1'b1;
+        mbt_reg_place_sel = mbt_reg_place[PLACE_W-1:0];
       end
     end
-    if (mbt_reg_unit_grant) begin
-      mbt_reg_unit_onehot[mbt_reg_unit_sel] = 1'b1;
+  end
+
+  // own slot within the own place
+  always @(*) begin
+    mbt_reg_own_sel    = {OWN_W{1'b0}};
+    mbt_reg_own_onehot = {OWNS{1'b0}};
+    for (n = OWNS - 1; n >= 0; n = n - 1) begin
+      mbt_reg_idx = mbt_reg_own_next + n[OWN_W-1:0];
+      if (mbt_reg_own_wait[mbt_reg_idx]) begin
+        mbt_reg_own_sel = mbt_reg_idx;
+      end
+    end
+    if (mbt_reg_own_grant) begin
+      mbt_reg_own_onehot[mbt_reg_own_sel] = 1'b1;
     end
   end
+
+  wire mbt_reg_own_others = ((mbt_reg_own_wait & ~mbt_reg_own_onehot) != {OWNS{1'b0}});
+
+  assign mbt_reg_own_grant = mbt_reg_grant && (mbt_reg_place_sel == OWN_PLACE[PLACE_W-1:0]);
+  assign mbt_reg_unit_grant = mbt_reg_grant && !mbt_reg_own_grant;
+  assign mbt_reg_unit_sel = mbt_reg_place_sel[SEL_W-1:0];
+  assign mbt_reg_unit_onehot = mbt_reg_unit_grant ? ({{(UNITS - 1) {1'b0}}, 1'b1} << mbt_reg_unit_sel) :
+      {UNITS{1'b0}};
 
   // The checker can raise an event in every cycle while clears and causes
   // follow each other, faster than its round-robin turn drains. A full
   // checker queue therefore also moves its head in a cycle granted to
-  // another unit, as a second event into the FIFO, so it never drops.
+  // another place, as a second event into the FIFO, so it never drops.
   wire mbt_reg_chk_extra = mbt_reg_src_full[CHK] && !mbt_reg_unit_onehot[CHK];
 
   assign mbt_reg_src_pop = mbt_reg_unit_onehot | ({{(UNITS - 1) {1'b0}}, mbt_reg_chk_extra} << CHK);
-  assign mbt_reg_done_slot_take = !mbt_reg_unit_grant && mbt_reg_done_slot_valid;
-  assign mbt_reg_rot_slot_take = !mbt_reg_unit_grant && !mbt_reg_done_slot_valid &&
-      mbt_reg_rot_slot_valid;
-  assign mbt_reg_val_slot_take = !mbt_reg_unit_grant && !mbt_reg_done_slot_valid &&
-      !mbt_reg_rot_slot_valid && mbt_reg_val_slot_valid;
-  assign mbt_reg_apb_slot_take  = !mbt_reg_unit_grant && !mbt_reg_done_slot_valid &&
-      !mbt_reg_rot_slot_valid && !mbt_reg_val_slot_valid &&
-      mbt_reg_apb_slot_valid;
+  assign mbt_reg_done_slot_take = mbt_reg_own_onehot[OWN_DONE];
+  assign mbt_reg_rot_slot_take = mbt_reg_own_onehot[OWN_ROT];
+  assign mbt_reg_val_slot_take = mbt_reg_own_onehot[OWN_VAL];
+  assign mbt_reg_apb_slot_take = mbt_reg_own_onehot[OWN_APB];
 
   always @(*) begin
-    mbt_reg_move_valid = 1'b1;
+    mbt_reg_move_valid = mbt_reg_grant;
     if (mbt_reg_unit_grant) begin
       case (mbt_reg_unit_sel)
         2'd0:    mbt_reg_move_event = mbt_reg_src_head[0*MBT_EVT_W+:MBT_EVT_W];
@@ -308,23 +359,27 @@ module mbt_reg_evt (
         2'd2:    mbt_reg_move_event = mbt_reg_src_head[2*MBT_EVT_W+:MBT_EVT_W];
         default: mbt_reg_move_event = mbt_reg_src_head[3*MBT_EVT_W+:MBT_EVT_W];
       endcase
-    end else if (mbt_reg_done_slot_valid) begin
-      mbt_reg_move_event = mbt_reg_done_slot;
-    end else if (mbt_reg_rot_slot_valid) begin
-      mbt_reg_move_event = mbt_reg_rot_slot;
-    end else if (mbt_reg_val_slot_valid) begin
-      mbt_reg_move_event = mbt_reg_val_slot;
     end else begin
-      mbt_reg_move_event = mbt_reg_apb_slot;
-      mbt_reg_move_valid = mbt_reg_apb_slot_valid;
+      case (mbt_reg_own_sel)
+        2'd0:    mbt_reg_move_event = mbt_reg_done_slot;
+        2'd1:    mbt_reg_move_event = mbt_reg_rot_slot;
+        2'd2:    mbt_reg_move_event = mbt_reg_val_slot;
+        default: mbt_reg_move_event = mbt_reg_apb_slot;
+      endcase
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_reg_rr_next <= {SEL_W{1'b0}};
-    end else if (mbt_reg_unit_grant) begin
-      mbt_reg_rr_next <= mbt_reg_unit_sel + 1'b1;
+      mbt_reg_rr_next  <= {PLACE_W{1'b0}};
+      mbt_reg_own_next <= {OWN_W{1'b0}};
+    end else begin
+      if (mbt_reg_grant) begin
+        mbt_reg_rr_next <= mbt_reg_own_grant ? {PLACE_W{1'b0}} : mbt_reg_place_sel + 1'b1;
+      end
+      if (mbt_reg_own_grant) begin
+        mbt_reg_own_next <= mbt_reg_own_others ? mbt_reg_own_sel + 1'b1 : {OWN_W{1'b0}};
+      end
     end
   end
 
