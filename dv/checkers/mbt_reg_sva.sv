@@ -60,6 +60,7 @@ module mbt_reg_sva #(
     input logic [  5:0] evt_count,
     input logic [ 31:0] evt_drops,
     input logic         drops_clear,
+    input logic         done_event_drop,
     input logic         mbt_chk_rec_valid
 );
 
@@ -93,6 +94,22 @@ module mbt_reg_sva #(
   ) && $stable(
       mbt_pwdata
   ));
+
+  // An access waits at most for the refusal event of the access before it,
+  // which leaves its slot within 20 cycles of that decision.
+  localparam int APB_WAIT_MAX = 19;
+  int unsigned apb_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_wait <= 0;
+    end else begin
+      apb_wait <= (mbt_psel && mbt_penable && !mbt_pready) ? apb_wait + 1 : 0;
+    end
+  end
+
+  a_apb_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_wait <= APB_WAIT_MAX);
 
   // --------------------------------------------------------------------------
   // Enable and commit
@@ -169,7 +186,8 @@ module mbt_reg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       mbt_reg_gtab_req || mbt_reg_ztab_req |=> !(mbt_reg_gtab_req || mbt_reg_ztab_req));
 
-  // validation ends within its latency plus a bounded wait for its event slot
+  // Validation ends within its latency plus the longest wait of its event
+  // slot. The slot is in fact always free by then.
   int unsigned busy_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,7 +199,7 @@ module mbt_reg_sva #(
   end
 
   a_validation_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles <= VAL_LAT + 64);
+  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles <= VAL_LAT + 20);
 
   // --------------------------------------------------------------------------
   // Heat check of an armed commit
@@ -345,6 +363,11 @@ module mbt_reg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) |-> evt_count <= $past(evt_count) + 6'd2 && evt_count + 6'd1 >= $past(evt_count));
 
+  // Commits are a validation apart, far more than the own place needs to
+  // move a commit done event.
+  a_done_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_event_drop);
+
   c_chk_second_move :
   cover property (@(posedge clk) disable iff (!rst_n)
       src_pop[MBT_EVT_CHK_SOURCE] && ((src_pop & ~(4'b0001 << MBT_EVT_CHK_SOURCE)) != 4'b0000));
@@ -479,6 +502,7 @@ bind mbt_reg mbt_reg_sva #(
     .evt_count(mbt_reg_evt_count),
     .evt_drops(mbt_reg_evt_drops),
     .drops_clear(mbt_reg_evt_drops_clear),
+    .done_event_drop(u_evt.mbt_reg_done_slot_drop),
     .mbt_chk_rec_valid(mbt_chk_rec_valid)
 );
 
@@ -651,8 +675,8 @@ module mbt_reg_stats_sva #(
   a_enable_live_empty :
   assert property (@(posedge clk) disable iff (!rst_n) enable_pass |-> !live_has_rec);
 
-  // Two queued close events cover the shortest spacing of two closes while
-  // the unit sources keep within their rate.
+  // Two queued close events cover the shortest spacing of two closes,
+  // whatever the unit sources raise.
   a_close_event_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !close_event_drop);
 

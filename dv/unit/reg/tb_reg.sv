@@ -3876,6 +3876,10 @@ module tb_reg;
   localparam int LIM_SPACING = 21;
   localparam int SRC_DEPTH = 4;
   localparam int FIFO_DEPTH = 32;
+  localparam int APB_WAIT_MAX = 19;
+  localparam int OWN_WAIT_MAX = 19;
+  localparam int OWN_FLOOD_LIMIT = 2000;
+  localparam int OWN_REFUSALS = 8;
 
   // Unit queues and round robin as section 11.8 gives them, fed with the
   // events on the source ports. Events that a full queue drops are counted
@@ -4009,7 +4013,9 @@ module tb_reg;
 
     check(n_own == 2, {what, ": both accesses refused"});
     check(first_ws == 1, $sformatf("%s: first refusal took %0d wait states", what, first_ws));
-    check(refused_done > flood_end, $sformatf(
+    check(second_ws <= APB_WAIT_MAX, $sformatf("%s: second refusal took %0d wait states", what,
+                                               second_ws));
+    check(refused_done < flood_end, $sformatf(
           "%s: second refusal completed in cycle %0d, flood ended in %0d", what, refused_done,
           flood_end));
     check(floodm_dropped() == 0, $sformatf("%s: %0d events dropped by the unit queue", what,
@@ -4046,6 +4052,180 @@ module tb_reg;
         if (got) n_pop++;
       end
     end
+  endtask
+
+  // Own slots watched from inside: the longest wait of each, events moved
+  // and events dropped by a full slot or queue
+  bit ownm_on;
+  int ownm_wait     [4];
+  int ownm_wait_max [4];
+  int ownm_moved    [4];
+  int ownm_slot_drops;
+
+  always @(negedge clk) begin
+    if (ownm_on && rst_n) begin
+      bit [3:0] valid, take;
+      valid = {
+        dut.u_evt.mbt_reg_apb_slot_valid,
+        dut.u_evt.mbt_reg_val_slot_valid,
+        dut.u_evt.mbt_reg_rot_slot_valid,
+        dut.u_evt.mbt_reg_done_slot_valid
+      };
+      take = {
+        dut.u_evt.mbt_reg_apb_slot_take,
+        dut.u_evt.mbt_reg_val_slot_take,
+        dut.u_evt.mbt_reg_rot_slot_take,
+        dut.u_evt.mbt_reg_done_slot_take
+      };
+      for (int i = 0; i < 4; i++) begin
+        if (take[i]) ownm_moved[i]++;
+        if (valid[i] && !take[i]) begin
+          ownm_wait[i]++;
+          if (ownm_wait[i] > ownm_wait_max[i]) ownm_wait_max[i] = ownm_wait[i];
+        end else begin
+          ownm_wait[i] = 0;
+        end
+      end
+      ownm_slot_drops += int'(dut.u_evt.mbt_reg_done_slot_drop) +
+          int'(dut.u_evt.mbt_reg_rot_slot_drop);
+    end
+  end
+
+  // Decision cycle of the last transfer, which may have waited for its
+  // refusal slot
+  function automatic int unsigned decided_at(input int ws);
+    return last_decision + int'(ws) - 1;
+  endfunction
+
+  // A refused commit validation during the flood, with the cycles from its
+  // decision to the first STATUS read that finds it finished
+  task automatic own_refused_commit(output int took);
+    logic [31:0] r;
+    bit err;
+    int ws;
+    int unsigned t_dec;
+    apb(1'b1, A_CMD, CMD_COMMIT, 4'hF, r, err, ws);
+    check(!err, "flood: commit command refused");
+    t_dec = decided_at(ws);
+    r = 32'h10;
+    while (r[ST_VBUSY] && cyc < t_dec + 4 * VAL_LAT) apb(1'b0, A_STATUS, 0, 4'h0, r, err, ws);
+    took = int'(decided_at(ws) - t_dec);
+    rd(A_VAL_RESULT, r);
+    check(r[15:0] != 16'h0, "flood: commit validation passed");
+  endtask
+
+  // Ingest and link raise an event in every cycle while software makes
+  // refused accesses back to back, a commit completes, records close
+  // rotations and two commit validations are refused. No event may wait in
+  // its slot longer than the own place allows, and every event is popped
+  // or counted as dropped.
+  task automatic flood_own();
+    logic [31:0] r, drops;
+    bit err, passed, v, flooding, working;
+    int ws, ws_max, n_own, n_pop, closes, took[2];
+    logic [7:0] c;
+    logic [15:0] sq;
+    logic [31:0] d;
+
+    reset_dut();
+    baseline();
+    load_set();
+    do_enable("flood enable", passed);
+    check(passed, "flood: enable passed");
+    do_commit("flood commit", passed);
+    check(passed, "flood: commit passed");
+    attach_now();
+    drain_events();
+    wr(A_INT_STATUS, 32'h7F);
+
+    for (int i = 0; i < 4; i++) begin
+      ownm_wait[i]     = 0;
+      ownm_wait_max[i] = 0;
+      ownm_moved[i]    = 0;
+    end
+    ownm_slot_drops = 0;
+    ownm_on = 1'b1;
+    closes = s_closes;
+    pushed = 0;
+    n_own = 0;
+    ws_max = 0;
+    flooding = 1'b1;
+    working = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < OWN_FLOOD_LIMIT && working; k++) flood_cycle(4'b1001, k);
+        @(negedge clk);
+        src_valid = 4'h0;
+        flooding  = 1'b0;
+      end
+      begin
+        repeat (8) @(negedge clk);
+        complete_now();
+        n_own++;
+        for (int j = 0; j < 3; j++) begin
+          send_rotation(3, 1'b0);
+          send_record(1'b1, 16'($urandom()), 4);
+        end
+      end
+      begin
+        repeat (4) @(negedge clk);
+        for (int j = 0; j < OWN_REFUSALS; j++) begin
+          apb(1'b1, A_FEATURE, 0, 4'hF, r, err, ws);
+          check(err, "flood: FEATURE write accepted");
+          n_own++;
+          if (ws > ws_max) ws_max = ws;
+        end
+        wr(A_POWER_CAP, 32'h0);
+        for (int j = 0; j < 2; j++) begin
+          own_refused_commit(took[j]);
+          n_own++;
+          apb(1'b1, A_FEATURE, 0, 4'hF, r, err, ws);
+          n_own++;
+          if (ws > ws_max) ws_max = ws;
+        end
+        working = 1'b0;
+      end
+    join
+    idle(40);
+    ownm_on = 1'b0;
+    closes = s_closes - closes;
+    n_own += closes;
+
+    check(!flooding, "flood: ended");
+    check(ws_max <= APB_WAIT_MAX, $sformatf("flood: a refused access took %0d wait states",
+                                            ws_max));
+    for (int j = 0; j < 2; j++) begin
+      check(took[j] <= VAL_LAT + 3, $sformatf(
+            "flood: refused commit validation %0d finished %0d cycles after its decision", j,
+            took[j]));
+    end
+    for (int i = 0; i < 4; i++) begin
+      check(ownm_wait_max[i] <= OWN_WAIT_MAX, $sformatf(
+            "flood: own slot %0d held an event for %0d cycles", i, ownm_wait_max[i]));
+    end
+    check(closes == 3, $sformatf("flood: %0d rotations closed", closes));
+    check(ownm_moved[0] == 1 && ownm_moved[1] == closes && ownm_moved[2] == 2 &&
+          ownm_moved[3] == OWN_REFUSALS + 2, $sformatf(
+          "flood: own events moved %0d done, %0d close, %0d validation, %0d APB", ownm_moved[0],
+          ownm_moved[1], ownm_moved[2], ownm_moved[3]));
+    check(ownm_slot_drops == 0, $sformatf("flood: %0d commit done or close events dropped",
+                                          ownm_slot_drops));
+
+    n_pop = 0;
+    v = 1'b1;
+    while (v) begin
+      pop(v, c, sq, d);
+      if (v) n_pop++;
+    end
+    rd(A_EVT_DROPS, drops);
+    rd(A_INT_STATUS, r);
+    check(r[INT_EVT_OVERFLOW], "flood: overflow flag");
+    check(n_pop + int'(drops) == pushed + n_own, $sformatf(
+          "flood: %0d raised, %0d own, %0d popped, %0d counted as dropped", pushed, n_own, n_pop,
+          drops));
+    $display("own events in a flood: %0d cycles, refused access at most %0d wait states, validations %0d and %0d cycles, longest own waits %0d %0d %0d %0d",
+             pushed / 2, ws_max, took[0], took[1], ownm_wait_max[0], ownm_wait_max[1],
+             ownm_wait_max[2], ownm_wait_max[3]);
   endtask
 
   task automatic test_event_flood();
@@ -4123,6 +4303,8 @@ module tb_reg;
     $display("bursts: %0d events, ingest %0d and link %0d dropped, EVT_DROPS %0d, FIFO peak %0d",
              pushed, floodm_drops[0], floodm_drops[3], drops, floodm_fifo_peak);
     floodm_on = 1'b0;
+
+    flood_own();
   endtask
 
   // ==========================================================================
