@@ -392,7 +392,8 @@ after the checker's unit test of a clear next to a check failure failed. The
 following table keeps the findings. Events of the checker now wait in a
 three-entry queue in the order in which they take effect (section 10.9.7),
 and a full checker queue in the register unit moves an event in every cycle
-(section 11.8).
+(section 11.8). The register unit's own events take a place of their own in
+the round robin that fills the event FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -468,3 +469,20 @@ and a full checker queue in the register unit moves an event in every cycle
        runts in ingest would need a change to its finished layout.
      - ``reg_event_flood``, ``reg:evt_queue:drops``, assertions
        ``a_source_drop_counted`` and ``a_source_rate_lim``
+   * - EVT-4
+     - Ingest raises ``MBT_EVT_RUNT`` and the link ``MBT_EVT_ACK_UNKNOWN``
+       in every cycle while software makes refused accesses back to back.
+       The unit queues took every move of the event FIFO, so the own events
+       never moved. The second refused access waited 44 cycles with ingest
+       alone, until the flood ended, and with both sources an access stayed
+       in its access phase for more than 64 cycles. A refused validation
+       result would wait the same way.
+     - APB bus held by malformed input on another port
+     - The own events take a fifth place in the round robin, used only when
+       one waits, and the own place rotates past a served slot while others
+       wait. An own event moves within 20 cycles, a refused access has at
+       most 19 wait states, and a unit queue is served within five cycles,
+       which still keeps the limiter's queue at four events in 21 cycles.
+     - ``reg_event_flood``, ``reg:evt_queue:drops``, assertions
+       ``a_apb_wait_bounded``, ``a_validation_bounded`` and
+       ``a_done_event_kept``

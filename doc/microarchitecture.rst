@@ -200,7 +200,9 @@ limiter or checker is lost before the event FIFO. Ingest and link keep four
 in 21 cycles only under well-formed input. Runts of one beat each or an ack
 in every cycle raise an event in every cycle, and their queues in the
 register unit then drop events, each counted in ``EVT_DROPS`` with
-``INT_STATUS.EVT_OVERFLOW`` set (registers, section 11.8).
+``INT_STATUS.EVT_OVERFLOW`` set (registers, section 11.8). The register
+unit's own events take a fifth place in the round robin that fills the
+event FIFO, so a flood delays them by at most 19 cycles.
 
 8 Safe state
 ============

@@ -518,8 +518,10 @@ Run                         Property                                      Abstra
                             every cycle in which events wait                                                        ``a_evt_head_leaves``
 ``reg:evt_queue:drops``     every checker event finds room in its queue   ``mbt_reg_evt`` alone, every source,      ``mbt_reg_sva``:
                             of the register unit, whatever the checker    slot push and pop free in every cycle     ``a_source_rate_chk``,
-                            raises, every unit queue that holds an                                                  ``a_chk_full_moves``,
-                            event moves one within four cycles, and                                                 ``a_source_drop_counted``
+                            raises, every unit queue that holds an        except the limiter, held to four events   ``a_source_rate_lim``,
+                            event moves one within five cycles, the own   in any 21 cycles                          ``a_chk_full_moves``,
+                            place within five, every own event within                                               ``a_source_drop_counted``,
+                            20, the limiter's queue never drops, and                                                ``a_apb_wait_bounded``
                             every drop of a unit queue sets the drop
                             flag and is counted in ``EVT_DROPS``
 ``lat:ing_latency:stream``  I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
@@ -1018,13 +1020,25 @@ drop of a unit queue is counted.
 =================================  =======================================================
 Case                               Result
 =================================  =======================================================
-ingest alone, 300 cycles           no unit queue drop, FIFO full in 281 cycles, 116
+ingest alone, 300 cycles           no unit queue drop, FIFO full in 278 cycles, 116
                                    popped, ``EVT_DROPS`` 186 (with two refusal events)
 link alone, 300 cycles             the same figures
-second refused access in a flood   waits 44 cycles, until the flood ends
+second refused access in a flood   1 wait state, the first refusal event gone
 ingest and link, six bursts of 16  40 ingest and 37 link events dropped by their queues,
 cycles, limiter and checker        ``EVT_DROPS`` 77 as the round-robin model, FIFO peak 27
+ingest and link in every cycle     refused accesses at most 4 wait states, both refused
+with own events, 359 cycles        commit validations seen finished 153 cycles after
+                                   their decision, longest own waits 1 (commit done), 1
+                                   (close), 0 (validation), 4 (APB), no own event
+                                   dropped by its slot, every event popped or counted
 =================================  =======================================================
+
+The last case drives ten refused accesses, a commit done, three rotation
+closes and two refused commit validations during the flood. It fails on an
+arbiter that serves the unit queues ahead of the own events, where the
+first access that waits for its refusal slot never completes. The own slots
+are watched from inside the unit, and each may hold an event for at most 19
+cycles, the bound that ``reg:evt_queue:drops`` proves.
 
 4 Unit rules
 ============
@@ -1472,13 +1486,20 @@ safe state when quiet
 under a clear storm
 11.8: one ingest or link event in every cycle for     ``reg_event_flood``
 300 cycles with pops back to back, no unit queue
-drop, the FIFO full and every drop counted; a
-refused access waits until the flood ends
+drop, the FIFO full and every drop counted, a
+refused access done before the flood ends
 11.8: ingest and link together in bursts of 16        ``reg_event_flood``,
 cycles with the limiter and checker, unit queue       assertions ``a_source_drop_counted``,
 drops equal to a model of the round robin, the        ``a_source_rate_lim``,
 kept events in order, ``EVT_DROPS`` and the           ``a_source_rate_chk``
 overflow flag
+11.8: ingest and link in every cycle with refused     ``reg_event_flood``,
+accesses, a commit done, closes and refused           ``reg:evt_queue:drops`` (proof),
+validations, every own event moved within 19          assertions ``a_apb_wait_bounded``,
+cycles, at most 19 wait states, validation on         ``a_validation_bounded``,
+time, every event popped or counted                   ``a_done_event_kept``
+11.8: limiter queue at four events in 21 cycles       ``reg:evt_queue:drops`` (proof)
+with the own place in the round robin
 11.9: interrupt causes                                ``reg_events``
 11.10: reset and the first access after it            ``reg_apb``
 11.13: rotation close, partial close, enable clear,   ``reg_stats``

@@ -48,7 +48,10 @@ Window             Access     Content
 its decision cycle, which is the first cycle of the access phase (``PSEL`` and
 ``PENABLE`` high) unless a refusal event of an earlier access is still waiting
 to enter the event buffer (section 11.8), in which case the decision waits
-for it. Every state change caused by the access, and the capture of its read
+for it. That event leaves its slot at the latest in the 20th cycle after the
+decision cycle of the earlier access, so an access that waits for it has at
+most 19 wait states (``make formal-reg.evt_queue.drops``, ``reg_event_flood``).
+Every state change caused by the access, and the capture of its read
 data, happens at the clock edge that ends the decision cycle. All decisions
 use the state as it was during the decision cycle.
 
@@ -583,9 +586,9 @@ in cycle 150. The register set cannot change while the sequencer runs,
 because every write that it reads is refused. ``STATUS.VBUSY`` is high from
 the cycle after the decision cycle. The result takes effect at the edge that
 ends cycle ``MBT_REG_VAL_LAT`` (151) counted from the decision cycle as cycle
-0, unless the event of a refusal has to wait for the event buffer (section
-11.8), which delays only a refusal. ``STATUS.VBUSY`` is low from the
-next cycle.
+0. A refusal would wait while its event slot is occupied, but the slot is
+always free by then (section 11.8). ``STATUS.VBUSY`` is low from the next
+cycle.
 
 11.7 History clear and safe-state clear
 ---------------------------------------
@@ -651,23 +654,57 @@ Each of the four unit sources has its own 4-entry queue. The own events wait
 in three one-entry slots (APB refusal, validation refusal, commit done) and
 a two-entry rotation-close queue (section 11.13.5). One event per cycle moves
 from a queue or slot into the 32-entry event FIFO, and a second one from a
-full checker queue as given below. The four unit queues are served round
-robin and take precedence over the own events, which are served in the order
-commit done, rotation close, validation refusal, APB refusal. Every unit
-queue that holds an event is therefore served at least every fourth cycle.
-At four events in 21 cycles the limiter's queue never overflows. An APB
-access whose refusal slot is still occupied waits in its access phase, and a
-validation result that refuses waits while its slot is occupied, so no
-refusal event is lost.
+full checker queue as given below. The mover is a round robin of five
+places: the queues of ingest, limiter, checker and link, and the own events.
+A place with nothing waiting is passed over, so an event moves in every
+cycle in which one waits. The own place serves its slots in the order
+commit done, rotation close, validation refusal, APB refusal. When it serves
+a slot while another own event waits, its next turn starts at the slot after
+that one, and once no own event waits it starts again at commit done. A slot
+that refills in every turn therefore cannot hold the slots behind it.
+
+The following table gives the longest wait, in cycles in which the event
+waits without moving, whatever the sources raise and whatever software pops.
+
+==================================  =============
+Waiting                             Longest wait
+==================================  =============
+a unit queue holding an event       4
+the own place, any own event        4
+an own event in its slot or queue   19
+==================================  =============
+
+An own event is served within four turns of the own place, and each turn
+comes within five cycles, so it moves at the latest in the 20th cycle after
+it entered its slot. ``make formal-reg.evt_queue.drops`` proves the three
+bounds. The refusal event of an APB access therefore leaves its slot by
+the 20th cycle after the decision cycle, and the next access has at most 19
+wait states (section 11.2.1). Two validation results that refuse, counting
+a heat refusal of an armed commit as one, are at least 151 cycles apart,
+because each needs a validation of its own, so a validation result always
+finds its slot free. An APB access and a validation result still wait while
+their slot is occupied, so no refusal event is lost.
+
+The limiter's queue moves at least four events in any 20 consecutive cycles
+in which it holds one. At four events in any 21 cycles it never holds more
+than three when an event arrives. If it was empty within the 20 cycles
+before the arrival, at most three events arrived since then. Otherwise it
+received at most three and moved at least four in those 20 cycles, so it
+holds fewer events than 20 cycles earlier, when it held at most four. The
+proof above checks the limiter's queue under this rate with every other
+source free. Commit done events are at least a validation apart, and
+rotation closes are spaced as section 11.13.5 gives, so neither is dropped
+by its slot or queue.
 
 Under malformed input the queues of ingest and link can overflow. A source
 that raises an event in every cycle while no other unit queue holds one is
 granted in every cycle, so its queue does not overflow, but the FIFO fills
 unless software pops in every cycle. Software pops at most once in three
 cycles (section 11.2.1). When ingest and link raise an event in every cycle
-together, each queue is served every other cycle and drops about every
-second event once it is full. The following table lists the events that
-can be dropped before the FIFO and the input that causes it.
+together, each queue is served every other cycle, or every third while an
+own event waits, and drops about every second event once it is full. The
+following table lists the events that can be dropped before the FIFO and
+the input that causes it.
 
 =========================  ======  =====================================================
 Event                      Source  Dropped by its unit queue when
@@ -683,7 +720,7 @@ Event                      Source  Dropped by its unit queue when
 =========================  ======  =====================================================
 
 A queue is served in every cycle when it alone holds events, every other
-cycle when two queues do, and every fourth cycle when all four do. Every
+cycle when two places wait, and every fifth cycle when all five do. Every
 drop of a unit queue is counted in ``EVT_DROPS`` and sets
 ``INT_STATUS.EVT_OVERFLOW``, like a drop at the FIFO. Events of the limiter
 and of the checker are never dropped before the FIFO, whatever the input.
@@ -691,11 +728,10 @@ Note that a ``MBT_EVT_RESEND`` that the link overwrites in its own one-entry
 buffer under acks in every cycle (section 10.10.5) never reaches the
 register unit and is not counted.
 
-While a unit source raises an event in every cycle the round robin grants a
-unit queue in every cycle and the own events wait. A refused APB access
-whose slot is occupied then waits in its access phase until the flood ends,
-a refused validation result waits likewise, and a commit done or rotation
-close that finds its slot or queue full is dropped and counted.
+A flood from ingest or link delays the own events by the bounds above and
+no more. An access after a refused one then has at most 19 wait states, and
+commit done and rotation close events still find room in their slot or
+queue. In a full FIFO they are dropped and counted like every other event.
 
 The checker is not bound by four events in 21 cycles either. Between two clears it raises at most
 one ``MBT_EVT_SAFE_ENTRY`` for each of its six cause bits and one
@@ -704,14 +740,15 @@ cause set and raises a ``MBT_EVT_SAFE_CLEAR`` of its own. Clears can be
 written every three cycles, so with new causes between them the checker
 raises an event in every cycle for as long as the clears go on. Six causes
 in consecutive cycles and a check failure raise seven events in seven cycles
-without any clear. While the other unit queues are busy, its round-robin turn
-drains one event in four cycles. A full checker queue therefore moves its head in every cycle. In a cycle that
-the round robin grants to another unit, the head enters the FIFO as a second
-event, behind the first. The checker raises at most one event per cycle, so
-its queue never overflows, whatever the pattern of causes and clears and
-whatever the APB traffic. The second move takes no turn from another queue.
-``make formal-reg.evt_queue.drops`` proves both with every source free in
-every cycle.
+without any clear. While the other places are busy, its round-robin turn
+drains one event in five cycles. A full checker queue therefore moves its
+head in every cycle. In a cycle that the round robin grants to another
+place, the head enters the FIFO as a second event, behind the first. The
+checker raises at most one event per cycle, so its queue never overflows,
+whatever the pattern of causes and clears and whatever the APB traffic. The
+second move takes no turn from another place. ``make
+formal-reg.evt_queue.drops`` proves both with every source free in every
+cycle.
 
 Events of one source keep their order in the FIFO. Events of different
 sources can enter it in another order than they were raised. An event raised

@@ -233,18 +233,16 @@ unless software is held up for a rotation.
 ``INT_STATUS`` bit 6 (``ROT_CLOSE``) is a sticky cause set by every close,
 including a partial close, and enabled by ``INT_ENABLE`` bit 6. The event
 ``MBT_EVT_ROT_CLOSE`` is an own event of the register unit. It waits in a
-two-entry queue of its own, and the own events are served in the order
-commit done, rotation close, validation refusal, APB refusal. A commit that
-completes at the edge of a close therefore enters the event FIFO before the
-close. The unit queues take precedence and, at a rate of four events in 21
-cycles each, can hold every move of the event FIFO for the 15 cycles between
-a close and a partial close, so the queue holds two events. The next close
-after a partial close needs an enable, whose validation alone takes 151
-cycles. At that rate the unit queues leave at least 4 of any 84 moves free,
-and closes by records are at least 42 cycles apart, so the queue never
-holds three events. Ingest and link keep that rate only under well-formed
-input (section 11.8). Runts or acks in every cycle can take every move for
-as long as they last, and closes then wait or are dropped. A close that
-finds both entries occupied and neither leaving drops its event and
-increments ``EVT_DROPS``. Its counts, the snapshot and
-``INT_STATUS.ROT_CLOSE`` are not affected.
+two-entry queue of its own and is served by the own place of the event round
+robin in the order commit done, rotation close, validation refusal, APB
+refusal (section 11.8). When no other own event waits, the own place starts
+at commit done, so a commit that completes at the edge of a close enters the
+event FIFO before the close. A close leaves its queue at the latest in the
+20th cycle after it entered, whatever the unit sources raise. A partial
+close can follow a close by 15 cycles, so the queue holds two events. The
+next close after a partial close needs an enable, whose validation alone
+takes 151 cycles, and closes by records are at least 42 cycles apart, so the
+queue never holds three events. This holds under runts or acks in every
+cycle as well. A close that finds both entries occupied and neither leaving
+drops its event and increments ``EVT_DROPS``, which the spacing above rules
+out. Its counts, the snapshot and ``INT_STATUS.ROT_CLOSE`` are not affected.

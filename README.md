@@ -325,11 +325,11 @@ view and error in the test log.
   event FIFO, and floods from both make their unit queues drop events too
   (`reg_event_flood`). Every such drop is counted in `EVT_DROPS` and sets
   `INT_STATUS.EVT_OVERFLOW`. Limiter and checker events are never dropped
-  before the FIFO. While a flood lasts the own events of the register unit
-  get no turn, so a refused APB access whose slot is occupied waits until
-  the flood ends, a refused validation result waits too, and a rotation
-  close or commit done that finds its queue or slot full is dropped and
-  counted. A resend event that the link overwrites in its own buffer under
+  before the FIFO. The own events of the register unit keep a place in the
+  round robin, so under a flood a refused APB access still completes within
+  19 wait states, and commit done and rotation close events are not lost
+  before the FIFO. In a full FIFO they are dropped and counted like the
+  rest. A resend event that the link overwrites in its own buffer under
   acks in every cycle is not counted. No top-level test drives such a
   flood through ingest or the link.
 - Left from review as they are: a 17 × 19-bit constant multiply in one stage
