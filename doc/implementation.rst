@@ -420,7 +420,7 @@ with a limit of 40 % of the cells in buffers.
 
 Hold at BC on the address and data inputs of the RAM macros was the one
 check that the units with macros missed, except ``mbt_ing``. ``mbt_zrf``
-and ``mbt_lim`` still miss it. The macros need
+still misses hold at BC, now between two of its own registers. The macros need
 50 ps of hold at BC, and the 60 ps clock uncertainty applies as well.
 
 By default, clock tree synthesis gives the macros a tree of their own and
@@ -442,8 +442,8 @@ repair cannot see.
 
 ``mbt_chk`` therefore adds ``syn/macro_hold.tcl`` ahead of global routing,
 and passes with it (section 5.3), as do the second run of
-``mbt_fit_sums`` and the third of ``mbt_glk`` with one tree and the same
-file.
+``mbt_fit_sums``, the third of ``mbt_glk`` and the third of ``mbt_lim``
+with one tree and the same file.
 It gives the macro clock pins a hold uncertainty of 110 ps in place of
 60 ps, so that the repair after global routing aims about 70 ps past zero
 at the macro inputs and 20 ps elsewhere. ``syn/signoff.tcl`` removes the
@@ -455,11 +455,12 @@ constraints of section 3.
 
 Detailed routing sets the peak memory of a layout run, and every run
 below routed with two threads, except the last of ``mbt_fit_solve`` with
-five, the second of ``mbt_fit_sums`` and the third of ``mbt_glk`` with three and ``mbt_reg`` with four. A unit without macros
+five, the second of ``mbt_fit_sums`` and the third of ``mbt_glk`` with
+three, and ``mbt_reg`` and the third of ``mbt_lim`` with four. A unit without macros
 needs about 0.27 GB per 1,000 cells (``mbt_mod``, 6.6 GB for 25,589
 cells), and every RAM macro adds 2 to 3.5 GB. The largest peak measured is
 19.5 GB, for ``mbt_chk`` (37,841 cells with its four macros), and
-``mbt_lim`` took 19.0 GB. The machine
+``mbt_lim`` took 19.0 GB with two routing threads and 18.4 GB with four. The machine
 that measured the figures below has 24 GB, shared with other jobs, so
 only one unit with four macros can be routed at a time. The full design
 (217,264 cells, 17 macros) would need about 100 GB and cannot be laid out
@@ -473,45 +474,48 @@ then not laid out.
 -----------
 
 The following table lists the layouts that were run, each with
-``make pnr-<u>`` and ``SYN_CORES=3`` or ``SYN_CORES=2``, on the constraints
-of section 3. The runs of ``mbt_lim``, ``mbt_chk``, ``mbt_fit_solve`` and
+``make pnr-<u>`` on the constraints of section 3. The RTL column names the
+commit of the copy of the repository that the layout ran on, for the
+``mbt_lim`` row and every row laid out after it, and the commit that
+recorded the result for the older rows, whose copy was taken from the
+branch shortly before it. The runs of ``mbt_chk``, ``mbt_fit_solve`` and
 ``mbt_reg`` were stopped when detailed routing began and resumed there, the
 same flow call with ``NUM_CORES`` set, so that each routed when the machine
-had the memory for it: ``mbt_lim`` and ``mbt_chk`` with two threads,
-``mbt_fit_solve`` finally with five, ``mbt_reg`` with four and ``mbt_glk``
-with three. Slack is in
+had the memory for it: ``mbt_chk`` with two threads, ``mbt_fit_solve``
+finally with five, ``mbt_reg`` with four and ``mbt_glk`` with three. Slack is in
 picoseconds. Cells include the buffers inserted by the flow and exclude
 filler and tap cells. Peak is the largest resident memory of one process of
 the run, measured with GNU ``time -v`` around the make call.
 
-The layouts of ``mbt_lim`` and ``mbt_chk`` were run before the cooling timer
-of both units and the watchdog cause of the checker took their present form
-(section 4, +276 and -109 cells at synthesis), and before the safe-state
-rules of limiter, checker and link, and have not been run again. The
-layouts of ``mbt_glk`` and ``mbt_reg`` predate the link's fallback taken
-from the checker and the renaming of both units. The ``mbt_zrf`` row is its
+The ``mbt_lim`` row is of the release RTL. The layout of ``mbt_chk`` was
+run before the cooling timer and the watchdog cause took their present
+form (section 4, -109 cells at synthesis), before the safe-state rules and
+its event queue, and has not been run again. The layouts of ``mbt_glk`` and
+``mbt_reg`` predate the link's fallback taken from the checker and the
+renaming of both units, and ``mbt_reg`` also the release field, the second
+write of its event FIFO and the own-event place of its round robin. The ``mbt_zrf`` row is its
 third run, the first with one clock tree for macros and registers and the
 macro hold uncertainty of section 5.1. Its RTL differs from the present
 design only in white space and comments. Every other row is of the present
 design up to the renaming of the style pass, which eqy found equal.
 
-=============  ======  ======  ===  ========  ========  =======  =======  =======  =========
-Unit           Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak GB  Result
-=============  ======  ======  ===  ========  ========  =======  =======  =======  =========
-mbt_ing        8,402   yes     0    1,001.3   1,092.8   83.2     3.7      9.5      PASS
-mbt_log        12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4      PASS
-mbt_red        5,435   yes     0    1,528.5   1,812.9   72.9     5.7      2.3      PASS
-mbt_ang        19,140  yes     0    598.1     1,096.2   80.0     12.8     4.9      PASS
-mbt_zrf        26,883  yes     0    540.0     1,360.4   62.1     -3.3     14.3     FAIL
-mbt_fit_sums   22,070  yes     0    812.9     1,461.8   90.6     17.8     12.0     PASS
-mbt_fit_solve  25,009  yes     0    497.5     1,349.3   87.6     17.1     8.4      PASS
-mbt_fit_opp    3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7      PASS
-mbt_mod        25,589  yes     0    847.9     1,676.1   80.3     10.0     6.6      PASS
-mbt_lim        35,106  yes     0    220.2     1,168.2   87.3     -16.5    19.0     FAIL
-mbt_chk        37,841  yes     0    331.0     1,223.0   40.7     11.7     19.5     PASS
-mbt_glk        22,962  yes     0    721.5     1,006.7   72.1     3.9      8.8      PASS
-mbt_reg        57,139  yes     0    207.7     1,206.8   98.7     10.4     15.0     PASS
-=============  ======  ======  ===  ========  ========  =======  =======  =======  =========
+=============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
+Unit           RTL      Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak GB  Result
+=============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
+mbt_ing        081aa3d  8,402   yes     0    1,001.3   1,092.8   83.2     3.7      9.5      PASS
+mbt_log        081aa3d  12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4      PASS
+mbt_red        38af838  5,435   yes     0    1,528.5   1,812.9   72.9     5.7      2.3      PASS
+mbt_ang        812a2d6  19,140  yes     0    598.1     1,096.2   80.0     12.8     4.9      PASS
+mbt_zrf        63c071c  26,883  yes     0    540.0     1,360.4   62.1     -3.3     14.3     FAIL
+mbt_fit_sums   504dc7b  22,070  yes     0    812.9     1,461.8   90.6     17.8     12.0     PASS
+mbt_fit_solve  e679724  25,009  yes     0    497.5     1,349.3   87.6     17.1     8.4      PASS
+mbt_fit_opp    e61a9bf  3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7      PASS
+mbt_mod        cb91422  25,589  yes     0    847.9     1,676.1   80.3     10.0     6.6      PASS
+mbt_lim        66c574c  35,415  yes     0    190.8     1,185.3   80.8     11.2     18.4     PASS
+mbt_chk        d0b07a5  37,841  yes     0    331.0     1,223.0   40.7     11.7     19.5     PASS
+mbt_glk        b80017d  22,962  yes     0    721.5     1,006.7   72.1     3.9      8.8      PASS
+mbt_reg        ef4e637  57,139  yes     0    207.7     1,206.8   98.7     10.4     15.0     PASS
+=============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
 
 ``mbt_log`` needed 1,112 hold buffers after clock tree synthesis. The
 endpoints that the repair lists are register inputs (the tag pipeline
@@ -608,9 +612,15 @@ threads, and met setup at both corners and hold at WC. It ended at
 of the history ring macros, where the macro clock pin is reached 60 ps
 after the launching register (``u_hist.mbt_lim_ring_addr``). The repair after
 global routing had found 21 endpoints short and inserted 17 hold buffers.
-The table gives the second run. Its worst setup path, 220.2 ps at WC, runs
-from the input ``mbt_reg_cfg_nviews`` to the budget window sum
-(``u_hist.mbt_lim_pre_sum``), as at synthesis before the cooling timer change.
+The third run, on the release RTL with one clock tree and the hold
+uncertainty of ``macro_hold.tcl`` at the macro clock pins, inserted 2,862
+hold buffers after clock tree synthesis and 97 after global routing,
+routed without a router violation in 1 h 4 min of detailed routing with
+four threads (``SYN_CORES=4``, 2 h 9 min for the whole run), and passes at
+both corners. Its worst hold path at BC (11.2 ps) runs between two
+registers of the decay product (``u_hist.u_decay.mbt_lim_prod_lh_s1`` to
+``mbt_lim_carry_s2``), and no macro input is among the five worst. The
+table gives the third run.
 
 ``mbt_chk`` stopped in detailed placement on its first run at 30 %
 (DPL-0036), with four cells left without a row between its macros. The
@@ -858,12 +868,10 @@ claimed for them.
   13.4 ps before. The RAM macro inputs now meet hold, and the four
   failing paths run between two registers of the interpolation product
   (``mbt_zrf_pp_hh_s9`` to ``mbt_zrf_pp_hh_s10``), which the repair aimed
-  only 10 ps past zero for, the default margin. ``mbt_lim`` was taken again from
-  global routing with the larger uncertainty (92 hold buffers inserted
-  there, against 17) but not routed. ``config.mk`` keeps the settings of
-  the runs in the table.
-* Layouts of ``mbt_lim`` and ``mbt_chk`` on the present design (section
-  5.3).
+  only 10 ps past zero for, the default margin. ``config.mk`` keeps the
+  settings of the runs in the table.
+* Layouts of ``mbt_chk``, ``mbt_glk`` and ``mbt_reg`` on the release RTL
+  (section 5.3).
 * ``mbt_fit`` in one piece. It would need about 20 GB.
 * Timing of the full design after placement. Section 4 gives the
   pre-placement figures only, without wire load.
