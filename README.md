@@ -10,6 +10,11 @@ diverse checker recomputes those limits before a frame leaves the block.
 The block is hand-written Verilog-2005 (top module `mbt_top`, one 333 MHz
 clock) with a SystemVerilog testbench and a Python reference model.
 
+This is release 1.0. `FEATURE` bits 31:16 read 0x0100 (major 1, minor 0),
+and `sw/mbt_regs.h` gives `MBT_RELEASE_MAJOR` and `MBT_RELEASE_MINOR`. The
+release holds every feature below. Its measured results and known issues
+follow, each figure with the make target that measured it.
+
 ## Block diagram
 
 ```
@@ -152,7 +157,7 @@ are cycle counts, taken from simulation or proved.
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 112 cycles over 268,371 views of every top-level test, the largest in `top_safe_offsets_ready_low_default`, a case that holds command ready low; 100 cycles before that case was added | `make test`, `top_latency` |
+| Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 112 cycles over 282,326 views of every top-level test, the largest in `top_safe_offsets_ready_low_default`, a case that holds command ready low | `make test`, `top_latency` |
 | Latency, proved on `mbt_top` with every unit replaced by its proved latency contract | at most 192 cycles | 104 cycles (101 in the minimum build), reached by the cover tasks | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
 | Latency at full size, 1,024 × 8 channels, 600 and 4,800 views per rotation, 1.5 rotations | at most 192 cycles | 89 cycles (85 in the minimum build) | `make test-full` |
 | Preview TREADY outside reset | never low | never low at one beat per cycle, 1,024 × 8 and 16 × 1 | `make test`, `ing_full`, `ing_small`, every top-level test |
@@ -166,7 +171,7 @@ are cycle counts, taken from simulation or proved.
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Prediction at lookaheads 8 to 256, four ellipses, `OPP_WEIGHT` 1.0 and 0 | 95 % within 0.05 at lookahead 8, others reported | 99.5 % at 8 with weight 1.0; 57.2 % to 65.1 % from 64 views (table in `doc/testplan.rst` 2.1) | `make test`, `top_prediction_long_default` |
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, 77 in the minimum build, proved on `mbt_top` | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
-| Line and branch coverage | 90 % | 99.7 % of lines (5,528 of 5,544), 98.9 % of branches (3,066 of 3,099), 109 of 109 cover points, measured before the safe-state rules; the three cover points of the command-link checker added since have not been measured | `make coverage` |
+| Line and branch coverage | 90 % | 99.7 % of lines (5,624 of 5,642), 98.9 % of branches (3,097 of 3,130), 116 of 116 cover points of the test plan | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing), the register unit before the second write of its event FIFO | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner | no negative slack | +359.5 ps for the full design (218,083 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
