@@ -343,13 +343,14 @@ view and error in the test log.
   `mbt_fit_solve`, the shared multipliers of `mbt_mod`, the shared heat
   pipelines of limiter and checker); the limiter's path for an
   outstanding record at a snapshot cannot be taken.
-- Names outside the house style. Literal widths remain in the partial
-  products of the heat bound modules of limiter and checker. The shared
+- Names outside the house style. The shared
   blocks `mbt_fifo`, `mbt_ram_sp`, `mbt_step_mul`, `mbt_crc32_step` and
   `mbt_rst_sync` keep their generic port names, because every unit
   connects to them, and the FIFO, the RAM wrapper and the step multiplier
   also their internal names. The generated tables keep the names their
-  generators write.
+  generators write. The bound checker `mbt_reg_sva` keeps short port names
+  of its own (`attached`, `armed_state`), and the APB block's class and
+  state constants (`C_NONE`, `A_IDLE`) carry no unit prefix.
 - Style passes are checked by an eqy run of each unit against the code
   before. The limiter and checker decay and heat bound modules were found
   equal in 366 and 629 partitions. The pass over the other units was
@@ -372,7 +373,11 @@ view and error in the test log.
   unit (top `mbt_reg`, modules kept as a hierarchy, memories mapped) in
   every one of its 2,611 partitions. The settings of the earlier run of
   1,134 partitions are not kept in the repository, so the two counts are
-  not compared.
+  not compared. The heat bound modules of limiter and checker, whose
+  partial products and sums now take named widths, were found equal to the
+  code before in 15 and 98 partitions, and the z reference core, whose
+  index and rounding constants are now named, in 912 partitions with the
+  unchanged RAM wrapper read as a black box.
 - `top_latency` takes the largest latency over every top-level test,
   including `top_safe_offsets_ready_low_default`, which holds command ready
   low, so its 112 cycles are not a ready-high figure. The proved bound with
