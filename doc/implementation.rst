@@ -231,7 +231,7 @@ The following table lists the results.
 =======  ===================  =======  ======  ========  ======
 Top      Target               Cells    Macros  WNS (ps)  Levels
 =======  ===================  =======  ======  ========  ======
-mbt_top  ``make synth``       218,083  17      359.5     33
+mbt_top  ``make synth``       219,759  17      422.0     35
 mbt_ing  ``make synth-unit``  6,049    4       1,123.2   17
 mbt_log  ``make synth-unit``  11,768   0       832.9     27
 mbt_red  ``make synth-unit``  4,651    0       1,722.0   8
@@ -245,13 +245,17 @@ mbt_glk  ``make synth-unit``  17,411   1       1,011.1   3
 mbt_reg  ``make synth-unit``  38,131   0       554.0     29
 =======  ===================  =======  ======  ========  ======
 
-The ``mbt_top`` row was measured on the present design. The unit rows of
-``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and ``mbt_reg`` were measured before
-the safe-state rules and the renaming of the style pass and were not run
-again. The worst path of ``mbt_top`` runs from the APB address through the
-register decode to the event drop counter in ``mbt_reg_evt``, over 33 cells, with 359.5 ps
-to spare before placement and without wire load. Before the safe-state
-rules the same target gave 217,264 cells and 314.6 ps on the same path.
+The ``mbt_top`` row was measured on the release RTL (commit dc6c887, 26.7
+min and 1.1 GB). The unit rows of ``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and
+``mbt_reg`` were measured before the safe-state rules and the renaming of
+the style pass, ``mbt_reg`` also before the second write of its event FIFO
+and the own-event place of its round robin, and were not run again. The
+worst path of ``mbt_top`` runs from the APB address through the register
+decode to the event drop counter in ``mbt_reg_evt``, over 35 cells, with
+422.0 ps to spare before placement and without wire load. Before the
+safe-state rules the same target gave 217,264 cells and 314.6 ps on the
+same path, and before the event changes of the release 218,083 cells and
+359.5 ps.
 
 Levels counts the cells on the worst path. In a unit run the inputs
 arrive 900 ps into the cycle, so paths from configuration inputs, which

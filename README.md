@@ -174,9 +174,9 @@ are cycle counts, taken from simulation or proved.
 | Line and branch coverage | 90 % | 99.7 % of lines (5,624 of 5,642), 98.9 % of branches (3,097 of 3,130), 116 of 116 cover points of the test plan | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing), the register unit before the second write of its event FIFO | `make synth-unit` |
-| Setup slack before placement, 333 MHz, slow corner | no negative slack | +359.5 ps for the full design (218,083 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
-| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, in both builds (the minimum build on its netlist before the safe-state rules) | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
-| Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the default netlist; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
+| Setup slack before placement, 333 MHz, slow corner | no negative slack | +422.0 ps for the full design on the release RTL (219,759 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
+| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the release netlist of the default build; the minimum build on its netlist before the safe-state rules | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
+| Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the default netlist before the event changes of the release; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
 | Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_sums`, `mbt_fit_solve`, `mbt_fit_opp`, `mbt_chk`, `mbt_glk`, `mbt_reg`); `mbt_zrf` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 13.4 and 16.5 ps after two runs each (known issue); `mbt_lim` and `mbt_chk` were laid out before the present cooling timer and watchdog cause, and `mbt_chk` before its event queue | `make pnr-<u>` |
 
