@@ -423,8 +423,7 @@ with a limit of 40 % of the cells in buffers.
 ---------------------------
 
 Hold at BC on the address and data inputs of the RAM macros was the one
-check that the units with macros missed, except ``mbt_ing``. ``mbt_zrf``
-still misses hold at BC, now between two of its own registers. The macros need
+check that the units with macros missed, except ``mbt_ing``. The macros need
 50 ps of hold at BC, and the 60 ps clock uncertainty applies as well.
 
 By default, clock tree synthesis gives the macros a tree of their own and
@@ -497,11 +496,11 @@ form (section 4, -109 cells at synthesis), before the safe-state rules and
 its event queue, and has not been run again. The layouts of ``mbt_glk`` and
 ``mbt_reg`` predate the link's fallback taken from the checker and the
 renaming of both units, and ``mbt_reg`` also the release field, the second
-write of its event FIFO and the own-event place of its round robin. The ``mbt_zrf`` row is its
-third run, the first with one clock tree for macros and registers and the
-macro hold uncertainty of section 5.1. Its RTL differs from the present
-design only in white space and comments. Every other row is of the present
-design up to the renaming of the style pass, which eqy found equal.
+write of its event FIFO and the own-event place of its round robin. The
+``mbt_zrf`` row is its fourth run, the second with one clock tree for
+macros and registers and the macro hold uncertainty of section 5.1, on the
+release RTL. Every other row is of the release RTL up to the renaming of
+the style pass, which eqy found equal.
 
 =============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
 Unit           RTL      Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak GB  Result
@@ -510,7 +509,7 @@ mbt_ing        081aa3d  8,402   yes     0    1,001.3   1,092.8   83.2     3.7   
 mbt_log        081aa3d  12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4      PASS
 mbt_red        38af838  5,435   yes     0    1,528.5   1,812.9   72.9     5.7      2.3      PASS
 mbt_ang        812a2d6  19,140  yes     0    598.1     1,096.2   80.0     12.8     4.9      PASS
-mbt_zrf        63c071c  26,883  yes     0    540.0     1,360.4   62.1     -3.3     14.3     FAIL
+mbt_zrf        03375d6  29,174  yes     0    538.1     1,358.7   75.8     0.7      14.6     PASS
 mbt_fit_sums   504dc7b  22,070  yes     0    812.9     1,461.8   90.6     17.8     12.0     PASS
 mbt_fit_solve  e679724  25,009  yes     0    497.5     1,349.3   87.6     17.1     8.4      PASS
 mbt_fit_opp    e61a9bf  3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7      PASS
@@ -585,6 +584,19 @@ is reached 8.6 ps before the launching register. The repair had inserted
 4,897 hold buffers after clock tree synthesis and 26 after global routing,
 with the 10 ps margin. The run took 13.7 GB, all of it in detailed
 routing.
+
+The third run of ``mbt_zrf`` built one clock tree and gave the repair after
+global routing the hold uncertainty of ``macro_hold.tcl``. Its RAM macro
+inputs met hold, but it ended at -3.3 ps at BC on four paths between two
+registers of the interpolation product (``mbt_zrf_pp_hh_s9`` to
+``mbt_zrf_pp_hh_s10``), which the repair had aimed only 10 ps past zero
+for. The fourth run, on the release RTL, aims 20 ps past zero as
+``mbt_ang`` and ``mbt_mod`` do. It inserted 7,253 hold buffers after clock
+tree synthesis and 224 after global routing, routed without a router
+violation in 1 h 34 min of detailed routing with two threads (2 h 9 min
+for the whole run) and passes at both corners, with 0.7 ps of hold slack
+at BC on the path from ``mbt_zrf_pp_hh_s10`` to ``mbt_zrf_high_s11``. No
+macro input is among the five worst. The table gives the fourth run.
 
 ``mbt_fit_sums`` was laid out twice, on a core of 192 µm square (25 %),
 with the hold repair aimed 25 ps past zero. The first run, with a separate
@@ -866,17 +878,11 @@ claimed for them.
 * ``make pnr`` as a whole and ``make gl-red`` on the present design. Each
   unit was laid out with ``make pnr-<u>``. The glue logic of ``mbt_fit``
   and its record FIFOs (``u_queue``, ``u_side``) have no layout target.
-* A second layout of ``mbt_zrf`` with one clock tree and the hold
-  uncertainty at the macro clock pins of section 5.1. The first such run
-  routed with no violation and missed hold at BC by 3.3 ps, against
-  13.4 ps before. The RAM macro inputs now meet hold, and the four
-  failing paths run between two registers of the interpolation product
-  (``mbt_zrf_pp_hh_s9`` to ``mbt_zrf_pp_hh_s10``), which the repair aimed
-  only 10 ps past zero for, the default margin. ``config.mk`` keeps the
-  settings of the runs in the table.
 * Layouts of ``mbt_chk``, ``mbt_glk`` and ``mbt_reg`` on the release RTL
-  (section 5.3).
-* ``mbt_fit`` in one piece. It would need about 20 GB.
+  (section 5.3). Each needs 9 to 20 GB and one to two hours, and only one
+  unit with macros of that size can route at a time on the 24 GB machine.
+* ``mbt_fit`` in one piece. It would need about 20 GB, and no attempt was
+  made.
 * Timing of the full design after placement. Section 4 gives the
   pre-placement figures only, without wire load.
 * ``make gl-top GL_TOP_CASE=axial`` and the further cases of section 6 on
