@@ -135,20 +135,15 @@ listed in `dv/known_issues.txt` are reported separately and do not fail the
 run. Setting `COVERAGE=0` builds the simulators without coverage.
 
 `.ci/run` was measured on two cores (`taskset -c 0,1`) from a clean clone
-with an empty HOME: `make lint` and `make test` took 18 minutes and `make
-elab` and `make formal` (163 runs) 45 more, so formal alone is above the
-half hour the requirements aim at. `make mutants` had finished 37 of its 44
-rows after a further 15 minutes when the measurement was stopped, with the
-eqy proof of M39 still running (its record is now committed, so later runs
-reuse it), so the whole run on two cores takes more than 78 minutes and was
-not measured to its end; it is within the 120 minutes of CI only if the
-remaining rows and `make coverage` take under 40 minutes. The table now
-holds 49 rows, and the six rows added since (M45 to M50) took 54 s of CPU
-time together with the ccache of earlier rows (`dv/mutants/run.py --ids`
-with `--results`). An earlier suite
-took 12 minutes on six cores. The unit simulators are compiled without
-optimization and the top-level simulators at -O1, because compiling takes
-most of the time of `make test`.
+with an empty HOME on the release RTL, while two layouts ran on other
+cores of the same machine: the whole run passed in 74 minutes, of which
+`make lint` and `make test` took 20, `make elab` and `make formal` (164
+runs) 46, and `make mutants` (50 rows, eqy records reused) and `make
+coverage` 8. That is inside the 120 minutes of CI and above the half
+hour the requirements aim at, which the run reaches on eight cores (30
+minutes to `make coverage` in the CI of the previous submission). The unit simulators are compiled without optimization and the
+top-level simulators at -O1, because compiling takes most of the time of
+`make test`.
 
 ## Measured results
 
@@ -178,7 +173,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the release netlist of the default build; the minimum build on its netlist before the safe-state rules | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the default netlist before the event changes of the release; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 13 layout targets pass at both corners (`mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod`, `mbt_fit_sums`, `mbt_fit_solve`, `mbt_fit_opp`, `mbt_chk`, `mbt_glk`, `mbt_reg`); `mbt_zrf` and `mbt_lim` route and meet setup but miss hold at BC on RAM macro inputs by 13.4 and 16.5 ps after two runs each (known issue); `mbt_lim` and `mbt_chk` were laid out before the present cooling timer and watchdog cause, and `mbt_chk` before its event queue | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 13 layout targets pass at both corners. `mbt_lim` (hold +11.2 ps at BC) and `mbt_zrf` (+0.7 ps) were laid out on the release RTL, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_chk`, `mbt_glk` and `mbt_reg` passed on RTL before the changes of this release (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -268,25 +263,23 @@ view and error in the test log.
   `chk_safe_fallback_commit`, which writes the shadow fallback after a
   commit. The checker's event queue logic, held mostly in wire
   declarations, still has M41 as its only row.
-- Layout: 11 of the 13 layout targets pass. Every layout routes with no
-  router violation and meets setup at both corners. `mbt_zrf` misses hold
-  at BC by 3.3 ps on its first run with one clock tree for macros and
-  registers and the macro hold uncertainty of `syn/macro_hold.tcl` (13.4 ps
-  before, on RAM macro inputs); its RAM macro inputs now meet hold, and the
-  failing paths run between two registers of its interpolation product.
-  `mbt_lim` misses hold at BC by 16.5 ps on RAM macro inputs after two
-  runs without that method. The layouts of `mbt_lim` and `mbt_chk` predate
-  the safe-state rules, the cooling timer and the checker's event queue,
-  and those of `mbt_glk` and `mbt_reg` predate the link's fallback taken
-  from the checker and the renaming of the style pass, `mbt_reg` also the
-  second write of its event FIFO; none was run again.
-  Detailed routing took up to 1.7 hours and 19.5 GB (`mbt_chk`, 37,841
-  cells, four macros), so only one unit with four macros can be routed at
-  a time on the 24 GB machine. The full design (217,264 cells, 17 macros)
-  would need about 100 GB for one layout, so it is laid out unit by unit,
-  and `mbt_fit` (50,627 cells) in its three parts, whose glue and record
-  FIFOs then have no layout. The layout table does not yet name the commit
-  of each row's RTL. See `doc/implementation.rst` 5.
+- Layout: every one of the 13 layout targets passes at both corners, but
+  `mbt_chk`, `mbt_glk` and `mbt_reg` were laid out before the changes of
+  this release and not again: `mbt_chk` before its cooling timer and
+  watchdog cause took their present form, before the safe-state rules and
+  its event queue, `mbt_glk` and `mbt_reg` before the link's fallback was
+  taken from the checker and the renaming of the style pass, and
+  `mbt_reg` before the release field, the second write of its event FIFO
+  and the own-event place of its round robin. `mbt_zrf` passes hold at BC
+  by 0.7 ps on its fourth run, the second with one clock tree and the
+  macro hold uncertainty of `syn/macro_hold.tcl`. Detailed routing took up
+  to 1.7 hours and 19.5 GB (`mbt_chk`, 37,841 cells, four macros), so only
+  one unit with four macros can be routed at a time on the 24 GB machine.
+  The full design (219,759 cells, 17 macros) would need about 100 GB for
+  one layout, so it is laid out unit by unit, and `mbt_fit` (50,627 cells)
+  in its three parts, whose glue and record FIFOs then have no layout; no
+  attempt at `mbt_fit` in one piece was made. Each row of the layout table
+  names its commit (`doc/implementation.rst` 5.3).
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
   gl-reset` looks for unknown values. On the present default netlist
@@ -382,8 +375,8 @@ view and error in the test log.
   including `top_safe_offsets_ready_low_default`, which holds command ready
   low, so its 112 cycles are not a ready-high figure. The proved bound with
   ready high is 104 cycles (`lat:top_latency:bound`).
-- CI time: on two cores `make formal` alone takes about 45 minutes and the
-  whole of `make ci` more than 78, above the half hour the requirements aim
-  at (see Running the checks).
+- CI time: on two cores the whole of `make ci` took 74 minutes, inside the
+  120 minutes of CI but above the half hour the requirements aim at (see
+  Running the checks).
 - The fit's solve uses four shared multipliers, not three, because three
   would need 17 steps against the initiation interval of 16.
