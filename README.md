@@ -140,8 +140,9 @@ cores of the same machine: the whole run passed in 74 minutes, of which
 `make lint` and `make test` took 20, `make elab` and `make formal` (164
 runs) 46, and `make mutants` (50 rows, eqy records reused) and `make
 coverage` 8. That is inside the 120 minutes of CI and above the half
-hour the requirements aim at, which the run reaches on eight cores (30
-minutes to `make coverage` in the CI of the previous submission). The unit simulators are compiled without optimization and the
+hour the requirements aim at, which an eight-core machine reaches (30
+minutes from the start of `make ci` to `make coverage` in an earlier CI
+run). The unit simulators are compiled without optimization and the
 top-level simulators at -O1, because compiling takes most of the time of
 `make test`.
 
