@@ -172,7 +172,7 @@ are cycle counts, taken from simulation or proved.
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing), the register unit before the second write of its event FIFO | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner | no negative slack | +422.0 ps for the full design on the release RTL (219,759 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the release netlist of the default build; the minimum build on its netlist before the safe-state rules | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
-| Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the default netlist before the event changes of the release; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
+| Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the release netlist of the default build; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
 | Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 13 layout targets pass at both corners. `mbt_lim` (hold +11.2 ps at BC) and `mbt_zrf` (+0.7 ps) were laid out on the release RTL, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_chk`, `mbt_glk` and `mbt_reg` passed on RTL before the changes of this release (known issue) | `make pnr-<u>` |
 
@@ -283,8 +283,8 @@ view and error in the test log.
   names its commit (`doc/implementation.rst` 5.3).
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
-  gl-reset` looks for unknown values. On the present default netlist
-  `axial` (1,800 frames, past the fit window) was run; the minimum build's
+  gl-reset` looks for unknown values. On the release netlist of the
+  default build `axial` (1,800 frames, past the fit window) was run; the minimum build's
   netlist was last synthesized and run (`short`, `axial`, `errors`) before
   the safe-state rules and the renaming of the style pass. `make synth` checks that the five optional blocks are present in the
   default netlist and absent from the minimum one by their instance names
