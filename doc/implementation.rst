@@ -885,8 +885,9 @@ claimed for them.
   made.
 * Timing of the full design after placement. Section 4 gives the
   pre-placement figures only, without wire load.
-* ``make gl-top GL_TOP_CASE=axial`` and the further cases of section 6 on
-  the netlist of the present design.
+* The cases of section 6 other than ``axial`` on the release netlist.
+  ``make gl-reset`` and ``make gl-top GL_TOP_CASE=axial`` (1,800 frames
+  equal to the model's, 10.9 min) passed on it.
 * On the minimum netlist, every case of ``dv/model/cases.py`` other than
   ``short``, ``axial`` and ``errors``.
 
