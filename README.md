@@ -263,7 +263,12 @@ view and error in the test log.
   (limiter fallback loaded after its commit) is killed only by
   `chk_safe_fallback_commit`, which writes the shadow fallback after a
   commit. The checker's event queue logic, held mostly in wire
-  declarations, still has M41 as its only row.
+  declarations, still has M41 as its only row. The eqy record of M39 is
+  void after any edit of the files it reads, and its proof then runs for
+  more than half an hour, past the mutant time-out, because the RAM
+  wrapper is flattened into thousands of partitions; the record must be
+  renewed (`dv/mutants/run.py --ids M39 --record`) with every change of
+  the checker.
 - Layout: every one of the 13 layout targets passes at both corners, but
   `mbt_chk`, `mbt_glk` and `mbt_reg` were laid out before the changes of
   this release and not again: `mbt_chk` before its cooling timer and
