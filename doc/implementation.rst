@@ -493,10 +493,15 @@ the run, measured with GNU ``time -v`` around the make call.
 The ``mbt_lim`` row is of the release RTL. The layout of ``mbt_chk`` was
 run before the cooling timer and the watchdog cause took their present
 form (section 4, -109 cells at synthesis), before the safe-state rules and
-its event queue, and has not been run again. The layouts of ``mbt_glk`` and
-``mbt_reg`` predate the link's fallback taken from the checker and the
-renaming of both units, and ``mbt_reg`` also the release field, the second
-write of its event FIFO and the own-event place of its round robin. The
+its event queue, and has not been run again. The layout of ``mbt_reg``
+predates the renaming of the unit, the release field, the second write of
+its event FIFO and the own-event place of its round robin. The
+``mbt_glk`` row is its fourth run, on the release RTL, with one clock tree
+and the macro hold uncertainty (4,002 hold buffers after clock tree
+synthesis and 192 after global routing, three routing threads, the run
+held for 30 minutes at the start of detailed routing while another layout
+routed). Its worst hold path at BC (5.4 ps) runs between two registers of
+the ack table timers. The
 ``mbt_zrf`` row is its fourth run, the second with one clock tree for
 macros and registers and the macro hold uncertainty of section 5.1, on the
 release RTL. Every other row is of the release RTL up to the renaming of
@@ -516,7 +521,7 @@ mbt_fit_opp    e61a9bf  3,446   yes     0    917.3     1,518.2   76.8     1.4   
 mbt_mod        cb91422  25,589  yes     0    847.9     1,676.1   80.3     10.0     6.6      PASS
 mbt_lim        66c574c  35,415  yes     0    190.8     1,185.3   80.8     11.2     18.4     PASS
 mbt_chk        d0b07a5  37,841  yes     0    331.0     1,223.0   40.7     11.7     19.5     PASS
-mbt_glk        b80017d  22,962  yes     0    721.5     1,006.7   72.1     3.9      8.8      PASS
+mbt_glk        f71d32c  22,011  yes     0    838.5     995.8     84.6     5.4      8.1      PASS
 mbt_reg        ef4e637  57,139  yes     0    207.7     1,206.8   98.7     10.4     15.0     PASS
 =============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
 
@@ -878,7 +883,7 @@ claimed for them.
 * ``make pnr`` as a whole and ``make gl-red`` on the present design. Each
   unit was laid out with ``make pnr-<u>``. The glue logic of ``mbt_fit``
   and its record FIFOs (``u_queue``, ``u_side``) have no layout target.
-* Layouts of ``mbt_chk``, ``mbt_glk`` and ``mbt_reg`` on the release RTL
+* Layouts of ``mbt_chk`` and ``mbt_reg`` on the release RTL
   (section 5.3). Each needs 9 to 20 GB and one to two hours, and only one
   unit with macros of that size can route at a time on the 24 GB machine.
 * ``mbt_fit`` in one piece. It would need about 20 GB, and no attempt was

@@ -174,7 +174,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the release netlist of the default build; the minimum build on its netlist before the safe-state rules | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the release netlist of the default build; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 13 layout targets pass at both corners. `mbt_lim` (hold +11.2 ps at BC) and `mbt_zrf` (+0.7 ps) were laid out on the release RTL, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_chk`, `mbt_glk` and `mbt_reg` passed on RTL before the changes of this release (known issue) | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 13 layout targets pass at both corners. `mbt_lim` (hold +11.2 ps at BC), `mbt_zrf` (+0.7 ps) and `mbt_glk` (+5.4 ps) were laid out on the release RTL, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_chk` and `mbt_reg` passed on RTL before the changes of this release (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -270,13 +270,12 @@ view and error in the test log.
   renewed (`dv/mutants/run.py --ids M39 --record`) with every change of
   the checker.
 - Layout: every one of the 13 layout targets passes at both corners, but
-  `mbt_chk`, `mbt_glk` and `mbt_reg` were laid out before the changes of
-  this release and not again: `mbt_chk` before its cooling timer and
-  watchdog cause took their present form, before the safe-state rules and
-  its event queue, `mbt_glk` and `mbt_reg` before the link's fallback was
-  taken from the checker and the renaming of the style pass, and
-  `mbt_reg` before the release field, the second write of its event FIFO
-  and the own-event place of its round robin. `mbt_zrf` passes hold at BC
+  `mbt_chk` and `mbt_reg` were laid out before the changes of this release
+  and not again: `mbt_chk` before its cooling timer and watchdog cause
+  took their present form, before the safe-state rules and its event
+  queue, and `mbt_reg` before the renaming of the style pass, the release
+  field, the second write of its event FIFO and the own-event place of its
+  round robin. `mbt_zrf` passes hold at BC
   by 0.7 ps on its fourth run, the second with one clock tree and the
   macro hold uncertainty of `syn/macro_hold.tcl`. Detailed routing took up
   to 1.7 hours and 19.5 GB (`mbt_chk`, 37,841 cells, four macros), so only
