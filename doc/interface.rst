@@ -30,14 +30,17 @@ The following diagram shows the units and the main data flow::
                └─ record ─► ang ─► zrf ──────────┘                    └─┴─────┘       │
    readback ─────────────────────────────────────────────────────────────────────────┘
    APB ◄──► reg ─► configuration, tables, events, irq       safe_state ◄── chk
+   ecg_trigger ─► ecg ◄── record from ang, weight to mod
 
 2 Ports
 =======
 
 The following table lists every port of ``mbt_top``. Directions are seen from
 the block. All inputs are sampled and all outputs change on the rising edge
-of ``mbt_clk``. Every output is driven from a register, except ``mbt_prdata``,
-``mbt_pready`` and ``mbt_pslverr``, which follow the APB4 rules.
+of ``mbt_clk``, except ``mbt_ecg_trigger``, which is asynchronous and enters
+through a synchronizer (section 10.11.2). Every output is driven from a
+register, except ``mbt_prdata``, ``mbt_pready`` and ``mbt_pslverr``, which
+follow the APB4 rules.
 
 =====================  ====  =====  ===========================================
 Port                   Dir   Width  Description
@@ -68,6 +71,7 @@ Port                   Dir   Width  Description
 ``mbt_cmd_tlast``      out   1      last byte of a frame
 ``mbt_irq``            out   1      interrupt, registered level, active high
 ``mbt_safe_state``     out   1      to the generator interlock, active high
+``mbt_ecg_trigger``    in    1      R-wave trigger, asynchronous, active high
 =====================  ====  =====  ===========================================
 
 The following table lists the build parameters. Each is 1 in the default build
@@ -83,6 +87,7 @@ Parameter                 Feature
 ``OPPOSITE_ON``           opposite-view predictor, fit alone when left out
 ``BEAM_HARDENING_ON``     cubic water correction, p' = p when left out
 ``READBACK_ON``           readback monitor, acks and resends stay
+``ECG_ON``                ECG gating, weight 1.0 when left out
 ========================  ======================================================
 
 3 Clock and reset
@@ -204,6 +209,7 @@ Bit    Name                Set when
 9      ``COMMIT``          the view carries a newly committed register set
 10     ``OPP_USED``        the opposite view entered the prediction
 11     ``FIT_USED``        the harmonic fit entered the prediction
+15     ``ECG_REDUCED``     the ECG weight of the view was below 1.0 (section 10.11.9)
 =====  ==================  ========================================================
 
 5.3 Resend and ack
@@ -341,6 +347,7 @@ latency and initiation interval.
 .. include:: spec/limiter.rst
 .. include:: spec/checker.rst
 .. include:: spec/link.rst
+.. include:: spec/ecg.rst
 
 11 Registers
 ============

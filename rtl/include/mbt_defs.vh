@@ -34,6 +34,8 @@ localparam MBT_INCR_FRAC      = 12;
 localparam MBT_HEAT_W         = 32;
 localparam MBT_BUDGET_W       = 32;
 localparam MBT_HEAT_RECIP_W   = 48;
+localparam MBT_PHASE_W        = 16;  // cardiac phase, ramp (Q0.16)
+localparam MBT_ECG_TIME_W     = 32;  // ECG timers and intervals, cycles
 
 // ----------------------------------------------------------------------------
 // Register fields and sample indices
@@ -126,7 +128,8 @@ localparam MBT_FLG_OPP_USED     = 10;  // opposite view entered the prediction
 localparam MBT_FLG_FIT_USED     = 11;  // harmonic fit entered the prediction
 localparam MBT_FLG_BOUND_LSB    = 12;  // limiter bound code, internal, never sent
 localparam MBT_FLG_BOUND_W      = 3;
-localparam MBT_FLG_SENT_MASK    = 16'h0FFF;  // flag bits a frame may carry
+localparam MBT_FLG_ECG_REDUCED  = 15;  // ECG weight below 1.0
+localparam MBT_FLG_SENT_MASK    = 16'h8FFF;  // flag bits a frame may carry
 
 // ----------------------------------------------------------------------------
 // Limiter bound codes (FLAGS bits 14:12 of a record)
@@ -172,6 +175,9 @@ localparam MBT_EVT_SAFE_CLEAR   = 8'h0D;  // data: cause bits cleared
 localparam MBT_EVT_SAFE_REDUCED = 8'h0E;  // data: {fallback, sent}
 localparam MBT_EVT_CHK_FAIL     = 8'h0F;  // data: {failed checks, command}
 localparam MBT_EVT_ROT_CLOSE    = 8'h10;  // data: {tail, head, rotation count}
+localparam MBT_EVT_ECG_SUSPEND  = 8'h11;  // data: {late, time since normal R wave}
+localparam MBT_EVT_ECG_CLEAR    = 8'h12;  // data: {reason, time}
+localparam MBT_EVT_ECG_GATING   = 8'h13;  // data: mean R-R interval
 
 // ----------------------------------------------------------------------------
 // Validation refusal reasons
@@ -190,6 +196,9 @@ localparam MBT_REF_BUDGET_LOWERED = 9;   // budget lowered over a kept history
 localparam MBT_REF_STATIC_RANGE   = 10;  // a static field out of its range
 localparam MBT_REF_HEAT_BELOW     = 11;  // heat limit below the present heat
 localparam MBT_REF_NOT_DRAINED    = 12;  // views of the last scan still in flight
+localparam MBT_REF_ECG_FLOOR      = 13;  // ECG floor above 1.0
+localparam MBT_REF_ECG_WINDOW     = 14;  // ECG window start equal to end
+localparam MBT_REF_ECG_RAMP       = 15;  // ECG ramps wider than the outside
 
 // ----------------------------------------------------------------------------
 // Table access
