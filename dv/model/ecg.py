@@ -217,6 +217,8 @@ class EcgResult:
         self.pulses = []
         self._status = {f: ([], []) for f in STATUS_FIELDS}
         self._vague = []
+        self.normals = []
+        self.sets = []
 
     def _set(self, c, name, value):
         cycles, values = self._status[name]
@@ -684,8 +686,11 @@ class EcgModel:
             else:
                 self._add(c, a)
             self.base_t = c
+            self.res.normals.append(c)
             self._log_status(c + 1)
         elif st == GATING:
+            if cur.l1 <= t <= cur.h1:
+                self.res.normals.append(c)
             if t < cur.l1:
                 self._event(c, EVT_SUSPEND, min(t, (1 << 31) - 1))
                 self._pulse(c, "suspend")
@@ -700,6 +705,7 @@ class EcgModel:
                 self._to_state(c, SUSPENDED)
         else:
             if cur.l1 <= t <= cur.h1 or cur.l2 <= t <= cur.h2:
+                self.res.normals.append(c)
                 self._event(c, EVT_GATING, cur.mu)
                 self.base_t = c
                 self._to_state(c, GATING)
@@ -731,6 +737,7 @@ class EcgModel:
             if names:
                 self.res._vague.append((p["a"] + 2, p["a"] + SET_LAT, names))
         self.pending = None
+        self.res.sets.append((p["a"], p["set"]))
         if self.state == ACQUIRE:
             if undetermined:
                 self._event_span(p["a"] + 1, p["a"] + SET_LAT, EVT_GATING, p["set"].mu, False)
