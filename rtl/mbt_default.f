@@ -5,6 +5,7 @@ rtl/common/mbt_fifo.v
 rtl/common/mbt_view_join.v
 rtl/common/mbt_crc32_step.v
 rtl/common/mbt_step_mul.v
+rtl/common/mbt_sync.v
 -f rtl/reg/files.f
 -f rtl/ing/files.f
 -f rtl/log/files.f
@@ -16,4 +17,5 @@ rtl/common/mbt_step_mul.v
 -f rtl/lim/files.f
 -f rtl/chk/files.f
 -f rtl/glk/files.f
+-f rtl/ecg/files.f
 rtl/top/mbt_top.v
