@@ -452,25 +452,30 @@ def case_refract(case):
 
 
 def case_loss(case):
-    """Loss in every state and a return to GATING after each."""
+    """Loss in every state and a return to GATING after each. The loss
+    timeout lies between the mean and H1, so a missed beat ends GATING by
+    loss and an early beat followed by silence ends SUSPENDED by loss."""
     period = 5000
-    loss = 16000
+    loss = 5600
     config = cfg(mcode=1, refract=800, loss=loss, view_period=32)
     on = setup(case, config)
     # loss before the first R wave after the enable
     r = [case.beat(on + loss + 3000)]
     r.extend(case.rhythm(r[-1] + period, period, 4))
-    # loss in GATING is preceded by a late crossing; then loss in SUSPENDED
-    r.append(case.beat(r[-1] + loss + 4000))
+    # missed beat: loss in GATING
+    r.append(case.beat(r[-1] + 2 * period))
     r.extend(case.rhythm(r[-1] + period, period, 4))
-    # loss in ACQUIRE after the first R wave
+    # early beat, then silence: loss in SUSPENDED
     r.append(case.beat(r[-1] + period // 2))
-    r.append(case.beat(r[-1] + loss + 100))
-    r.append(case.beat(r[-1] + loss + 100))
+    r.append(case.beat(r[-1] + 3 * period))
+    r.extend(case.rhythm(r[-1] + period, period, 4))
+    # one R wave after a loss, then silence: loss in ACQUIRE after the first R
+    r.append(case.beat(r[-1] + 2 * period))
+    r.append(case.beat(r[-1] + 2 * period))
     r.extend(case.rhythm(r[-1] + period, period, 4))
     case.records(on + 1, r[-1] + 100, 40, 5)
-    case.at_least(r[-1] + loss + 2000)
-    case.wants = ["loss ACQUIRE", "loss SUSPENDED", "SUSPENDED passed H2", "GATING late crossing"]
+    case.at_least(r[-1] + 4 * loss)
+    case.wants = ["loss ACQUIRE", "loss GATING", "loss SUSPENDED", "ACQUIRE->GATING"]
 
 
 def case_trigger_high(case):
@@ -593,6 +598,17 @@ def case_commit(case):
         else:
             case.shadow_noise(c)
         c += rng.randrange(200, 1500)
+    # a load or a commit 1 to 16 cycles after a record's sample cycle
+    c = r[-1] + 100
+    more = case.rhythm(c, period, 5)
+    for k in range(1, 17):
+        x = c + 400 + 300 * k
+        case.record(x)
+        if k < 16:
+            case.load(x + k, random_window(rng))
+        else:
+            case.record(x + k, random_window(rng))
+    r.extend(more)
     case.records(on + 1, r[-1] + 300, 20, 3)
     case.at_least(r[-1] + 500)
 
@@ -686,33 +702,43 @@ def case_queue(case):
 
 
 def case_reaction(case):
-    """Records at the decision cycle c of an early R wave, a late crossing and
-    a loss in GATING, and at c + 1, with a window that keeps the records of
-    cycle c below 1.0."""
+    """Records in the decision cycle c of an early R wave, a late crossing and
+    a loss in GATING, or in c + 1, with a window that keeps the records of
+    cycle c below 1.0. Late crossings run with a long loss timeout, losses
+    with one between the mean and H1."""
     period = 6000
-    config = cfg(mcode=0, refract=800, loss=period + 450, lookahead=2, view_period=20)
     shape = window(1, 0xF000, 0xF800, 0, 0x1000)
-    on = setup(case, config, shape)
+    long_loss = cfg(mcode=0, refract=800, loss=4 * period, lookahead=2, view_period=20)
+    on = setup(case, long_loss, shape)
     r = case.rhythm(on + 100, period, 4)
-    decisions = []
-    for k in range(12):
-        kind = k % 3
-        s = set_in_use(case, r[-1])
-        if kind == 0:
-            c = case.beat(r[-1] + s.l1 - 500)
-        elif kind == 1:
-            # late crossing needs H1 below the loss
-            c = r[-1] + s.h1 + 1 if s.h1 < config.loss else r[-1] + config.loss + 1
-        else:
-            c = r[-1] + config.loss + 1
-        decisions.append(c)
-        case.record(c + (k // 3) % 2)
-        case.record(c - 16 if (k // 3) % 2 else c + 16)
-        nxt = c + period if kind == 0 else r[-1] + 2 * period
-        r.append(case.beat(nxt if kind else r[-1] + 2 * period))
-        r.extend(case.rhythm(r[-1] + period, period, 3))
+    k = 0
+    for segment in ("long", "short"):
+        if segment == "short":
+            stop = r[-1] + 3000
+            case.write_enable(stop, 0)
+            case.static(stop + 10, cfg(mcode=0, refract=800, loss=period + 450, lookahead=2,
+                                       view_period=20))
+            case.write_enable(stop + 20, 1)
+            r = case.rhythm(stop + 200, period, 4)
+        for _ in range(8):
+            s = set_in_use(case, r[-1])
+            if segment == "long" and k % 2 == 0:
+                c = case.beat(r[-1] + s.l1 - 500)
+                nxt = c + period
+            elif segment == "long":
+                c = r[-1] + s.h1 + 1
+                nxt = r[-1] + 2 * period
+            else:
+                c = r[-1] + period + 450 + 1
+                nxt = r[-1] + 2 * period
+            case.record(c + k % 2)
+            case.record(c - 16 if k % 2 else c + 16)
+            r.append(case.beat(nxt))
+            r.extend(case.rhythm(r[-1] + period, period, 3))
+            k += 1
     case.records(on + 1, r[-1] + 100, 20, 3)
     case.at_least(r[-1] + 200)
+    case.wants = ["GATING early", "GATING late crossing", "loss GATING"]
 
 
 def case_random(case, seed):
@@ -856,7 +882,8 @@ class Checker:
         return self.errors
 
     def check_records(self):
-        expected = [r for r in self.res.records if r["out"] is not None]
+        end = self.case.end
+        expected = [r for r in self.res.records if r["out"] is not None and r["out"] <= end]
         seen = self.obs["records"]
         if len(seen) != len(expected):
             self.fail("%d records seen, %d expected" % (len(seen), len(expected)))
@@ -923,8 +950,11 @@ class Checker:
     def check_events(self):
         seen = list(self.obs["events"])
         i = 0
+        end = self.case.end
         for c, code, data in self.res.events:
             cand = seen[i] if i < len(seen) else None
+            if (c.lo if isinstance(c, EcgSpan) else c) + 1 > end:
+                break
             if isinstance(c, EcgSpan):
                 ok = cand is not None and c.lo <= cand[0] <= c.hi and cand[1:] == (code, data)
                 if ok:
@@ -948,7 +978,7 @@ class Checker:
                 self.fail("three events within %d cycles: %s" % (ecg.REFRACT_MIN, cycles[k - 2:k + 1]))
 
     def check_pulses(self):
-        expected = sorted(self.res.pulses)
+        expected = sorted(p for p in self.res.pulses if p[0] <= self.case.end)
         seen = sorted(self.obs["pulses"])
         if expected != seen:
             missing = sorted(set(expected) - set(seen))[:5]
@@ -1173,6 +1203,7 @@ def main():
     records = case.record_list()
     pops = case.pops([(s, w) for s, w in records
                       if not any(s < c0 <= s + ecg.LAT for c0, _ in case.resets)])
+    pops = [p for p in pops if p[2] <= case.end]
     stim_path = work / "stim.txt"
     out_path = work / "out.txt"
     case.write(stim_path, records, pops)
