@@ -1082,6 +1082,21 @@ class Checker:
                 best = config
         return best
 
+    def switch_latency(self):
+        """Cycles from the add that completed a history to the switch, as
+        the mean output shows it, for every switch that changes the mean."""
+        seen = []
+        previous = 0
+        for a, new in self.res.sets:
+            if new.mu != previous:
+                for c in range(a + 1, a + ecg.SET_LAT + 3):
+                    st = obs_status(self.obs, c)
+                    if st is not None and st["mean"] == new.mu:
+                        seen.append(c - 1 - a)
+                        break
+            previous = new.mu
+        return seen
+
     # ------------------------------------------------------------------------
     def coverage(self):
         """Transitions reached, from the model's events, pulses and status."""
@@ -1236,6 +1251,13 @@ def main():
                   "none" if worst is None else "c + %d" % worst))
         if worst is not None:
             errors.append("a record sampled %d cycles after the decision was below 1.0" % worst)
+    latencies = checker.switch_latency()
+    if latencies:
+        print("set switch decided %d to %d cycles after the add, over %d switches" % (
+            min(latencies), max(latencies), len(latencies)))
+    if case.target:
+        print("rhythm target: %d records after GATING, %d inside the window by more than 2^-12" % (
+            checker.counts["target checked"], checker.counts["target inside"]))
     print("phase: worst %.3f of 2^-12 over %d records" % (
         checker.worst_phase / PHASE_BOUND, checker.counts["phase checked"]))
     for e in errors:
