@@ -74,7 +74,6 @@ class Case:
         self.checks = []
         self.wants = []
         self.target = None
-        self.reaction = True
 
     # time
     def at_least(self, c):
@@ -297,7 +296,7 @@ def case_states(case):
         for _ in range(n):
             r.append(case.beat(r[-1] + period))
 
-    def plan(offsets, start_from=None):
+    def plan(offsets):
         """R waves at T offsets from the last normal R wave, each offset
         taken from the thresholds of the set in use, as a callable."""
         base = last_normal(case, r[-1])
@@ -651,7 +650,6 @@ def case_phase(case):
     settings = [(97, 1, 16, 16), (97, 256, 25000, 16), (1000, 8, 4095, 16), (4099, 255, 4096, 37),
                 (65537, 256, 65535, 501), (131071, 200, 1 << 20, 2003),
                 (1048573, 256, (1 << 24) - 1, 30011)]
-    c = 0
     case.reset(0, 4)
     case.load(6, EcgWindow(1, 0x2000, 0xA000, 0x1000, 0x1000))
     c = 10
