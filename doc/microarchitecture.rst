@@ -223,3 +223,42 @@ busy, the two numbers are equal and 16 cycles have passed since the last
 record reached the link, so that the history update of that record no longer
 reads static fields. The register unit refuses static and table writes,
 history clear and enable until then.
+
+10 ECG gating
+=============
+
+``mbt_ecg`` sits beside the view path. It takes angle's output record
+(``mbt_ang_rec_valid``) as the sample of each view and forms that view's
+weight ``MBT_ECG_LAT`` cycles later, long before fit's record for the same
+view leaves fit. Modulation takes the weight from the head of the unit's
+weight queue when fit's record arrives, so the unit adds nothing to the
+latency of the view path.
+
+The following table lists the submodules.
+
+==================  ============================================================
+Module              Content
+==================  ============================================================
+``mbt_ecg_trig``    ``mbt_sync`` on the trigger pin, registered rising-edge
+                    detector
+``mbt_ecg_rr``      timers A and T, refractory test, threshold crossings, state
+                    rules, R-wave count, pulses and events
+``mbt_ecg_hist``    ring of eight 32-bit intervals, count and exact 35-bit sum
+``mbt_ecg_set``     mean and leading one, reciprocal by a shift-subtract divider
+                    with one quotient bit per cycle, t by a shift-add
+                    multiplier, thresholds, set in use
+``mbt_ecg_phase``   active window copies, record pipeline of phase and weight
+``mbt_fifo``        weight queue of ``MBT_ECG_QUEUE_DEPTH`` entries
+==================  ============================================================
+
+The state machine writes an interval into the history one cycle after its
+decision, and the history starts the set computation when a full history
+has a new sum. A clear of the history is sent in the cycle of its decision,
+so it also stops a set computation that is under way. The set in use is held
+in ``mbt_ecg_set`` and read by the state machine and, in each sample cycle,
+by the record pipeline. The register unit reads the status outputs and the
+pulses and takes the events into its event FIFO.
+
+The synchronizer wrapper ``mbt_sync`` is the one place where an
+asynchronous input is sampled. A library synchronizer cell can replace its
+two flops.

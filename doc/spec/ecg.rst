@@ -116,7 +116,7 @@ empties it, sets its count to 0 and aborts a running set computation, but
 does not change the set in use, the timers or the last accepted R wave.
 
 10.11.4 Set
-~~~~~~~
+~~~~~~~~~~~
 
 Whenever the history holds M intervals after a change, a set is computed
 from its mean in the background and replaces the set in use in one cycle.
@@ -433,3 +433,66 @@ Constant                   Value  Meaning
 ``MBT_ECG_QUEUE_DEPTH``    8      weight queue entries
 ``MBT_ECG_II``             16     minimum spacing of records
 =========================  =====  =============================================
+
+10.11.15 Pipeline and latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit is built from five parts: the trigger synchronizer and edge
+detector (``mbt_ecg_trig``), the timers and states (``mbt_ecg_rr``), the
+interval history (``mbt_ecg_hist``), the set computation (``mbt_ecg_set``)
+and the record pipeline (``mbt_ecg_phase``), followed by the weight queue, an
+``mbt_fifo`` of ``MBT_ECG_QUEUE_DEPTH`` entries.
+
+An R wave is decided in its detection cycle r, with the refractory test, the
+state rules, the timers, the pulses and the event all formed from the
+registers of that cycle. An interval that enters the history then passes the
+following steps.
+
+=============  ================================================================
+Cycle          Step
+=============  ================================================================
+r              decision, new state and timers at the edge ending r
+r + 1          interval written to the ring, count updated
+r + 2          35-bit sum updated
+r + 3          μ = sum / M, q and the first remainder 2^q − 1 loaded, and tol
+               loaded into the multiplier
+r + 4 to r+35  one quotient bit of R per cycle, t ready from r + 21
+r + 36         switch cycle, the set in use and the state (ACQUIRE to GATING)
+               change at the edge ending it
+=============  ================================================================
+
+The switch therefore comes 36 cycles after the decision cycle, within
+``MBT_ECG_SET_LAT``. ``mbt_ecg_hist_count`` includes the new interval from
+cycle r + 2. A clear of the history in any of these cycles stops the
+computation, and the set in use stays as it was.
+
+The record pipeline holds one record at a time, because records are at
+least ``MBT_ECG_II`` cycles apart and the pipeline is ``MBT_ECG_LAT`` cycles
+long. The values taken in the sample cycle s are held until the next
+record. The following table lists the stages. Stage sk holds a record k
+cycles after its sample cycle.
+
+=======  =======================================================================
+Stage    Content
+=======  =======================================================================
+s1       E = A(s) + d · ``VIEW_PERIOD``, R and q of the set in use, state
+         GATING and G of the record
+s2       E_low · R_low, E_low · R_high, E_high · R_low and E_high · R_high, with
+         E_low the 17 low bits of E and each factor at most 17 × 16 bits
+s3       E_low · R and E_high · R from bit 16 up
+s4       bits 62 to 16 of E · R
+s5       φ, bits 16 + q to 31 + q of E · R
+s6       inside test u < Lw and the distance c
+s7       c <= W, and K · c as two 16 × 16 products
+s8       e, output register with ``mbt_ecg_rec_valid``, pushed into the queue
+=======  =======================================================================
+
+The product d · ``VIEW_PERIOD`` is formed continuously in two stages from
+the static registers. The window copies enter from stage s6 on, so a commit
+record loads them in its sample cycle and uses them. The weight is the head
+of the queue from cycle s + 9.
+
+A record whose sample cycle has the ECG enable low takes A = 0 and the
+cleared set, so it gets φ = 0 and e = 1.0. This also holds in the first cycle
+after the enable goes off, in which the state register still shows the state
+it had. While the queue is empty ``mbt_ecg_weight`` reads 0x8000.
