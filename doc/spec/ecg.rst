@@ -451,19 +451,19 @@ following steps.
 =============  ================================================================
 Cycle          Step
 =============  ================================================================
-r              decision, new state and timers at the edge ending r
-r + 1          interval written to the ring, count updated
-r + 2          35-bit sum updated
-r + 3          μ = sum / M, q and the first remainder 2^q − 1 loaded, and tol
+r              decision, with the new state, timers and interval in the ring
+               and its count at the edge ending r
+r + 1          35-bit sum updated
+r + 2          μ = sum / M, q and the first remainder 2^q − 1 loaded, and tol
                loaded into the multiplier
-r + 4 to r+35  one quotient bit of R per cycle, t ready from r + 21
-r + 36         switch cycle, the set in use and the state (ACQUIRE to GATING)
+r + 3 to r+34  one quotient bit of R per cycle, t ready from r + 20
+r + 35         switch cycle, the set in use and the state (ACQUIRE to GATING)
                change at the edge ending it
 =============  ================================================================
 
-The switch therefore comes 36 cycles after the decision cycle, within
+The switch therefore comes 35 cycles after the decision cycle, within
 ``MBT_ECG_SET_LAT``. ``mbt_ecg_hist_count`` includes the new interval from
-cycle r + 2. A clear of the history in any of these cycles stops the
+cycle r + 1. A clear of the history in any of these cycles stops the
 computation, and the set in use stays as it was.
 
 The record pipeline holds one record at a time, because records are at
@@ -476,7 +476,7 @@ cycles after its sample cycle.
 Stage    Content
 =======  =======================================================================
 s1       E = A(s) + d · ``VIEW_PERIOD``, R and q of the set in use, state
-         GATING and G of the record
+         GATING and G, and the window copies of the record
 s2       E_low · R_low, E_low · R_high, E_high · R_low and E_high · R_high, with
          E_low the 17 low bits of E and each factor at most 17 × 16 bits
 s3       E_low · R and E_high · R from bit 16 up
@@ -488,9 +488,10 @@ s8       e, output register with ``mbt_ecg_rec_valid``, pushed into the queue
 =======  =======================================================================
 
 The product d · ``VIEW_PERIOD`` is formed continuously in two stages from
-the static registers. The window copies enter from stage s6 on, so a commit
-record loads them in its sample cycle and uses them. The weight is the head
-of the queue from cycle s + 9.
+the static registers. Stage s1 also holds the window copies of the record,
+the new ones for a record with ``FLAGS.COMMIT``, so a later load of the
+copies does not change a record in flight. The weight is the head of the
+queue from cycle s + 9.
 
 A record whose sample cycle has the ECG enable low takes A = 0 and the
 cleared set, so it gets φ = 0 and e = 1.0. This also holds in the first cycle

@@ -191,7 +191,8 @@ module mbt_ecg_sva (
   else $error("record weight without a record");
 
   // Window copies kept here from the shadow registers, loaded like the
-  // unit's own
+  // unit's own. A commit record takes the new copies, a load in its sample
+  // cycle does not.
   logic                   copy_gate;
   logic [  MBT_Q15_W-1:0] copy_floor;
   logic                   commit_in;
@@ -202,8 +203,8 @@ module mbt_ecg_sva (
   logic [MBT_PHASE_W-1:0] phase_at_sample;
 
   assign commit_in = mbt_ang_rec_valid && mbt_ang_rec[MBT_REC_FLAGS_LSB+MBT_FLG_COMMIT];
-  assign gate_in   = (mbt_reg_cfg_load || commit_in) ? mbt_reg_shd_ecg_gate : copy_gate;
-  assign floor_in  = (mbt_reg_cfg_load || commit_in) ? mbt_reg_shd_ecg_floor : copy_floor;
+  assign gate_in   = commit_in ? mbt_reg_shd_ecg_gate : copy_gate;
+  assign floor_in  = commit_in ? mbt_reg_shd_ecg_floor : copy_floor;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

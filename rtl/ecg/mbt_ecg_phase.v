@@ -98,9 +98,11 @@ module mbt_ecg_phase (
   reg  [        PHASE_W-1:0] mbt_ecg_act_ramp;
   reg  [      MBT_Q15_W-1:0] mbt_ecg_act_floor;
   reg  [MBT_ECG_SLOPE_W-1:0] mbt_ecg_act_slope;
+  wire                       mbt_ecg_commit;
   wire                       mbt_ecg_take;
 
-  assign mbt_ecg_take = mbt_reg_cfg_load || (mbt_ang_rec_valid && mbt_ecg_rec_commit);
+  assign mbt_ecg_commit = mbt_ang_rec_valid && mbt_ecg_rec_commit;
+  assign mbt_ecg_take   = mbt_reg_cfg_load || mbt_ecg_commit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,26 +119,6 @@ module mbt_ecg_phase (
       mbt_ecg_act_ramp  <= mbt_reg_shd_ecg_ramp;
       mbt_ecg_act_floor <= mbt_reg_shd_ecg_floor;
       mbt_ecg_act_slope <= mbt_reg_drv_ecg_slope;
-    end
-  end
-
-  // Window terms follow the copies one cycle later, long before stage 5.
-  reg [  PHASE_W-1:0] mbt_ecg_win_len;
-  reg [  PHASE_W-1:0] mbt_ecg_win_last;
-  reg [MBT_Q15_W-1:0] mbt_ecg_win_margin;
-  reg                 mbt_ecg_win_floor_one;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mbt_ecg_win_len       <= {PHASE_W{1'b0}};
-      mbt_ecg_win_last      <= {PHASE_W{1'b0}};
-      mbt_ecg_win_margin    <= {MBT_Q15_W{1'b0}};
-      mbt_ecg_win_floor_one <= 1'b0;
-    end else begin
-      mbt_ecg_win_len       <= mbt_ecg_act_end - mbt_ecg_act_start;
-      mbt_ecg_win_last      <= mbt_ecg_act_end - PHASE_ONE;
-      mbt_ecg_win_margin    <= ONE - mbt_ecg_act_floor;
-      mbt_ecg_win_floor_one <= (mbt_ecg_act_floor >= ONE);
     end
   end
 
@@ -166,7 +148,7 @@ module mbt_ecg_phase (
   wire                       mbt_ecg_gate_use;
   wire [ MBT_ECG_TIME_W-1:0] mbt_ecg_a_use;
 
-  assign mbt_ecg_gate_use = mbt_ecg_take ? mbt_reg_shd_ecg_gate : mbt_ecg_act_gate;
+  assign mbt_ecg_gate_use = mbt_ecg_commit ? mbt_reg_shd_ecg_gate : mbt_ecg_act_gate;
   assign mbt_ecg_a_use = mbt_reg_cfg_ecg_enable ? mbt_ecg_timer_a : {MBT_ECG_TIME_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -181,6 +163,49 @@ module mbt_ecg_phase (
       mbt_ecg_lead_s1 <= mbt_reg_cfg_ecg_enable ? mbt_ecg_set_lead : {MBT_ECG_LEAD_W{1'b0}};
       mbt_ecg_gated_s1   <= mbt_reg_cfg_ecg_enable && (mbt_ecg_state == MBT_ECG_ST_GATING) &&
           mbt_ecg_gate_use;
+    end
+  end
+
+  // Window of the record, from the new copies when it carries the commit
+  reg [        PHASE_W-1:0] mbt_ecg_start_s1;
+  reg [        PHASE_W-1:0] mbt_ecg_end_s1;
+  reg [        PHASE_W-1:0] mbt_ecg_ramp_s1;
+  reg [      MBT_Q15_W-1:0] mbt_ecg_floor_s1;
+  reg [MBT_ECG_SLOPE_W-1:0] mbt_ecg_slope_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_ecg_start_s1 <= {PHASE_W{1'b0}};
+      mbt_ecg_end_s1   <= {PHASE_W{1'b0}};
+      mbt_ecg_ramp_s1  <= {PHASE_W{1'b0}};
+      mbt_ecg_floor_s1 <= {MBT_Q15_W{1'b0}};
+      mbt_ecg_slope_s1 <= {MBT_ECG_SLOPE_W{1'b0}};
+    end else if (mbt_ang_rec_valid) begin
+      mbt_ecg_start_s1 <= mbt_ecg_commit ? mbt_reg_shd_ecg_start : mbt_ecg_act_start;
+      mbt_ecg_end_s1   <= mbt_ecg_commit ? mbt_reg_shd_ecg_end : mbt_ecg_act_end;
+      mbt_ecg_ramp_s1  <= mbt_ecg_commit ? mbt_reg_shd_ecg_ramp : mbt_ecg_act_ramp;
+      mbt_ecg_floor_s1 <= mbt_ecg_commit ? mbt_reg_shd_ecg_floor : mbt_ecg_act_floor;
+      mbt_ecg_slope_s1 <= mbt_ecg_commit ? mbt_reg_drv_ecg_slope : mbt_ecg_act_slope;
+    end
+  end
+
+  // Window terms of the record, settled from stage s2 on
+  reg [  PHASE_W-1:0] mbt_ecg_win_len;
+  reg [  PHASE_W-1:0] mbt_ecg_win_last;
+  reg [MBT_Q15_W-1:0] mbt_ecg_win_margin;
+  reg                 mbt_ecg_win_floor_one;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_ecg_win_len       <= {PHASE_W{1'b0}};
+      mbt_ecg_win_last      <= {PHASE_W{1'b0}};
+      mbt_ecg_win_margin    <= {MBT_Q15_W{1'b0}};
+      mbt_ecg_win_floor_one <= 1'b0;
+    end else begin
+      mbt_ecg_win_len       <= mbt_ecg_end_s1 - mbt_ecg_start_s1;
+      mbt_ecg_win_last      <= mbt_ecg_end_s1 - PHASE_ONE;
+      mbt_ecg_win_margin    <= ONE - mbt_ecg_floor_s1;
+      mbt_ecg_win_floor_one <= (mbt_ecg_floor_s1 >= ONE);
     end
   end
 
@@ -296,9 +321,9 @@ module mbt_ecg_phase (
   reg                       mbt_ecg_inside_s6;
   reg  [       PHASE_W-1:0] mbt_ecg_dist_s6;
 
-  assign mbt_ecg_pos = mbt_ecg_phase_s5 - mbt_ecg_act_start;
+  assign mbt_ecg_pos = mbt_ecg_phase_s5 - mbt_ecg_start_s1;
   assign mbt_ecg_after = mbt_ecg_phase_s5 - mbt_ecg_win_last;
-  assign mbt_ecg_before = mbt_ecg_act_start - mbt_ecg_phase_s5;
+  assign mbt_ecg_before = mbt_ecg_start_s1 - mbt_ecg_phase_s5;
   assign mbt_ecg_after_wide = {(mbt_ecg_after == {PHASE_W{1'b0}}), mbt_ecg_after};
   assign mbt_ecg_before_wide = {(mbt_ecg_before == {PHASE_W{1'b0}}), mbt_ecg_before};
   assign mbt_ecg_dist        = (mbt_ecg_after_wide < mbt_ecg_before_wide) ? mbt_ecg_after_wide :
@@ -325,7 +350,7 @@ module mbt_ecg_phase (
   reg  [  HALF_W-1:0] mbt_ecg_kc_low_s7;
   reg  [2*HALF_W-1:0] mbt_ecg_kc_high_s7;
 
-  assign mbt_ecg_kc_low = mbt_ecg_act_slope[HALF_W-1:0] * mbt_ecg_dist_s6;
+  assign mbt_ecg_kc_low = mbt_ecg_slope_s1[HALF_W-1:0] * mbt_ecg_dist_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,9 +358,9 @@ module mbt_ecg_phase (
       mbt_ecg_kc_low_s7  <= {HALF_W{1'b0}};
       mbt_ecg_kc_high_s7 <= {(2 * HALF_W) {1'b0}};
     end else begin
-      mbt_ecg_near_s7    <= (mbt_ecg_dist_s6 <= mbt_ecg_act_ramp);
+      mbt_ecg_near_s7    <= (mbt_ecg_dist_s6 <= mbt_ecg_ramp_s1);
       mbt_ecg_kc_low_s7  <= mbt_ecg_kc_low[2*HALF_W-1:HALF_W];
-      mbt_ecg_kc_high_s7 <= mbt_ecg_act_slope[MBT_ECG_SLOPE_W-1:HALF_W] * mbt_ecg_dist_s6;
+      mbt_ecg_kc_high_s7 <= mbt_ecg_slope_s1[MBT_ECG_SLOPE_W-1:HALF_W] * mbt_ecg_dist_s6;
     end
   end
 
@@ -361,7 +386,7 @@ module mbt_ecg_phase (
     end else if (mbt_ecg_near_s7 && !mbt_ecg_at_floor) begin
       mbt_ecg_weight_sel = mbt_ecg_ramp_weight;
     end else begin
-      mbt_ecg_weight_sel = mbt_ecg_act_floor;
+      mbt_ecg_weight_sel = mbt_ecg_floor_s1;
     end
   end
 

@@ -51,8 +51,8 @@ module mbt_ecg_rr (
   input wire [MBT_ECG_THR_W-1:0] mbt_ecg_set_l2;
   input wire [MBT_ECG_THR_W-1:0] mbt_ecg_set_h2;
   output wire mbt_ecg_hist_clear;
-  output reg mbt_ecg_hist_add;
-  output reg [MBT_ECG_TIME_W-1:0] mbt_ecg_hist_value;
+  output wire mbt_ecg_hist_add;
+  output wire [MBT_ECG_TIME_W-1:0] mbt_ecg_hist_value;
   output reg [MBT_ECG_TIME_W-1:0] mbt_ecg_timer_a;
   output reg [MBT_ECG_ST_W-1:0] mbt_ecg_state;
   output reg [MBT_ECG_TIME_W-1:0] mbt_ecg_last_rr;
@@ -289,28 +289,25 @@ module mbt_ecg_rr (
     end
   end
 
+  // The history takes an interval and a clear at the edge ending the
+  // decision, like the state.
   assign mbt_ecg_hist_clear = !mbt_ecg_enable || mbt_ecg_rule_clear;
+  assign mbt_ecg_hist_add   = mbt_ecg_add;
+  assign mbt_ecg_hist_value = mbt_ecg_add_value;
 
   // ==========================================================================
-  // State, history request and status
+  // State and status
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_ecg_state      <= MBT_ECG_ST_ACQUIRE;
-      mbt_ecg_started    <= 1'b0;
-      mbt_ecg_hist_add   <= 1'b0;
-      mbt_ecg_hist_value <= {TIME_W{1'b0}};
+      mbt_ecg_state   <= MBT_ECG_ST_ACQUIRE;
+      mbt_ecg_started <= 1'b0;
     end else if (!mbt_ecg_enable) begin
-      mbt_ecg_state    <= MBT_ECG_ST_ACQUIRE;
-      mbt_ecg_started  <= 1'b0;
-      mbt_ecg_hist_add <= 1'b0;
+      mbt_ecg_state   <= MBT_ECG_ST_ACQUIRE;
+      mbt_ecg_started <= 1'b0;
     end else begin
-      mbt_ecg_state    <= mbt_ecg_state_next;
-      mbt_ecg_started  <= mbt_ecg_started_next;
-      mbt_ecg_hist_add <= mbt_ecg_add;
-      if (mbt_ecg_add) begin
-        mbt_ecg_hist_value <= mbt_ecg_add_value;
-      end
+      mbt_ecg_state   <= mbt_ecg_state_next;
+      mbt_ecg_started <= mbt_ecg_started_next;
     end
   end
 
