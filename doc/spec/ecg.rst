@@ -493,7 +493,9 @@ the new ones for a record with ``FLAGS.COMMIT``, so a later load of the
 copies does not change a record in flight. The weight is the head of the
 queue from cycle s + 9.
 
-A record whose sample cycle has the ECG enable low takes A = 0 and the
-cleared set, so it gets φ = 0 and e = 1.0. This also holds in the first cycle
-after the enable goes off, in which the state register still shows the state
-it had. While the queue is empty ``mbt_ecg_weight`` reads 0x8000.
+The unit clears its history, set, timers and state at the edge ending every
+cycle in which ``mbt_reg_cfg_ecg_enable`` is low, and takes no R wave, pulse
+or event in such a cycle. When the enable goes off, the status outputs
+therefore show the old values for one more cycle. A record whose sample
+cycle has the enable low takes A = 0 and the cleared set, so it gets φ = 0
+and e = 1.0, also in that first cycle. While the queue is empty ``mbt_ecg_weight`` reads 0x8000.
