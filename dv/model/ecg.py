@@ -9,22 +9,26 @@ that it holds after the edge ending c - 1. The model is driven by event
 lists and jumps from event to event, so long rhythms cost no more than
 their records.
 
-The set switch is specified only by its bound: a switch decided in cycle x
-lies in [a + 1, a + MBT_ECG_SET_LAT] after the interval added in cycle a,
-and the new set is in use from x + 1. With ``set_lat`` given, x = a +
-set_lat exactly. Without it the model leaves open what the bound leaves
-open: a record sampled in [a + 2, a + SET_LAT] may take the old or the new
-set, so the fields in which the two differ are None and ``alternatives``
-holds both outcomes; the status fields that follow the set are None in
-those cycles; the GATING event of the switch has an ``EcgSpan`` in place of
-its cycle. Everything else is exact, because no R wave, crossing or loss
-can be decided within SET_LAT cycles of the add (the refractory time is at
-least MBT_ECG_REFRACT_MIN). Anything else that the specification does not
-fix raises ``EcgUndetermined``, and invalid stimulus raises ``ValueError``.
+The set switch is decided in cycle x = a + set_lat after the interval added
+in cycle a, and the new set is in use from x + 1. The pipeline section of
+the unit fixes set_lat at 35 (SWITCH_LAT), within the bound SET_LAT of the
+set section. With set_lat None the model keeps only the bound: a record
+sampled in [a + 2, a + SET_LAT] may take the old or the new set, so the
+fields in which the two differ are None and ``alternatives`` holds both
+outcomes; the status fields that follow the set are None in those cycles;
+the GATING event of the switch has an ``EcgSpan`` in place of its cycle.
+Everything else is exact, because no R wave, crossing or loss can be decided
+within SET_LAT cycles of the add (the refractory time is at least
+MBT_ECG_REFRACT_MIN). Anything else that the specification does not fix
+raises ``EcgUndetermined``, and invalid stimulus raises ``ValueError``.
+
+Besides the fields of the interface, the result lists the cycles of the
+normal R waves (``normals``) and every set switched in with the cycle of the
+add that completed it (``sets``).
 """
 
 import bisect
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, replace
 
 # ----------------------------------------------------------------------------
 # Constants
@@ -33,6 +37,7 @@ TRIG_LAT = 3
 REC_OFS = 11
 LAT = 8
 SET_LAT = 40
+SWITCH_LAT = 35
 REFRACT_MIN = 64
 QUEUE_DEPTH = 8
 II = 16
@@ -254,7 +259,7 @@ class EcgResult:
 # Model
 # ----------------------------------------------------------------------------
 class EcgModel:
-    def __init__(self, cfg, window, set_lat=None):
+    def __init__(self, cfg, window, set_lat=SWITCH_LAT):
         if set_lat is not None and not 1 <= set_lat <= SET_LAT:
             raise ValueError("set_lat must lie in 1..%d" % SET_LAT)
         self.cfg0 = replace(cfg)
@@ -517,16 +522,14 @@ class EcgModel:
         self._log_status(c)
 
     def _enable_off(self, c, kinds):
-        """The port reads low in c. The registers still hold their values in
-        c and are cleared at the edge ending c."""
-        if kinds.get("record"):
-            raise EcgUndetermined("record in cycle %d, the first cycle with the ECG enable off" % c)
-        if self.pending is not None and self.set_lat is not None and self.pending["x"] == c:
-            raise EcgUndetermined("set switch in cycle %d, the first cycle with the ECG enable off" % c)
-        self._cut_pending(c, c)
-        for name, when in (("loss", None), ("h1", GATING), ("h2", SUSPENDED)):
-            if self._crossing_at(c, name, when):
-                raise EcgUndetermined("%s crossing in cycle %d, the first cycle with the ECG enable off" % (name, c))
+        """The port reads low in c. The status registers still show their
+        values in c, nothing is decided in c, a record of c takes A = 0 and
+        no set, and everything is cleared at the edge ending c."""
+        self._cut_pending(c, c - 1)
+        for win in kinds.get("record", []):
+            if win is not None:
+                self.window = replace(win)
+            self._record(c, cleared=True)
         for win in kinds.get("load", []):
             self.window = replace(win)
         self.en = 0
@@ -588,13 +591,13 @@ class EcgModel:
     # ------------------------------------------------------------------------
     # Records
     # ------------------------------------------------------------------------
-    def _snapshot(self, c, state, cur):
+    def _snapshot(self, c, state, cur, cleared=False):
         cfg = self.cfg
         if not 1 <= cfg.lookahead <= 256:
             raise ValueError("lookahead %d" % cfg.lookahead)
         if not 1 <= cfg.view_period < (1 << 24):
             raise ValueError("view period %d" % cfg.view_period)
-        a = self._timer(self.base_a, c) if self.en else 0
+        a = self._timer(self.base_a, c) if self.en and not cleared else 0
         elapsed = a + cfg.lookahead * cfg.view_period
         phase = ecg_phase(elapsed, cur)
         gated = bool(state == GATING and self.window.gate)
@@ -603,11 +606,13 @@ class EcgModel:
                     mean=cur.mu if cur else 0, recip=cur.recip if cur else 0,
                     lead=cur.lead if cur else 0)
 
-    def _record(self, c):
+    def _record(self, c, cleared=False):
         out = c + LAT
         p = self.pending
         alts = None
-        if self.en and p is not None and self.set_lat is None and p["a"] + 2 <= c <= p["a"] + SET_LAT:
+        if cleared:
+            rec = self._snapshot(c, ACQUIRE, None, cleared=True)
+        elif self.en and p is not None and self.set_lat is None and p["a"] + 2 <= c <= p["a"] + SET_LAT:
             old = self._snapshot(c, self.state, self.cur)
             new_state = GATING if self.state == ACQUIRE else self.state
             new = self._snapshot(c, new_state, p["set"])

@@ -125,12 +125,8 @@ class Case:
     # ------------------------------------------------------------------------
     def record_list(self):
         """Forced records first, then the filler records that keep the
-        spacing of 16 cycles, outside reset, the first cycle with the enable
-        off and the cycles of a cfg_load."""
+        spacing of 16 cycles, outside reset and the cycles of a cfg_load."""
         banned = set(c for c, _ in self.loads)
-        for c, level in enable_port(self.enable, self.resets):
-            if not level:
-                banned.add(c)
         for c0, c1 in self.resets:
             banned.update(range(c0, c1 + 1))
         chosen = dict((s, w) for s, w in self.forced.items() if s not in banned)
@@ -147,7 +143,7 @@ class Case:
             chosen[s] = None
         return sorted(chosen.items())
 
-    def model(self, set_lat=None, until=None):
+    def model(self, set_lat=ecg.SWITCH_LAT, until=None):
         records = self.record_list()
         if until is not None:
             records = [r for r in records if r[0] <= until]
@@ -526,6 +522,23 @@ def case_enable(case):
         case.write_enable(stop + 300, 1)
         r.append(case.beat(stop + 400))
         r.extend(case.rhythm(r[-1] + period, period, 4 if where != "acquire" else 1))
+    # the port goes low in the cycle of a late crossing, with a record there
+    r.extend(case.rhythm(r[-1] + period, period, 4))
+    s = set_in_use(case, r[-1])
+    crossing = r[-1] + s.h1 + 1
+    case.write_enable(crossing - 1, 0)
+    case.record(crossing)
+    case.write_enable(crossing + 200, 1)
+    r.append(case.beat(crossing + 400))
+    r.extend(case.rhythm(r[-1] + period, period, 4))
+    # and in the cycle of a set switch, with a record there
+    switch = r[-1] + ecg.SWITCH_LAT
+    case.write_enable(switch - 1, 0)
+    case.record(switch)
+    case.record(r[-1] + 3)
+    case.write_enable(switch + 200, 1)
+    r.append(case.beat(switch + 400))
+    r.extend(case.rhythm(r[-1] + period, period, 4))
     case.records(on + 1, r[-1] + 300, 32, 7)
     case.at_least(r[-1] + 2000)
 
