@@ -840,7 +840,7 @@ SEEDS = {"random1": 101, "random2": 202, "random3": 303}
 # Observed log
 # ----------------------------------------------------------------------------
 def parse(path):
-    obs = dict(records=[], pops=[], events=[], pulses=[], status=[])
+    obs = dict(records=[], pops=[], events=[], pulses=[], status=[], head=[])
     for line in path.read_text().splitlines():
         f = line.split()
         c = int(f[1])
@@ -848,6 +848,8 @@ def parse(path):
             obs["records"].append((c, int(f[2], 16), int(f[3], 16), bool(int(f[4]))))
         elif f[0] == "W":
             obs["pops"].append((c, int(f[2], 16)))
+        elif f[0] == "H":
+            obs["head"].append((c, int(f[2], 16)))
         elif f[0] == "E":
             obs["events"].append((c - 1, int(f[2], 16), int(f[3], 16)))
         elif f[0] == "P":
@@ -884,6 +886,7 @@ class Checker:
     def run(self):
         self.check_records()
         self.check_pops()
+        self.check_head()
         self.check_events()
         self.check_pulses()
         self.check_status()
@@ -957,6 +960,47 @@ class Checker:
             if weight != rec["weight"]:
                 self.fail("pop in %d: weight %04x, record s=%d has %04x" % (p, weight, s, rec["weight"]))
             self.counts["pops"] += 1
+
+    def check_head(self):
+        """The head of the weight queue: each weight from s + 9 until the
+        cycle of its pop, 0x8000 while the queue is empty."""
+        popped = dict((s, p) for s, _, p in self.pops)
+        changes = []
+        for rec in self.res.records:
+            s, out = rec["s"], rec["out"]
+            if out is None or s not in self.chosen:
+                continue
+            leave = popped.get(s)
+            if leave is None:
+                cut = [c0 for c0, _ in self.case.resets if c0 > s]
+                leave = min(cut) - 1 if cut else self.case.end
+            changes.append((out + 1, leave, self.chosen[s]["weight"]))
+        expected = []
+        for enter, leave, weight in changes:
+            start = max(enter, expected[-1][1] + 1) if expected else enter
+            expected.append((start, leave, weight))
+        def want(c):
+            i = _bisect([e[0] for e in expected], c + 1) - 1
+            if i >= 0 and expected[i][0] <= c <= expected[i][1]:
+                return expected[i][2]
+            return ONE
+        cycles = set(c for c, _ in self.obs["head"])
+        for start, leave, _ in expected:
+            cycles.update((start - 1, start, leave, leave + 1))
+        heads = self.obs["head"]
+        head_cycles = [c for c, _ in heads]
+        bad = 0
+        for c in sorted(cycles):
+            if c < 0 or c > self.case.end or any(c0 <= c <= c1 for c0, c1 in self.case.resets):
+                continue
+            i = _bisect(head_cycles, c + 1) - 1
+            if i < 0:
+                continue
+            if heads[i][1] != want(c):
+                bad += 1
+                if bad <= 5:
+                    self.fail("weight queue head in cycle %d: %04x, expected %04x" % (c, heads[i][1], want(c)))
+        self.counts["head cycles"] = len(cycles)
 
     def check_events(self):
         seen = list(self.obs["events"])

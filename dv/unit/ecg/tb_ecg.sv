@@ -135,6 +135,7 @@ module tb_ecg;
   reg     [31:0] last_last_rr;
   reg     [31:0] last_mean;
   reg     [31:0] last_r_count;
+  reg     [15:0] last_head;
   reg            logged_any;
 
   task automatic read_line;
@@ -238,6 +239,7 @@ module tb_ecg;
 
       if (rec_valid) $fwrite(fout, "V %0d %04x %04x %0d\n", cycle, rec_phase, rec_weight, rec_gated);
       if (fit_valid) $fwrite(fout, "W %0d %04x\n", cycle, weight);
+      if (!logged_any || weight !== last_head) $fwrite(fout, "H %0d %04x\n", cycle, weight);
       if (evt_valid) $fwrite(fout, "E %0d %02x %08x\n", cycle, evt_code, evt_data);
       if (r_accepted) $fwrite(fout, "P %0d r_accepted\n", cycle);
       if (edge_ignored) $fwrite(fout, "P %0d edge_ignored\n", cycle);
@@ -254,6 +256,7 @@ module tb_ecg;
       last_last_rr   = last_rr;
       last_mean      = mean;
       last_r_count   = r_count;
+      last_head      = weight;
       logged_any     = 1'b1;
       cycle          = cycle + 1;
     end
