@@ -251,6 +251,21 @@ def test_switch_window():
            "%d open records" % open_records)
 
 
+def test_enable_off():
+    base = regular(100, 12)
+    last = base[-1]
+    t = make_set(MU << 3, 3, CFG.tol)
+    crossing = last + ecg.TRIG_LAT + t.h1 + 1
+    model = EcgModel(CFG, WIN)
+    res = model.run([(5, 1), (crossing - 1, 0)], beats(base), [(crossing, None), (crossing - 16, None)])
+    off, before = res.records[1], res.records[0]
+    ok = off["phase"] == 0 and off["weight"] == ONE and not off["gated"] and before["state"] == GATING
+    ok &= not [e for e in res.events if not isinstance(e[0], EcgSpan) and e[0] >= crossing - 1]
+    ok &= res.status(crossing)["state"] == GATING and res.status(crossing + 1)["state"] == ACQUIRE
+    ok &= res.status(crossing + 1)["mean"] == 0 and res.status(crossing)["mean"] == MU
+    report("enable off: no decision in its first cycle, a record there takes A = 0 and no set", ok)
+
+
 def test_speed():
     cfg = EcgConfig(mcode=3, tol=0x2000, refract=10 ** 7, loss=10 ** 9, lookahead=256,
                     view_period=(1 << 24) - 1)
@@ -268,7 +283,7 @@ def test_speed():
 
 def main():
     for test in (test_phase, test_weight, test_registers, test_dr20, test_table,
-                 test_switch_window, test_speed):
+                 test_switch_window, test_enable_off, test_speed):
         test()
     failed = results.count(False)
     if failed:
