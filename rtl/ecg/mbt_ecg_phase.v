@@ -251,7 +251,6 @@ module mbt_ecg_phase (
 
   // E_low x R (pp0 + pp1 << 16) from bit 16 up, and E_high x R (pp2 + pp3
   // << 16) up to bit 45, which lands on bit 62 of the product
-
   reg [LOW_W+HALF_W:0] mbt_ecg_low_s3;
   reg [HIGH_W-HALF_W-1:0] mbt_ecg_high_msb_s3;
   reg [HALF_W-1:0] mbt_ecg_high_lsb_s3;
@@ -369,9 +368,7 @@ module mbt_ecg_phase (
   // ==========================================================================
   // x = floor(K c / 2^16). The ramp value 2^15 - x is used only below the
   // margin 2^15 - F, where it fits 16 bits and lies above the floor.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [   2*HALF_W:0] mbt_ecg_drop;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                 mbt_ecg_at_floor;
   wire [MBT_Q15_W-1:0] mbt_ecg_ramp_weight;
   reg  [MBT_Q15_W-1:0] mbt_ecg_weight_sel;
