@@ -185,7 +185,7 @@ module mbt_ecg_sva (
 
   a_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_ecg_rec_valid |-> since_reset > MBT_ECG_LAT && $past(
+      mbt_ecg_rec_valid |-> since_reset >= MBT_ECG_LAT && $past(
       mbt_ang_rec_valid, MBT_ECG_LAT
   ))
   else $error("record weight without a record");
@@ -309,7 +309,7 @@ module mbt_ecg_sva (
   endfunction
 
   a_set_together :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset > 1 && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 1 && $changed(
       {
         mbt_ecg_mean,
         mbt_ecg_set_lead,
@@ -380,7 +380,7 @@ module mbt_ecg_sva (
 
   a_enable_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset > 1 && !enable_prev |-> mbt_ecg_state == MBT_ECG_ST_ACQUIRE &&
+      since_reset >= 1 && !enable_prev |-> mbt_ecg_state == MBT_ECG_ST_ACQUIRE &&
       !mbt_ecg_set_valid && mbt_ecg_hist_count == '0 && !mbt_ecg_evt_valid)
   else $error("ECG enable off did not hold ACQUIRE and an empty history");
 
@@ -391,7 +391,7 @@ module mbt_ecg_sva (
 
   a_acquire_to_gating :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset > 1 && state_prev == MBT_ECG_ST_ACQUIRE && mbt_ecg_state == MBT_ECG_ST_GATING
+      since_reset >= 1 && state_prev == MBT_ECG_ST_ACQUIRE && mbt_ecg_state == MBT_ECG_ST_GATING
       |-> $past(
       mbt_ecg_set_switch
   ) && gating_event && mbt_ecg_set_valid && mbt_ecg_evt_data == mbt_ecg_mean)
@@ -464,7 +464,7 @@ module mbt_ecg_sva (
   else $error("last interval differs from the spacing of the R waves");
 
   a_r_count :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset > 1 |->
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 1 |->
       mbt_ecg_r_count == $past(
       mbt_ecg_r_count
   ) + 32'(mbt_ecg_r_accepted))
