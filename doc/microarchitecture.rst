@@ -251,10 +251,10 @@ Module              Content
 ``mbt_fifo``        weight queue of ``MBT_ECG_QUEUE_DEPTH`` entries
 ==================  ============================================================
 
-The state machine writes an interval into the history one cycle after its
-decision, and the history starts the set computation when a full history
-has a new sum. A clear of the history is sent in the cycle of its decision,
-so it also stops a set computation that is under way. The set in use is held
+The state machine sends an interval and a clear of the history in the cycle
+of its decision, so the history changes with the state. The history starts
+the set computation when a full history has a new sum, and a clear also
+stops a set computation that is under way. The set in use is held
 in ``mbt_ecg_set`` and read by the state machine and, in each sample cycle,
 by the record pipeline. The register unit reads the status outputs and the
 pulses and takes the events into its event FIFO.
