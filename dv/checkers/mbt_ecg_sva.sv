@@ -286,7 +286,9 @@ module mbt_ecg_sva (
   // Set in use
   // ==========================================================================
   // Every field changes in one cycle, after a switch or with the ECG enable
-  // off, and the fields agree with each other.
+  // off, and the fields agree with each other. The agreement is checked
+  // after each switch and in each sample cycle, which keeps the wide
+  // division out of every other cycle.
   function automatic logic set_consistent(
       input logic [MBT_ECG_TIME_W-1:0] mean, input logic [MBT_ECG_LEAD_W-1:0] lead,
       input logic [MBT_ECG_RECIP_W-1:0] recip, input logic [MBT_ECG_TOL_W-1:0] tol,
@@ -326,7 +328,8 @@ module mbt_ecg_sva (
 
   a_set_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      config_legal && mbt_reg_cfg_ecg_enable |-> set_consistent(
+      since_reset >= 1 && config_legal && mbt_reg_cfg_ecg_enable &&
+      (mbt_ang_rec_valid || $past(mbt_ecg_set_switch)) |-> set_consistent(
       mbt_ecg_mean,
       mbt_ecg_set_lead,
       mbt_ecg_set_recip,
