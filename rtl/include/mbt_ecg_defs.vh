@@ -32,7 +32,6 @@ localparam MBT_ECG_DIV_STEPS    = 32;  // quotient bits of the reciprocal
 localparam MBT_ECG_STEP_W       = 6;   // step counters of divider and multiplier
 localparam MBT_ECG_TOLPROD_W    = 49;  // mean x tol before the shift by 16
 localparam MBT_ECG_TOLERANCE_W  = 33;  // t = mean x tol / 2^16
-localparam MBT_ECG_PRODUCT_W    = 65;  // E x R
 localparam MBT_ECG_DIST_W       = 17;  // distance to the window, 1 to 2^16
 
 // States
