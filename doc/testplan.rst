@@ -2194,6 +2194,100 @@ which a queued setpoint is no longer lowered in safe state, the task fails
 in its base case on the queue bound (and on the model's equality), and
 ``a_lowered_kept`` fails in ``glk_safe``.
 
+4.14 ECG gating
+---------------
+
+The ECG gating unit has a testbench of its own (``dv/unit/ecg``). For each
+case ``run_ecg.py`` writes the timed input changes of the unit's ports, the
+testbench applies them and logs every output of ``mbt_ecg`` with its cycle,
+and the script compares the log with the ECG model (``dv/model/ecg.py``).
+Phase, weight and gated flag of every record, the head of the weight queue
+in every cycle and at every pop, every event with its decision cycle and
+data, the three statistics pulses and the status outputs must equal the
+model's. The model switches a set 35 cycles after the add that completed its
+history, as the pipeline section gives. The phase of every record that has
+a set and E < 2^16 · μ is also compared with float64 E/μ mod 1 on the
+circle, within 2^-12. No three events may fall within 64 cycles. The unit's
+bound checker (``mbt_ecg_sva``) is compiled in. Every record except
+``FLAGS.COMMIT`` carries random bits.
+
+Rhythms run on a scaled time base. One second of the rhythm is 48,000
+cycles and a view is 24 cycles, so that 2,000 views are taken per second, as
+on a rotation of 1,000 views in 0.5 s. The refractory time (0.2 s, 9,600
+cycles) and the loss timeout (4 s) are scaled the same way. The following
+table gives the beats of the rate cases.
+
+=====================  ===============  ==============
+Rate (beats per min)   Cycles per beat  Views per beat
+=====================  ===============  ==============
+40                     72,000           3,000
+75                     38,400           1,600
+120                    24,000           1,000
+180                    16,000           667
+=====================  ===============  ==============
+
+Each rate case runs lookaheads of 1, 8 and 256 views, each with a window
+inside the cycle (0.375 to 0.75) and one wrapping through the R wave (0.875
+to 0.125), with ramps of 0 and of 2^-5 or more, switched by commit records.
+The other cases use beats of 97 to about 2^20 cycles. The following
+table maps the rules of the ECG section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.11.2: detection 3 cycles after the pin, edges      ``ecg_trigger_high``, ``ecg_enable``
+while the enable is low ignored, trigger already
+high when the enable goes on
+10.11.2: refractory time, edges at A = refract - 1    ``ecg_refract``, ``ecg_random1`` to 3
+ignored and counted, A = refract accepted
+10.11.3: history of M = 1, 2, 4 and 8 intervals,      ``ecg_m1``, ``ecg_m2``, ``ecg_m4``,
+exact sum and mean, history wrapping                  ``ecg_m8``
+10.11.4: one set per record, switch cut by the        every ``ecg_*`` test, ``ecg_enable``,
+enable going off or by reset                          ``ecg_reset``
+10.11.5: every transition at L1 - 1, L1, H1, H1 + 1,  ``ecg_states``, ``ecg_loss``
+L2 - 1, L2, H2 and H2 + 1, loss in every state,
+loss and T passing H2 in one cycle
+10.11.5: premature beat with pause, interpolated      ``ecg_dr20``
+beat, glitch past the refractory time, missed R
+wave, change of rate
+10.11.6: phase for means of 97 to 2^20 cycles,        ``ecg_phase``, every ``ecg_*`` test
+d of 1 to 256, ``VIEW_PERIOD`` up to 2^24 - 1
+10.11.6: window inside and wrapping, ramps of 0 to    ``ecg_weight``, ``ecg_rate40`` to 180
+the widest, gating off, floor above 1.0 clamped
+10.11.6: weight queue eight deep, head 0x8000 when    ``ecg_queue``, every ``ecg_*`` test
+empty
+10.11.7: copies from commit records and loads, loads  ``ecg_commit``
+1 to 15 cycles after a record's sample cycle
+10.11.8: reaction bound                               ``ecg_reaction``
+10.11.11: events with their data, pulses              every ``ecg_*`` test
+10.11.15: the enable going off, a record and a        ``ecg_enable``
+crossing in its first cycle
+reset with pulses, weights queued, a set under way,   ``ecg_reset``
+a record and a pin edge in the first cycle after it
+drawn static values, rhythms, arrhythmias, commits,   ``ecg_random1`` to 3
+loads, enable changes and resets on fixed seeds
+model against float64 and the weight properties       ``ecg_model_selftest``
+====================================================  ===========================================
+
+The following table gives the figures that the ECG tests measure.
+
+=======================================  =================================================
+Figure                                   Measured
+=======================================  =================================================
+phase against float64 E/μ mod 1          at most 0.062 of 2^-12 (one step of Q0.16) in
+                                         every record of every test
+records inside the window by more than   all at 1.0: 16,778 of 53,730 records after GATING
+2^-12 of the true phase, regular rhythm  at 40, 9,096 of 28,530 at 75, 5,786 of 17,730 at
+                                         120 and 3,837 of 11,729 at 180 beats per minute
+reaction bound                           17 early R waves, late crossings and losses in
+                                         GATING; every record from c + 1 on at 1.0
+                                         (8 records sampled in c + 1), every record
+                                         sampled in c below 1.0 (8 records)
+premature beat with pause, interpolated  GATING again 2.00, 1.00, 1.00 and 2.00 beats after
+beat, glitch, missed R wave              the last normal R wave, mean unchanged
+set switch after the add                 35 cycles in every switch
+=======================================  =================================================
+
 5 Requirements without a test
 =============================
 
