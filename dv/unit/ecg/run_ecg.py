@@ -765,7 +765,7 @@ def case_random(case, seed):
     on = setup(case, config, random_window(rng))
     t = on + rng.randrange(1, 3000)
     last = -10 ** 9
-    for k in range(120):
+    for _ in range(120):
         event = rng.random()
         if event < 0.70:
             t += period + rng.randrange(-period // 20, period // 20 + 1)
@@ -796,10 +796,11 @@ def case_random(case, seed):
             case.load(c0 + 10, random_window(rng))
             case.write_enable(c0 + 12, 1)
             t = c0 + rng.randrange(100, 3000)
-        if t - last < 8:
-            t = last + 8
-        case.beat(t, width=rng.randrange(3, 40))
-        last = t
+        # the pin stays low for 3 cycles or more between pulses
+        t = max(t, last + 3)
+        width = rng.randrange(3, 40)
+        case.beat(t, width=width)
+        last = t + width
         if rng.random() < 0.2:
             case.record(t + rng.randrange(-500, 500), random_window(rng))
         if rng.random() < 0.05:
