@@ -266,6 +266,24 @@ def test_enable_off():
     report("enable off: no decision in its first cycle, a record there takes A = 0 and no set", ok)
 
 
+def test_saturation():
+    top = (1 << 32) - 1
+    ok = True
+    for loss, fires in ((top - 1, True), (top, False)):
+        cfg = EcgConfig(mcode=0, tol=0x2000, refract=100, loss=loss, lookahead=256,
+                        view_period=(1 << 24) - 1)
+        res = EcgModel(cfg, WIN).run([(0, 1)], beats([1000, 2000]), [(1 << 33, None)])
+        clears = [(c, data) for c, code, data in res.events
+                  if code == ecg.EVT_CLEAR and data >> 30 == ecg.CLR_LOSS]
+        if fires:
+            ok &= clears == [(2003 + top, (ecg.CLR_LOSS << 30) | ((1 << 30) - 1))]
+        else:
+            ok &= clears == []
+        rec = res.records[0]
+        ok &= rec["elapsed"] == top + 256 * ((1 << 24) - 1) and rec["state"] == ACQUIRE
+    report("timer saturation at 2^32 - 1, loss at the largest timeout, event data clipped", ok)
+
+
 def test_speed():
     cfg = EcgConfig(mcode=3, tol=0x2000, refract=10 ** 7, loss=10 ** 9, lookahead=256,
                     view_period=(1 << 24) - 1)
@@ -283,7 +301,7 @@ def test_speed():
 
 def main():
     for test in (test_phase, test_weight, test_registers, test_dr20, test_table,
-                 test_switch_window, test_enable_off, test_speed):
+                 test_switch_window, test_enable_off, test_saturation, test_speed):
         test()
     failed = results.count(False)
     if failed:
