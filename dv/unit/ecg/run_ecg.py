@@ -980,8 +980,10 @@ class Checker:
         for enter, leave, weight in changes:
             start = max(enter, expected[-1][1] + 1) if expected else enter
             expected.append((start, leave, weight))
+        starts = [e[0] for e in expected]
+
         def want(c):
-            i = _bisect([e[0] for e in expected], c + 1) - 1
+            i = _bisect(starts, c + 1) - 1
             if i >= 0 and expected[i][0] <= c <= expected[i][1]:
                 return expected[i][2]
             return ONE
