@@ -106,6 +106,8 @@ module mbt_chk (
 
   localparam [MBT_MA_W-1:0] MA_FULL = {MBT_MA_W{1'b1}};
   localparam LAT = MBT_CHK_LAT;
+  localparam HEAT_PAD_W = MBT_LIM_AHEAT_W + 1 - MBT_HEAT_W;  // 9
+  localparam FAIL_PAD_W = MBT_EVT_DATA_W - MBT_MA_W - MBT_CHK_FAIL_W;  // 9
 
   // ==========================================================================
   // Active copies
@@ -353,7 +355,7 @@ module mbt_chk (
       mbt_chk_fail_s4       <= {MBT_CHK_FAIL_W{1'b0}};
       mbt_chk_partial_s4    <= {MBT_MA_W{1'b0}};
     end else if (mbt_chk_valid_s[2]) begin
-      mbt_chk_heat_after_s4 <= {9'd0, mbt_chk_decayed} + {1'b0, mbt_chk_cmd_heat_s3};
+      mbt_chk_heat_after_s4 <= {{HEAT_PAD_W{1'b0}}, mbt_chk_decayed} + {1'b0, mbt_chk_cmd_heat_s3};
       mbt_chk_fail_s4 <= mbt_chk_fail_s3;
       mbt_chk_partial_s4 <= (mbt_chk_act_fallback < mbt_chk_slew_budget) ? mbt_chk_act_fallback :
           mbt_chk_slew_budget;
@@ -371,8 +373,9 @@ module mbt_chk (
       mbt_chk_fail_s5    <= {MBT_CHK_FAIL_W{1'b0}};
       mbt_chk_partial_s5 <= {MBT_MA_W{1'b0}};
     end else if (mbt_chk_valid_s[3]) begin
-      mbt_chk_fail_s5    <= mbt_chk_fail_s4;
-      mbt_chk_fail_s5[MBT_CHK_FAIL_HEAT] <= mbt_chk_heat_after_s4 > {9'd0, mbt_chk_act_limit};
+      mbt_chk_fail_s5 <= mbt_chk_fail_s4;
+      mbt_chk_fail_s5[MBT_CHK_FAIL_HEAT] <= mbt_chk_heat_after_s4 >
+          {{HEAT_PAD_W{1'b0}}, mbt_chk_act_limit};
       mbt_chk_partial_s5 <= mbt_chk_partial_s4;
     end
   end
@@ -453,7 +456,7 @@ module mbt_chk (
   // ==========================================================================
   localparam EVT_DEPTH = 3;
   localparam EVT_CNT_W = 2;
-  localparam EVT_SUM_W = 3;
+  localparam EVT_SUM_W = EVT_CNT_W + 1;
 
   reg [MBT_SEQ_W-1:0] mbt_chk_last_seq;
   reg [EVT_CNT_W-1:0] mbt_chk_evt_count;
@@ -469,7 +472,7 @@ module mbt_chk (
     {(MBT_EVT_DATA_W - MBT_CAUSE_W) {1'b0}}, mbt_chk_entry_bits
   };
   wire [MBT_EVT_DATA_W-1:0] mbt_chk_fail_event = {
-    {(16 - MBT_CHK_FAIL_W) {1'b0}}, mbt_chk_fail_s5, mbt_chk_cmd_s1
+    {FAIL_PAD_W{1'b0}}, mbt_chk_fail_s5, mbt_chk_cmd_s1
   };
 
   // Head leaves, the rest move up one place
@@ -490,9 +493,12 @@ module mbt_chk (
       (mbt_chk_evt_tail == MBT_EVT_SAFE_ENTRY);
   wire mbt_chk_entry_push = mbt_chk_entry_valid && !mbt_chk_entry_merge;
 
-  wire [EVT_SUM_W-1:0] mbt_chk_fail_slot = {1'b0, mbt_chk_evt_kept} + {2'b00, mbt_chk_clear_push};
-  wire [EVT_SUM_W-1:0] mbt_chk_entry_slot = mbt_chk_fail_slot + {2'b00, mbt_chk_fail_push};
-  wire [EVT_SUM_W-1:0] mbt_chk_evt_need = mbt_chk_entry_slot + {2'b00, mbt_chk_entry_push};
+  wire [EVT_SUM_W-1:0] mbt_chk_fail_slot = {1'b0, mbt_chk_evt_kept} +
+      {{(EVT_SUM_W - 1) {1'b0}}, mbt_chk_clear_push};
+  wire [EVT_SUM_W-1:0] mbt_chk_entry_slot = mbt_chk_fail_slot +
+      {{(EVT_SUM_W - 1) {1'b0}}, mbt_chk_fail_push};
+  wire [EVT_SUM_W-1:0] mbt_chk_evt_need = mbt_chk_entry_slot +
+      {{(EVT_SUM_W - 1) {1'b0}}, mbt_chk_entry_push};
 
   wire [EVT_SUM_W-1:0] mbt_chk_merge_slot = {1'b0, mbt_chk_evt_kept} - 1'b1;
 
