@@ -264,11 +264,15 @@ view and error in the test log.
   `chk_safe_fallback_commit`, which writes the shadow fallback after a
   commit. The checker's event queue logic, held mostly in wire
   declarations, still has M41 as its only row. The eqy record of M39 is
-  void after any edit of the files it reads, and its proof then runs for
-  more than half an hour, past the mutant time-out, because the RAM
-  wrapper is flattened into thousands of partitions; the record must be
+  void after any edit of the files it reads, and the record must be
   renewed (`dv/mutants/run.py --ids M39 --record`) with every change of
-  the checker.
+  the checker. Its proof runs long because the RAM wrapper is flattened
+  into thousands of partitions, so the renewal is given `--timeout 3000`.
+  It was last renewed after the checker's pad widths were named, when
+  the proof took 18 minutes for 1,722 partitions (earlier renewals took
+  more than half an hour, past the limit of `make mutants`). Every
+  checker row was then run again (`run.py --units chk`): 12 killed and
+  M39 equivalent by its renewed record.
 - Layout: every one of the 13 layout targets passes at both corners, but
   `mbt_chk` and `mbt_reg` were laid out before the changes of this release
   and not again: `mbt_chk` before its cooling timer and watchdog cause
@@ -375,7 +379,13 @@ view and error in the test log.
   partial products and sums now take named widths, were found equal to the
   code before in 15 and 98 partitions, and the z reference core, whose
   index and rounding constants are now named, in 912 partitions with the
-  unchanged RAM wrapper read as a black box.
+  unchanged RAM wrapper read as a black box. The checker, whose heat test,
+  failure event data and event slot sums now take named pad widths, was
+  found equal to the code before as a whole unit (flattened, budget ring
+  cut to 16 entries, memories mapped, smtbmc with yices at depth 8) in
+  all of its 1,933 partitions. Lint, the format check, the elaboration
+  check, the 39 limiter and checker unit tests and the 22 checker and
+  safe-state proofs of `make formal` passed on it.
 - `top_latency` takes the largest latency over every top-level test,
   including `top_safe_offsets_ready_low_default`, which holds command ready
   low, so its 112 cycles are not a ready-high figure. The proved bound with
