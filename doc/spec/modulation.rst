@@ -7,12 +7,14 @@
 
 Modulation (``mbt_mod``) forms the requested setpoint of the target view
 
-mA = mA_ref · ZFAC · 2^x · w(PANGLE), with x = γ · (p_pred − p_ref) · log2 e,
+mA = mA_ref · ZFAC · 2^x · w(PANGLE) · e_ECG, with x = γ · (p_pred − p_ref) · log2 e,
 
 and writes it to the MAREQ field in unsigned Q12.4, saturated to 16 bits.
 The power of two is split into an integer part, applied by a shift, and a
 fraction, taken from a 64-segment table with a quadratic correction. The
-organ-dose window w lowers the current over an angular sector.
+organ-dose window w lowers the current over an angular sector, and the ECG
+weight e_ECG of section 10.11 lowers it outside a phase window of the heart
+cycle.
 
 The unit takes the record from fit and is a fixed-latency pipeline without
 backpressure. Every record that enters leaves exactly ``MBT_MOD_LAT`` cycles
@@ -37,12 +39,20 @@ Port                          Dir   Width  Description
 ``mbt_reg_shd_organ_floor``   in    16     weight inside the sector, Q1.15
 ``mbt_fit_rec_valid``         in    1      input record, one-cycle pulse
 ``mbt_fit_rec``               in    296    input record
+``mbt_ecg_weight``            in    16     ECG weight of the input record, Q1.15
 ``mbt_mod_rec_valid``         out   1      output record, one-cycle pulse
 ``mbt_mod_rec``               out   296    output record
 ============================  ====  =====  ========================================
 
-The unit writes MAREQ and passes every other field unchanged. It reads PPRED,
-ZFAC, PANGLE and ``FLAGS.COMMIT``.
+The unit writes MAREQ and ``FLAGS.ECG_REDUCED`` (bit 15) and passes every
+other field unchanged. It reads PPRED, ZFAC, PANGLE and ``FLAGS.COMMIT``.
+
+The ECG weight is sampled in the input cycle of its record and kept for that
+record. A weight above 0x8000 acts as 0x8000. ``FLAGS.ECG_REDUCED`` of the
+output record is 1 when the sampled weight is below 0x8000 and 0 otherwise,
+whatever the bit was in the input record. Without ECG gating the weight
+input is 0x8000, so the flag is clear and the output equals that of the
+unit without the weight.
 
 10.7.2 Configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -148,22 +158,26 @@ The setpoint is formed in the following steps, all unsigned.
 Step   Operation                                            LSB weight   Width
 =====  ===================================================  ===========  =====
 12     Q1 = MAREF · ZFAC                                    2^-18        32
-13     Q2 = floor((M · w + 2^12) / 2^13)                    2^-17        18
+12a    M_e = floor(M · min(e_ECG, 2^15) / 2^15)             2^-15        16
+13     Q2 = floor((M_e · w + 2^12) / 2^13)                  2^-17        18
 14     Q3 = Q1 · Q2                                         2^-35        50
 15     h = 31 − i (8 to 55)                                 1            6
 16     MAREQ = min(floor((Q3 + 2^(h−1)) / 2^h), 65,535)     2^-4         16
 =====  ===================================================  ===========  =====
 
-Step 14 is formed as two partial products of Q2 with the halves of Q1. Step
-16 rounds half up and saturates at 0xFFFF. With h of 51 or more the result
-is 0, because Q3 < 2^50.
+M_e lies in 0 to M, and with e_ECG = 2^15 it equals M, so the result is
+bit-identical to that of the unit without the weight. Step 14 is formed as
+two partial products of Q2 with the halves of Q1. Step 16 rounds half up and
+saturates at 0xFFFF. With h of 51 or more the result is 0, because
+Q3 < 2^50.
 
-Steps 4, 12, 13 and 14 share two unsigned 16 × 18 multipliers, which a
-record uses in stages s1 (Q1), s4 (both products of step 4), s13 (M · w) and
-s14 (both products of step 14). Records are at least ``MBT_MOD_II`` cycles
-apart, so two uses never fall in one cycle, and Q1 is held in one register
-from s2 to s14. The signed product G · v_h is formed as G · (v_h + 2^11), an
-unsigned product, from which G · 2^23 is subtracted in the sum of step 4.
+Steps 4, 12, 12a, 13 and 14 share two unsigned 16 × 18 multipliers, which a
+record uses in stages s1 (Q1), s4 (both products of step 4), s12 (M · e_ECG),
+s13 (M_e · w) and s14 (both products of step 14). Records are at least
+``MBT_MOD_II`` cycles apart, so two uses never fall in one cycle, the weight
+is held in one register from s1 to s12, and Q1 in one register from s2 to
+s14. The signed product G · v_h is formed as G · (v_h + 2^11), an unsigned
+product, from which G · 2^23 is subtracted in the sum of step 4.
 
 10.7.7 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -175,7 +189,7 @@ holds a record that entered k cycles earlier.
 =======  ===============================================  ========================
 Stage    Exponent and product                             Window
 =======  ===============================================  ========================
-s1       record into the FIFO, PPRED, PANGLE, ZFAC
+s1       record into FIFO, PPRED, PANGLE, ZFAC, e_ECG
 s2       e, Q1                                            a
 s3       u                                                inside, c
 s4       v                                                ramp test
@@ -187,7 +201,7 @@ s9       P                                                quotient bits 6, 5
 s10      K                                                quotient bits 4, 3
 s11      M                                                quotient bits 2, 1
 s12                                                       quotient bit 0, t
-s13                                                       w
+s13      M_e                                              w
 s14      Q2
 s15      partial products of step 14, h
 s16      Q3 + 2^(h−1)

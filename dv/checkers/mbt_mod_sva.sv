@@ -8,6 +8,7 @@ module mbt_mod_sva (
     mbt_reg_cfg_load,
     mbt_fit_rec_valid,
     mbt_fit_rec,
+    mbt_ecg_weight,
     mbt_mod_rec_valid,
     mbt_mod_rec,
     mbt_mod_fifo_empty,
@@ -16,6 +17,10 @@ module mbt_mod_sva (
     mbt_mod_weight,
     mbt_mod_mant,
     mbt_mod_shift_s15,
+    mbt_mod_ecg_weight_s1,
+    mbt_mod_mant_s12,
+    mbt_mod_mant_s13,
+    mbt_mod_use_ecg,
     mbt_mod_mul_use
 );
 
@@ -30,6 +35,7 @@ module mbt_mod_sva (
   input logic mbt_reg_cfg_load;
   input logic mbt_fit_rec_valid;
   input logic [MBT_REC_W-1:0] mbt_fit_rec;
+  input logic [MBT_Q15_W-1:0] mbt_ecg_weight;
   input logic mbt_mod_rec_valid;
   input logic [MBT_REC_W-1:0] mbt_mod_rec;
   input logic mbt_mod_fifo_empty;
@@ -38,7 +44,16 @@ module mbt_mod_sva (
   input logic [MBT_Q15_W-1:0] mbt_mod_weight;
   input logic [MBT_MOD_MANT_W-1:0] mbt_mod_mant;
   input logic [MBT_MOD_SHIFT_W-1:0] mbt_mod_shift_s15;
+  input logic [MBT_Q15_W-1:0] mbt_mod_ecg_weight_s1;
+  input logic [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s12;
+  input logic [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s13;
+  input logic mbt_mod_use_ecg;
   input logic [3:0] mbt_mod_mul_use;
+
+  // MAREQ and FLAGS.ECG_REDUCED are the fields the unit writes
+  localparam logic [MBT_REC_W-1:0] WRITTEN =
+      ({{(MBT_REC_W - MBT_MA_W) {1'b0}}, {MBT_MA_W{1'b1}}} << MBT_REC_MAREQ_LSB) |
+      ({{(MBT_REC_W - 1) {1'b0}}, 1'b1} << (MBT_REC_FLAGS_LSB + MBT_FLG_ECG_REDUCED));
 
   int unsigned since_record;
   logic        seen_record;
@@ -114,19 +129,34 @@ module mbt_mod_sva (
   ) |-> mbt_mod_shift_s15 >= 6'd8 && mbt_mod_shift_s15 <= 6'd55)
   else $error("shift outside 8 to 55");
 
-  a_only_mareq :
+  a_pass_through :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_mod_rec_valid |->
-      {mbt_mod_rec[MBT_REC_W-1:MBT_REC_MAREQ_LSB+MBT_MA_W],
-       mbt_mod_rec[MBT_REC_MAREQ_LSB-1:0]} ==
-      $past(
-      {mbt_fit_rec[MBT_REC_W-1:MBT_REC_MAREQ_LSB+MBT_MA_W], mbt_fit_rec[MBT_REC_MAREQ_LSB-1:0]},
-      MBT_MOD_LAT
+      mbt_mod_rec_valid |-> (mbt_mod_rec & ~WRITTEN) == $past(
+      mbt_fit_rec & ~WRITTEN, MBT_MOD_LAT
   ))
-  else $error("a field other than MAREQ changed");
+  else $error("a field other than MAREQ and ECG_REDUCED changed");
+
+  a_ecg_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_mod_rec_valid |-> mbt_mod_rec[MBT_REC_FLAGS_LSB+MBT_FLG_ECG_REDUCED] == ($past(
+      mbt_ecg_weight, MBT_MOD_LAT
+  ) < MBT_Q15_ONE))
+  else $error("ECG_REDUCED does not match the sampled weight");
+
+  // The weighted mantissa never exceeds the mantissa and equals it at full
+  // weight.
+  logic [MBT_MOD_MANT_W-1:0] mant_unweighted;
+
+  always_ff @(posedge clk) mant_unweighted <= mbt_mod_mant_s12;
+
+  a_ecg_mant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_mod_mul_use[1] |-> mbt_mod_mant_s13 <= mant_unweighted &&
+      (mbt_mod_ecg_weight_s1 != MBT_Q15_ONE || mbt_mod_mant_s13 == mant_unweighted))
+  else $error("weighted mantissa out of range");
 
   a_multiplier_one_use :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mbt_mod_mul_use))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({mbt_mod_mul_use, mbt_mod_use_ecg}))
   else $error("two uses of the shared multipliers in one cycle");
 
   // --------------------------------------------------------------------------
@@ -137,22 +167,30 @@ module mbt_mod_sva (
       mbt_mod_rec_valid && (&mbt_mod_rec[MBT_REC_MAREQ_LSB+:MBT_MA_W]));
   c_window_inside :
   cover property (@(posedge clk) disable iff (!rst_n) mbt_mod_weight < MBT_Q15_ONE);
+  c_ecg_reduced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mbt_mod_rec_valid && mbt_mod_rec[MBT_REC_FLAGS_LSB+MBT_FLG_ECG_REDUCED]);
 
 endmodule
 
 bind mbt_mod mbt_mod_sva u_mbt_mod_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .mbt_reg_cfg_load  (mbt_reg_cfg_load),
-    .mbt_fit_rec_valid (mbt_fit_rec_valid),
-    .mbt_fit_rec       (mbt_fit_rec),
-    .mbt_mod_rec_valid (mbt_mod_rec_valid),
-    .mbt_mod_rec       (mbt_mod_rec),
-    .mbt_mod_fifo_empty(mbt_mod_fifo_empty),
-    .mbt_mod_fifo_full (mbt_mod_fifo_full),
-    .mbt_mod_out_fire  (mbt_mod_out_fire),
-    .mbt_mod_weight    (mbt_mod_weight),
-    .mbt_mod_mant      (mbt_mod_mant),
-    .mbt_mod_shift_s15 (mbt_mod_shift_s15),
-    .mbt_mod_mul_use   ({mbt_mod_use_q1, mbt_mod_use_exp, mbt_mod_use_mw, mbt_mod_use_q3})
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mbt_reg_cfg_load     (mbt_reg_cfg_load),
+    .mbt_fit_rec_valid    (mbt_fit_rec_valid),
+    .mbt_fit_rec          (mbt_fit_rec),
+    .mbt_ecg_weight       (mbt_ecg_weight),
+    .mbt_mod_rec_valid    (mbt_mod_rec_valid),
+    .mbt_mod_rec          (mbt_mod_rec),
+    .mbt_mod_fifo_empty   (mbt_mod_fifo_empty),
+    .mbt_mod_fifo_full    (mbt_mod_fifo_full),
+    .mbt_mod_out_fire     (mbt_mod_out_fire),
+    .mbt_mod_weight       (mbt_mod_weight),
+    .mbt_mod_mant         (mbt_mod_mant),
+    .mbt_mod_shift_s15    (mbt_mod_shift_s15),
+    .mbt_mod_ecg_weight_s1(mbt_mod_ecg_weight_s1),
+    .mbt_mod_mant_s12     (mbt_mod_mant_s12),
+    .mbt_mod_mant_s13     (mbt_mod_mant_s13),
+    .mbt_mod_use_ecg      (mbt_mod_use_ecg),
+    .mbt_mod_mul_use      ({mbt_mod_use_q1, mbt_mod_use_exp, mbt_mod_use_mw, mbt_mod_use_q3})
 );

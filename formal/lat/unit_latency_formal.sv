@@ -267,6 +267,7 @@ module unit_latency_formal #(
       .mbt_reg_shd_organ_floor(free[MBT_Q15_W+159:160]),
       .mbt_fit_rec_valid      (in_valid),
       .mbt_fit_rec            (in_rec),
+      .mbt_ecg_weight         (free[MBT_Q15_W+191:192]),
       .mbt_mod_rec_valid      (out_valid),
       .mbt_mod_rec            (mod_rec)
   );

@@ -17,6 +17,7 @@ module mbt_mod #(
     mbt_reg_shd_organ_floor,
     mbt_fit_rec_valid,
     mbt_fit_rec,
+    mbt_ecg_weight,
     mbt_mod_rec_valid,
     mbt_mod_rec
 );
@@ -39,6 +40,7 @@ module mbt_mod #(
   input wire [MBT_Q15_W-1:0] mbt_reg_shd_organ_floor;
   input wire mbt_fit_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_fit_rec;
+  input wire [MBT_Q15_W-1:0] mbt_ecg_weight;
   output reg mbt_mod_rec_valid;
   output reg [MBT_REC_W-1:0] mbt_mod_rec;
 
@@ -50,6 +52,7 @@ module mbt_mod #(
   localparam MW_W = MBT_MOD_MANT_W + MBT_Q15_W;
   localparam [MW_W-1:0] MW_HALF = 32'h0000_1000;
   localparam PP_W = HALF_W + MBT_MOD_Q2_W;
+  localparam WEIGHT_FRAC = MBT_Q15_W - 1;
   localparam [MBT_MOD_INT_W:0] SHIFT_BASE = MBT_MOD_SHIFT_BASE;
   localparam [MBT_MA_W-1:0] MA_SAT = {MBT_MA_W{1'b1}};
 
@@ -58,6 +61,7 @@ module mbt_mod #(
   // ==========================================================================
   reg  [       MBT_MOD_LAT-1:1] mbt_mod_valid_pipe;
   wire                          mbt_mod_out_fire;
+  reg  [         MBT_REC_W-1:0] mbt_mod_fifo_in;
   wire [         MBT_REC_W-1:0] mbt_mod_fifo_head;
 
   // FIFO status is observed only by the bound checker.
@@ -77,6 +81,12 @@ module mbt_mod #(
     end
   end
 
+  // The ECG flag travels with its record.
+  always @(*) begin
+    mbt_mod_fifo_in = mbt_fit_rec;
+    mbt_mod_fifo_in[MBT_REC_FLAGS_LSB+MBT_FLG_ECG_REDUCED] = mbt_ecg_weight < MBT_Q15_ONE;
+  end
+
   mbt_fifo #(
       .WIDTH  (MBT_REC_W),
       .DEPTH  (MBT_MOD_FIFO_DEPTH),
@@ -85,7 +95,7 @@ module mbt_mod #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (mbt_fit_rec_valid),
-      .push_data(mbt_fit_rec),
+      .push_data(mbt_mod_fifo_in),
       .pop      (mbt_mod_out_fire),
       .pop_data (mbt_mod_fifo_head),
       .empty    (mbt_mod_fifo_empty),
@@ -119,16 +129,21 @@ module mbt_mod #(
   // ==========================================================================
   // Shared multipliers
   // ==========================================================================
-  // A record uses the two multipliers in stages 1, 4, 13 and 14 only, and
-  // records are at least 16 cycles apart, so two uses never meet. Q1 is held
-  // from s2 to s14 for the same reason.
+  // A record uses the two multipliers in stages 1, 4, 12, 13 and 14 only,
+  // and records are at least 16 cycles apart, so two uses never meet. The
+  // ECG weight is held from s1 to s12 and Q1 from s2 to s14 for the same
+  // reason.
   wire mbt_mod_use_q1 = mbt_mod_valid_pipe[1];
   wire mbt_mod_use_exp = mbt_mod_valid_pipe[4];
+  wire mbt_mod_use_ecg = mbt_mod_valid_pipe[12];
   wire mbt_mod_use_mw = mbt_mod_valid_pipe[13];
   wire mbt_mod_use_q3 = mbt_mod_valid_pipe[14];
   reg [MBT_MOD_Q1_W-1:0] mbt_mod_q1_s2;
   reg [MBT_ZFAC_W-1:0] mbt_mod_zfac_s1;
+  wire [MBT_Q15_W-1:0] mbt_mod_ecg_weight_in;
+  reg [MBT_Q15_W-1:0] mbt_mod_ecg_weight_s1;
   reg [MBT_MOD_V_W-1:0] mbt_mod_v_s4;
+  reg [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s12;
   reg [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s13;
   wire [MBT_Q15_W-1:0] mbt_mod_weight;
   reg [MBT_MOD_Q2_W-1:0] mbt_mod_q2_s14;
@@ -150,9 +165,11 @@ module mbt_mod #(
       ({MBT_MOD_Q2_W{mbt_mod_use_q3}} & mbt_mod_q2_s14);
   wire [HALF_W-1:0] mbt_mod_mul_a1 =
       ({HALF_W{mbt_mod_use_exp}} & mbt_mod_gamma) |
+      ({HALF_W{mbt_mod_use_ecg}} & mbt_mod_mant_s12) |
       ({HALF_W{mbt_mod_use_q3}} & mbt_mod_q1_s2[HALF_W-1:0]);
   wire [MBT_MOD_Q2_W-1:0] mbt_mod_mul_b1 =
       ({MBT_MOD_Q2_W{mbt_mod_use_exp}} & {6'd0, mbt_mod_v_s4[11:0]}) |
+      ({MBT_MOD_Q2_W{mbt_mod_use_ecg}} & {2'd0, mbt_mod_ecg_weight_s1}) |
       ({MBT_MOD_Q2_W{mbt_mod_use_q3}} & mbt_mod_q2_s14);
   wire [PP_W-1:0] mbt_mod_mul_0 = mbt_mod_mul_a0 * mbt_mod_mul_b0;
   wire [PP_W-1:0] mbt_mod_mul_1 = mbt_mod_mul_a1 * mbt_mod_mul_b1;
@@ -172,17 +189,22 @@ module mbt_mod #(
   reg [MBT_ANGLE_W-1:0] mbt_mod_pangle_s1;
   reg [MBT_MOD_E_W-1:0] mbt_mod_e_s2;
 
+  // A weight above 1.0 acts as 1.0.
+  assign mbt_mod_ecg_weight_in = (mbt_ecg_weight > MBT_Q15_ONE) ? MBT_Q15_ONE : mbt_ecg_weight;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbt_mod_ppred_s1  <= {MBT_P_W{1'b0}};
-      mbt_mod_pangle_s1 <= {MBT_ANGLE_W{1'b0}};
-      mbt_mod_zfac_s1   <= {MBT_ZFAC_W{1'b0}};
-      mbt_mod_e_s2      <= {MBT_MOD_E_W{1'b0}};
+      mbt_mod_ppred_s1      <= {MBT_P_W{1'b0}};
+      mbt_mod_pangle_s1     <= {MBT_ANGLE_W{1'b0}};
+      mbt_mod_zfac_s1       <= {MBT_ZFAC_W{1'b0}};
+      mbt_mod_ecg_weight_s1 <= {MBT_Q15_W{1'b0}};
+      mbt_mod_e_s2          <= {MBT_MOD_E_W{1'b0}};
     end else begin
       if (mbt_fit_rec_valid) begin
-        mbt_mod_ppred_s1  <= mbt_fit_rec[MBT_REC_PPRED_LSB+:MBT_P_W];
-        mbt_mod_pangle_s1 <= mbt_fit_rec[MBT_REC_PANGLE_LSB+:MBT_ANGLE_W];
-        mbt_mod_zfac_s1   <= mbt_fit_rec[MBT_REC_ZFAC_LSB+:MBT_ZFAC_W];
+        mbt_mod_ppred_s1      <= mbt_fit_rec[MBT_REC_PPRED_LSB+:MBT_P_W];
+        mbt_mod_pangle_s1     <= mbt_fit_rec[MBT_REC_PANGLE_LSB+:MBT_ANGLE_W];
+        mbt_mod_zfac_s1       <= mbt_fit_rec[MBT_REC_ZFAC_LSB+:MBT_ZFAC_W];
+        mbt_mod_ecg_weight_s1 <= mbt_mod_ecg_weight_in;
       end
       mbt_mod_e_s2 <= {1'b0, mbt_mod_ppred_s1} - {1'b0, mbt_mod_p_ref};
     end
@@ -291,28 +313,41 @@ module mbt_mod #(
   // ==========================================================================
   // Stages 12 to 16: product, rounding and saturation
   // ==========================================================================
-  reg [MBT_MOD_MANT_W-1:0] mbt_mod_mant_s12;
-  reg [ MBT_MOD_INT_W-1:0] mbt_mod_int_s12;
-  reg [ MBT_MOD_INT_W-1:0] mbt_mod_int_s13;
-  reg [ MBT_MOD_INT_W-1:0] mbt_mod_int_s14;
+  reg [MBT_MOD_INT_W-1:0] mbt_mod_int_s12;
+  reg [MBT_MOD_INT_W-1:0] mbt_mod_int_s13;
+  reg [MBT_MOD_INT_W-1:0] mbt_mod_int_s14;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mbt_mod_mant_s12 <= {MBT_MOD_MANT_W{1'b0}};
-      mbt_mod_mant_s13 <= {MBT_MOD_MANT_W{1'b0}};
       mbt_mod_int_s12  <= {MBT_MOD_INT_W{1'b0}};
       mbt_mod_int_s13  <= {MBT_MOD_INT_W{1'b0}};
       mbt_mod_int_s14  <= {MBT_MOD_INT_W{1'b0}};
     end else begin
       mbt_mod_mant_s12 <= mbt_mod_mant;
-      mbt_mod_mant_s13 <= mbt_mod_mant_s12;
       mbt_mod_int_s12  <= mbt_mod_int;
       mbt_mod_int_s13  <= mbt_mod_int_s12;
       mbt_mod_int_s14  <= mbt_mod_int_s13;
     end
   end
 
-  // 2^f * w
+  // 2^f * e
+  // The weight is at most 1.0, so the product keeps bits 30:15 only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PP_W-1:0] mbt_mod_me;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mbt_mod_me = mbt_mod_mul_1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbt_mod_mant_s13 <= {MBT_MOD_MANT_W{1'b0}};
+    end else if (mbt_mod_use_ecg) begin
+      mbt_mod_mant_s13 <= mbt_mod_me[WEIGHT_FRAC+:MBT_MOD_MANT_W];
+    end
+  end
+
+  // 2^f * e * w
   // The rounded product keeps bits 30:13 only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MW_W-1:0] mbt_mod_mw;

@@ -484,6 +484,7 @@ module mbt_top #(
       .mbt_reg_shd_organ_floor(mbt_reg_shd_organ_floor),
       .mbt_fit_rec_valid      (mbt_fit_rec_valid),
       .mbt_fit_rec            (mbt_fit_rec),
+      .mbt_ecg_weight         (MBT_Q15_ONE),
       .mbt_mod_rec_valid      (mbt_mod_rec_valid),
       .mbt_mod_rec            (mbt_mod_rec)
   );

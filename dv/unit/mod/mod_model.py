@@ -52,16 +52,22 @@ def window(angle, start, width, ramp, floor):
     return ONE - ((depth * t + (1 << 14)) >> 15)
 
 
-def request(ppred, zfac, pangle, cfg, window_on=True):
+def ecg_reduced(weight):
+    """FLAGS.ECG_REDUCED of a record sampled with this weight."""
+    return weight < ONE
+
+
+def request(ppred, zfac, pangle, cfg, window_on=True, weight=ONE):
     gamma = min(cfg["gamma"], ONE)
     x = exponent(ppred, cfg["p_ref"], gamma)
     m, i = exp2(x)
+    m_e = (m * min(weight, ONE)) >> 15
     if window_on:
         w = window(pangle, cfg["start"], cfg["width"], cfg["ramp"], cfg["floor"])
     else:
         w = ONE
     q1 = cfg["ma_ref"] * zfac
-    q2 = (m * w + (1 << 12)) >> 13
+    q2 = (m_e * w + (1 << 12)) >> 13
     q3 = q1 * q2
     h = 31 - i
     if h >= 51:

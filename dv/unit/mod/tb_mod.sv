@@ -9,7 +9,7 @@ module tb_mod #(
 );
 
   localparam REC_W = 296;
-  localparam STIM_W = 448;
+  localparam STIM_W = 464;
   localparam MAX_OPS = 4096;
   localparam OP_RESET = 1;
   localparam OP_LOAD = 2;
@@ -29,6 +29,9 @@ module tb_mod #(
   logic [      15:0] organ_floor = '0;
   logic              in_valid = 1'b0;
   logic [ REC_W-1:0] in_rec = '0;
+  logic [      15:0] record_weight = 16'h8000;
+  logic [      15:0] idle_weight = '0;
+  logic [      15:0] ecg_weight;
   logic              out_valid;
   logic [ REC_W-1:0] out_rec;
 
@@ -41,6 +44,11 @@ module tb_mod #(
   int                cycle;
 
   always #1.5 clk = !clk;
+
+  // The weight is sampled with its record only, so it changes in every other
+  // cycle.
+  always @(posedge clk) idle_weight <= 16'($urandom);
+  assign ecg_weight = in_valid ? record_weight : idle_weight;
 
   mbt_mod #(
       .ORGAN_WINDOW_ON(ORGAN_WINDOW_ON)
@@ -57,6 +65,7 @@ module tb_mod #(
       .mbt_reg_shd_organ_floor(organ_floor),
       .mbt_fit_rec_valid      (in_valid),
       .mbt_fit_rec            (in_rec),
+      .mbt_ecg_weight         (ecg_weight),
       .mbt_mod_rec_valid      (out_valid),
       .mbt_mod_rec            (out_rec)
   );
@@ -113,8 +122,9 @@ module tb_mod #(
           @(posedge clk);
         end
         default: begin
-          in_valid <= 1'b1;
-          in_rec   <= stim[i][REC_W-1:0];
+          in_valid      <= 1'b1;
+          in_rec        <= stim[i][REC_W-1:0];
+          record_weight <= stim[i][455:440];
           @(posedge clk);
         end
       endcase

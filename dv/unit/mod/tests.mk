@@ -6,7 +6,7 @@ MOD_BUILD := $(BUILD)/mod
 MOD_RTL   := rtl/common/mbt_fifo.v $(shell cat rtl/mod/files.f)
 MOD_SVA   := dv/checkers/mbt_mod_sva.sv
 
-TESTS += mod_exp2 mod_unit mod_nowin
+TESTS += mod_exp2 mod_unit mod_nowin mod_ecg mod_ecg_nowin
 
 $(MOD_BUILD)/exp2/Vtb_mod_exp2: $(MOD_RTL) dv/unit/mod/tb_mod_exp2.sv
 	mkdir -p $(MOD_BUILD)/exp2
@@ -40,3 +40,17 @@ test-mod_nowin: $(MOD_BUILD)/off/Vtb_mod
 	$(RUN_TEST) mod_nowin $(RESULTS) $(TEST_TIMEOUT) \
 	  $(MOD_BUILD)/off/Vtb_mod $(VL_RUN) +stim=$(MOD_BUILD)/off/stim.hex \
 	  +exp=$(MOD_BUILD)/off/exp.hex +counts=$(MOD_BUILD)/off/counts.txt
+
+test-mod_ecg: $(MOD_BUILD)/on/Vtb_mod
+	mkdir -p $(MOD_BUILD)/ecg
+	$(PYTHON) dv/unit/mod/gen_mod.py $(MOD_BUILD)/ecg ecg
+	$(RUN_TEST) mod_ecg $(RESULTS) $(TEST_TIMEOUT) \
+	  $(MOD_BUILD)/on/Vtb_mod $(VL_RUN) +stim=$(MOD_BUILD)/ecg/stim.hex \
+	  +exp=$(MOD_BUILD)/ecg/exp.hex +counts=$(MOD_BUILD)/ecg/counts.txt
+
+test-mod_ecg_nowin: $(MOD_BUILD)/off/Vtb_mod
+	mkdir -p $(MOD_BUILD)/ecg_off
+	$(PYTHON) dv/unit/mod/gen_mod.py $(MOD_BUILD)/ecg_off ecg_off
+	$(RUN_TEST) mod_ecg_nowin $(RESULTS) $(TEST_TIMEOUT) \
+	  $(MOD_BUILD)/off/Vtb_mod $(VL_RUN) +stim=$(MOD_BUILD)/ecg_off/stim.hex \
+	  +exp=$(MOD_BUILD)/ecg_off/exp.hex +counts=$(MOD_BUILD)/ecg_off/counts.txt

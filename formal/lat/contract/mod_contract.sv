@@ -17,6 +17,7 @@ module mbt_mod #(
     mbt_reg_shd_organ_floor,
     mbt_fit_rec_valid,
     mbt_fit_rec,
+    mbt_ecg_weight,
     mbt_mod_rec_valid,
     mbt_mod_rec
 );
@@ -36,6 +37,7 @@ module mbt_mod #(
   input wire [MBT_Q15_W-1:0] mbt_reg_shd_organ_floor;
   input wire mbt_fit_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_fit_rec;
+  input wire [MBT_Q15_W-1:0] mbt_ecg_weight;
   output wire mbt_mod_rec_valid;
   output wire [MBT_REC_W-1:0] mbt_mod_rec;
 
