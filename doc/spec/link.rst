@@ -83,8 +83,11 @@ step(step(step(32'hFFFFFFFF, word0), word1), word2), one step per cycle in the
 three cycles after the frame starts, which is long before byte 12 is due.
 
 The flags of a new frame are the record's FLAGS with ``MBT_FLG_RESEND`` and
-bits 15:12 cleared. Bits 14:12 of a record carry the limiter's bound code
-(section 10.8.5), which is used inside the block only. Apart from
+bits 14:12 cleared, which is the record's FLAGS masked with
+``MBT_FLG_SENT_MASK`` (0x8FFF) and without ``RESEND``. Bits 14:12 of a record
+carry the limiter's bound code (section 10.8.5), which is used inside the
+block only. Bit 15 (``ECG_REDUCED``) is sent as the record carries it, also
+in frames lowered in safe state and in resends. Apart from
 ``MBT_FLG_COMMIT`` the link acts on no flag, so the record of a CRC-bad view
 is sent like any other. A resend carries the words
 of the frame as sent, with ``MBT_FLG_RESEND`` set and the CRC formed again.
@@ -444,7 +447,7 @@ pick and serializer match it, which makes the induction step hold.
 The ``order`` task proves that a frame starts only on a free link, that a
 queued record never waits for a resend and a resend starts only with the
 queue empty, that every byte 0 to 11 on the stream equals the model's frame,
-so every new frame carries the oldest queued record with FLAGS bits 15:12
+so every new frame carries the oldest queued record with FLAGS bits 14:12
 and ``RESEND`` cleared and the safe reduction applied, each record exactly
 once, that a resend carries a frame sent before under its sequence number
 with only ``RESEND`` and the safe rules applied, that a frame is 16 bytes

@@ -36,6 +36,7 @@ module glk_ref #(
   localparam int FLG_SAFE = 2;
   localparam int FLG_RESEND = 5;
   localparam int FLG_COMMIT = 9;
+  localparam logic [15:0] BOUND_BITS = 16'h7000;
 
   typedef enum int {
     FREE,
@@ -311,7 +312,7 @@ module glk_ref #(
         rec_t r;
         r.seq = rec_seq;
         r.target = rec_target;
-        r.flags = rec_flags & 16'h0FFF;
+        r.flags = rec_flags & ~BOUND_BITS;
         r.flags[FLG_RESEND] = 0;
         r.sp = rec_sp;
         if (safe) begin
