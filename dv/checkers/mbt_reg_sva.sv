@@ -4,7 +4,8 @@
 
 module mbt_reg_sva #(
     parameter VAL_LAT      = 151,
-    parameter HEAT_RECORDS = 3
+    parameter HEAT_RECORDS = 3,
+    parameter ECG_ON       = 1
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -13,6 +14,7 @@ module mbt_reg_sva #(
     input logic         mbt_pwrite,
     input logic [ 15:0] mbt_paddr,
     input logic [ 31:0] mbt_pwdata,
+    input logic [  3:0] mbt_pstrb,
     input logic         mbt_pready,
     input logic         mbt_pslverr,
     input logic         mbt_irq,
@@ -49,9 +51,9 @@ module mbt_reg_sva #(
     input logic [ 31:0] mbt_chk_heat,
     input logic [  6:0] int_status,
     input logic [  6:0] int_enable,
-    input logic [293:0] static_bus,
-    input logic [371:0] shadow_bus,
-    input logic [107:0] derived_bus,
+    input logic [377:0] static_bus,
+    input logic [436:0] shadow_bus,
+    input logic [139:0] derived_bus,
     input logic [  3:0] src_valid,
     input logic [  3:0] src_full,
     input logic [  3:0] src_pop,
@@ -61,7 +63,21 @@ module mbt_reg_sva #(
     input logic [ 31:0] evt_drops,
     input logic         drops_clear,
     input logic         done_event_drop,
-    input logic         mbt_chk_rec_valid
+    input logic         mbt_chk_rec_valid,
+    input logic         drained,
+    input logic         apb_decide,
+    input logic         apb_refused,
+    input logic [  2:0] apb_code,
+    input logic         cfg_ecg_enable,
+    input logic [ 16:0] cfg_ecg_tol,
+    input logic [ 31:0] cfg_ecg_refract,
+    input logic [ 31:0] cfg_ecg_loss,
+    input logic [ 15:0] shd_ecg_ramp,
+    input logic [ 15:0] shd_ecg_floor,
+    input logic [ 31:0] drv_ecg_slope,
+    input logic         ecg_evt_valid,
+    input logic         ecg_event_drop,
+    input logic         own_wait_ecg
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -96,8 +112,9 @@ module mbt_reg_sva #(
   ));
 
   // An access waits at most for the refusal event of the access before it,
-  // which leaves its slot within 20 cycles of that decision.
-  localparam int APB_WAIT_MAX = 19;
+  // which leaves its slot within 25 cycles of that decision, or within 20
+  // without the ECG queue in the own place.
+  localparam int APB_WAIT_MAX = (ECG_ON != 0) ? 24 : 19;
   int unsigned apb_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -383,6 +400,89 @@ module mbt_reg_sva #(
   ));
 
   // --------------------------------------------------------------------------
+  // ECG registers
+  // --------------------------------------------------------------------------
+  logic ecg_statics_valid;
+  logic static_locked;
+  logic ecg_ctrl_write;
+  logic ecg_limit_write;
+  longint unsigned slope_expected;
+
+  always_comb begin
+    ecg_statics_valid = (cfg_ecg_tol != 17'd0) && (cfg_ecg_tol < 17'h10000) &&
+        (cfg_ecg_refract >= 32'd64) && (cfg_ecg_refract < cfg_ecg_loss);
+    static_locked = mbt_reg_enable || val_busy || !drained || attached;
+    ecg_ctrl_write = (ECG_ON != 0) && apb_decide && mbt_pwrite && mbt_paddr == 16'h0180 &&
+        mbt_pstrb == 4'hF && !static_locked;
+    ecg_limit_write = (ECG_ON != 0) && apb_decide && mbt_pwrite && mbt_pstrb == 4'hF &&
+        !static_locked && (mbt_paddr == 16'h0184 || mbt_paddr == 16'h0188 || mbt_paddr == 16'h018C);
+    if (shd_ecg_ramp == 16'd0 || shd_ecg_floor >= 16'h8000) slope_expected = 0;
+    else slope_expected = ((64'h8000 - longint'(shd_ecg_floor)) << 16) / longint'(shd_ecg_ramp);
+  end
+
+  // The R-R machine never runs on unchecked values
+  a_ecg_enable_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_ecg_enable |-> ecg_statics_valid);
+
+  // An ECG enable is refused for every invalid static value and for no valid one
+  a_ecg_enable_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecg_ctrl_write && mbt_pwdata[0] && !cfg_ecg_enable |->
+      (apb_refused == !ecg_statics_valid) && (!apb_refused || apb_code == MBT_APBREF_ECG_INVALID));
+
+  a_ecg_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_ecg_enable && ((ecg_ctrl_write && mbt_pwdata[0]) || ecg_limit_write) |->
+      apb_refused && apb_code == MBT_APBREF_ECG_LOCKED);
+
+  a_ecg_disable_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecg_ctrl_write && !mbt_pwdata[0] |-> !apb_refused ##1 !cfg_ecg_enable);
+
+  a_ecg_off_without_feature :
+  assert property (@(posedge clk) disable iff (!rst_n) (ECG_ON == 0) |-> !cfg_ecg_enable);
+
+  // the slope written with the constants follows the shadow set
+  a_ecg_slope :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_cfg_load || $rose(mbt_reg_commit_armed) |->
+      longint'(drv_ecg_slope) == ((ECG_ON != 0) ? slope_expected : 0));
+
+  // The ECG unit raises at most two events in any 64 cycles, and its queue
+  // never drops one at that rate.
+  localparam int ECG_WINDOW = 64;
+  localparam int ECG_EVENTS = 2;
+  logic [ECG_WINDOW-2:0] ecg_history;
+  int unsigned ecg_recent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ecg_history <= '0;
+    else ecg_history <= {ecg_history[ECG_WINDOW-3:0], ecg_evt_valid};
+  end
+
+  always_comb ecg_recent = $countones({ecg_history, ecg_evt_valid});
+
+  a_ecg_event_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) ecg_recent <= ECG_EVENTS);
+
+  a_ecg_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !ecg_event_drop);
+
+  a_ecg_event_off :
+  assert property (@(posedge clk) disable iff (!rst_n) (ECG_ON == 0) |-> !own_wait_ecg);
+
+  c_ecg_locked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_refused && apb_code == MBT_APBREF_ECG_LOCKED);
+  c_ecg_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_refused && apb_code == MBT_APBREF_ECG_INVALID);
+  c_ecg_enable_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(cfg_ecg_enable));
+  c_ecg_queue_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) own_wait_ecg && ecg_evt_valid);
+
+  // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
   c_access_after_reset :
@@ -404,7 +504,8 @@ endmodule
 
 bind mbt_reg mbt_reg_sva #(
     .VAL_LAT     (MBT_REG_VAL_LAT),
-    .HEAT_RECORDS(MBT_REG_HEAT_RECORDS)
+    .HEAT_RECORDS(MBT_REG_HEAT_RECORDS),
+    .ECG_ON      (ECG_ON)
 ) u_mbt_reg_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -413,6 +514,7 @@ bind mbt_reg mbt_reg_sva #(
     .mbt_pwrite(mbt_pwrite),
     .mbt_paddr(mbt_paddr),
     .mbt_pwdata(mbt_pwdata),
+    .mbt_pstrb(mbt_pstrb),
     .mbt_pready(mbt_pready),
     .mbt_pslverr(mbt_pslverr),
     .mbt_irq(mbt_irq),
@@ -469,7 +571,12 @@ bind mbt_reg mbt_reg_sva #(
       mbt_reg_cfg_ack_deadline,
       mbt_reg_cfg_loop_latency,
       mbt_reg_cfg_view_period,
-      mbt_reg_cfg_fit_det_floor
+      mbt_reg_cfg_fit_det_floor,
+      mbt_reg_cfg_ecg_enable,
+      mbt_reg_cfg_ecg_mcode,
+      mbt_reg_cfg_ecg_tol,
+      mbt_reg_cfg_ecg_refract,
+      mbt_reg_cfg_ecg_loss
     }),
     .shadow_bus({
       mbt_reg_shd_ma_ref,
@@ -489,10 +596,19 @@ bind mbt_reg mbt_reg_sva #(
       mbt_reg_shd_budget,
       mbt_reg_shd_fallback,
       mbt_reg_shd_rb_tol,
-      mbt_reg_shd_rb_count
+      mbt_reg_shd_rb_count,
+      mbt_reg_shd_ecg_gate,
+      mbt_reg_shd_ecg_start,
+      mbt_reg_shd_ecg_end,
+      mbt_reg_shd_ecg_ramp,
+      mbt_reg_shd_ecg_floor
     }),
     .derived_bus({
-      mbt_reg_drv_pcap_ma, mbt_reg_drv_heat_recip, mbt_reg_drv_nom_incr, mbt_reg_drv_window
+      mbt_reg_drv_pcap_ma,
+      mbt_reg_drv_heat_recip,
+      mbt_reg_drv_nom_incr,
+      mbt_reg_drv_window,
+      mbt_reg_drv_ecg_slope
     }),
     .src_valid(u_evt.mbt_reg_src_valid),
     .src_full(u_evt.mbt_reg_src_full),
@@ -503,7 +619,21 @@ bind mbt_reg mbt_reg_sva #(
     .evt_drops(mbt_reg_evt_drops),
     .drops_clear(mbt_reg_evt_drops_clear),
     .done_event_drop(u_evt.mbt_reg_done_slot_drop),
-    .mbt_chk_rec_valid(mbt_chk_rec_valid)
+    .mbt_chk_rec_valid(mbt_chk_rec_valid),
+    .drained(mbt_reg_drained),
+    .apb_decide(u_apb.mbt_reg_decide),
+    .apb_refused(mbt_reg_apb_evt_push),
+    .apb_code(u_apb.mbt_reg_refuse_code),
+    .cfg_ecg_enable(mbt_reg_cfg_ecg_enable),
+    .cfg_ecg_tol(mbt_reg_cfg_ecg_tol),
+    .cfg_ecg_refract(mbt_reg_cfg_ecg_refract),
+    .cfg_ecg_loss(mbt_reg_cfg_ecg_loss),
+    .shd_ecg_ramp(mbt_reg_shd_ecg_ramp),
+    .shd_ecg_floor(mbt_reg_shd_ecg_floor),
+    .drv_ecg_slope(mbt_reg_drv_ecg_slope),
+    .ecg_evt_valid(mbt_ecg_evt_valid),
+    .ecg_event_drop(u_evt.mbt_reg_ecg_slot_drop),
+    .own_wait_ecg(u_evt.mbt_reg_ecg_slot_valid)
 );
 
 // ----------------------------------------------------------------------------
@@ -547,6 +677,12 @@ module mbt_reg_valid_cov (
   cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[MBT_REF_HEAT_BELOW]);
   c_not_drained :
   cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[MBT_REF_NOT_DRAINED]);
+  c_ecg_floor :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[MBT_REF_ECG_FLOOR]);
+  c_ecg_window :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[MBT_REF_ECG_WINDOW]);
+  c_ecg_ramp :
+  cover property (@(posedge clk) disable iff (!rst_n) val_done && val_reasons[MBT_REF_ECG_RAMP]);
 
 endmodule
 
@@ -581,6 +717,10 @@ module mbt_reg_apb_cov (
   cover property (@(posedge clk) disable iff (!rst_n) refused && code == MBT_APBREF_SHADOW);
   c_command :
   cover property (@(posedge clk) disable iff (!rst_n) refused && code == MBT_APBREF_COMMAND);
+  c_ecg_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && code == MBT_APBREF_ECG_LOCKED);
+  c_ecg_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && code == MBT_APBREF_ECG_INVALID);
 
 endmodule
 
@@ -719,7 +859,7 @@ bind mbt_reg mbt_reg_stats_sva #(
     .snap_ma_sum      (u_stats.mbt_reg_snap_ma_sum),
     .snap_heat_lim    (u_stats.mbt_reg_snap_heat_lim),
     .apb_read_decided (u_apb.mbt_reg_decide && !mbt_pwrite && !u_apb.mbt_reg_refuse),
-    .stat_word        (mbt_reg_read_word >= MBT_RA_STAT_ROTATIONS && mbt_reg_read_word <= MBT_RA_STAT_METRIC_SUM &&
+    .stat_word        (mbt_reg_read_word >= MBT_RA_STAT_ROTATIONS && mbt_reg_read_word <= MBT_RA_STAT_ECG_GATE &&
                        mbt_paddr[15:12] == 4'h0),
     .close_event_drop (u_evt.mbt_reg_rot_slot_drop),
     .close_queue_count(u_evt.mbt_reg_rot_count)

@@ -30,6 +30,10 @@ localparam MBT_RA_SEQ              = 10'h006;
 localparam MBT_RA_HEAT_LIM         = 10'h007;
 localparam MBT_RA_HEAT_CHK         = 10'h008;
 localparam MBT_RA_COMMIT_COUNT     = 10'h009;
+localparam MBT_RA_ECG_STATUS       = 10'h00C;
+localparam MBT_RA_ECG_LAST_RR      = 10'h00D;
+localparam MBT_RA_ECG_MEAN         = 10'h00E;
+localparam MBT_RA_ECG_R_COUNT      = 10'h00F;
 localparam MBT_RA_EVT_STATUS       = 10'h010;
 localparam MBT_RA_EVT_HEAD         = 10'h011;
 localparam MBT_RA_EVT_DATA         = 10'h012;
@@ -58,6 +62,10 @@ localparam MBT_RA_ACK_DEADLINE     = 10'h058;
 localparam MBT_RA_LOOP_LATENCY     = 10'h059;
 localparam MBT_RA_VIEW_PERIOD      = 10'h05A;
 localparam MBT_RA_FIT_DET_FLOOR    = 10'h05B;
+localparam MBT_RA_ECG_CTRL         = 10'h060;
+localparam MBT_RA_ECG_TOL          = 10'h061;
+localparam MBT_RA_ECG_REFRACT      = 10'h062;
+localparam MBT_RA_ECG_LOSS         = 10'h063;
 localparam MBT_RA_MA_REF           = 10'h080;
 localparam MBT_RA_GAMMA            = 10'h081;
 localparam MBT_RA_P_REF            = 10'h082;
@@ -77,11 +85,16 @@ localparam MBT_RA_FALLBACK         = 10'h08F;
 localparam MBT_RA_RB_TOL           = 10'h090;
 localparam MBT_RA_RB_COUNT         = 10'h091;
 localparam MBT_RA_OPP_WEIGHT       = 10'h092;
+localparam MBT_RA_ECG_GATE         = 10'h094;
+localparam MBT_RA_ECG_WINDOW       = 10'h095;
+localparam MBT_RA_ECG_RAMP         = 10'h096;
+localparam MBT_RA_ECG_FLOOR        = 10'h097;
 localparam MBT_RA_DRV_PCAP_MA      = 10'h0C0;
 localparam MBT_RA_DRV_HEAT_RECIP_LO = 10'h0C1;
 localparam MBT_RA_DRV_HEAT_RECIP_HI = 10'h0C2;
 localparam MBT_RA_DRV_NOM_INCR     = 10'h0C3;
 localparam MBT_RA_DRV_WINDOW       = 10'h0C4;
+localparam MBT_RA_DRV_ECG_SLOPE    = 10'h0C5;
 localparam MBT_RA_STAT_ROTATIONS   = 10'h100;
 localparam MBT_RA_STAT_INFO        = 10'h101;
 localparam MBT_RA_STAT_VIEWS       = 10'h102;
@@ -100,6 +113,8 @@ localparam MBT_RA_STAT_HEAT_LIM    = 10'h10E;
 localparam MBT_RA_STAT_HEAT_CHK    = 10'h10F;
 localparam MBT_RA_STAT_METRIC_MAX  = 10'h110;
 localparam MBT_RA_STAT_METRIC_SUM  = 10'h111;
+localparam MBT_RA_STAT_ECG_BEATS   = 10'h112;
+localparam MBT_RA_STAT_ECG_GATE    = 10'h113;
 
 // ----------------------------------------------------------------------------
 // Register fields
@@ -109,7 +124,8 @@ localparam MBT_FEAT_ZREF           = 1;
 localparam MBT_FEAT_OPPOSITE       = 2;
 localparam MBT_FEAT_BEAM_HARDENING = 3;
 localparam MBT_FEAT_READBACK       = 4;
-localparam MBT_FEAT_W              = 5;
+localparam MBT_FEAT_ECG            = 5;
+localparam MBT_FEAT_W              = 6;
 localparam MBT_RELEASE_W           = 8;    // FEATURE 31:24 major, 23:16 minor
 localparam [MBT_RELEASE_W-1:0] MBT_RELEASE_MAJOR = 8'd1;
 localparam [MBT_RELEASE_W-1:0] MBT_RELEASE_MINOR = 8'd0;
@@ -153,6 +169,13 @@ localparam MBT_KVL_MAX_LSB         = 16;
 localparam MBT_SCAN_HELICAL        = 0;
 localparam MBT_SCAN_LEAD_LAST      = 1;
 
+localparam MBT_ECGC_ENABLE         = 0;    // ECG_CTRL
+localparam MBT_ECGC_MCODE_LSB      = 4;
+localparam MBT_ECGW_END_LSB        = 16;   // ECG_WINDOW, start in 15:0
+localparam MBT_ECGS_ENABLE         = 2;    // ECG_STATUS, state in 1:0
+localparam MBT_ECGS_SET_VALID      = 3;
+localparam MBT_ECGS_COUNT_LSB      = 4;
+
 // ----------------------------------------------------------------------------
 // APB refusal codes (event data 19:17)
 // ----------------------------------------------------------------------------
@@ -163,6 +186,8 @@ localparam MBT_APBREF_STROBE       = 3'd2;
 localparam MBT_APBREF_STATIC       = 3'd3;
 localparam MBT_APBREF_SHADOW       = 3'd4;
 localparam MBT_APBREF_COMMAND      = 3'd5;
+localparam MBT_APBREF_ECG_LOCKED   = 3'd6;
+localparam MBT_APBREF_ECG_INVALID  = 3'd7;
 localparam MBT_APBREF_WRITE_BIT    = 16;
 localparam MBT_APBREF_CODE_LSB     = 17;
 
@@ -185,6 +210,7 @@ localparam MBT_REG_MUL_STEPS       = 32;
 localparam MBT_REG_DIV_STEPS       = 48;
 localparam MBT_REG_VAL_LAT         = 151;  // decision cycle to result edge
 localparam MBT_REG_HEAT_RECORDS    = 3;    // records ahead of an attach in the heat margin
+localparam MBT_REG_SLOPE_STEPS     = 32;   // ECG ramp slope, run beside round 0
 
 // ----------------------------------------------------------------------------
 // Event buffering
@@ -198,13 +224,16 @@ localparam MBT_EVT_CHK_SOURCE      = 2;    // checker's place among the unit sou
 localparam MBT_EVT_UNIT_SOURCES    = 4;
 localparam MBT_EVT_ROT_DEPTH       = 2;    // rotation-close events waiting
 localparam MBT_EVT_ROT_CNT_W       = 2;
+localparam MBT_EVT_ECG_DEPTH       = 2;    // ECG events waiting
+localparam MBT_EVT_ECG_CNT_W       = 2;
 
 // ----------------------------------------------------------------------------
 // Per-rotation statistics
 // ----------------------------------------------------------------------------
 // Counter index k is read in bits 16*(k%2)+15:16*(k%2) of register
-// MBT_RA_STAT_VIEWS + k/2.
-localparam MBT_STAT_CNT_N          = 20;
+// MBT_RA_STAT_VIEWS + k/2 up to k = 19, and of MBT_RA_STAT_ECG_BEATS +
+// (k-20)/2 from k = 20.
+localparam MBT_STAT_CNT_N          = 24;
 localparam MBT_STAT_CNT_W          = 16;
 localparam MBT_STAT_SUM_W          = 32;
 localparam MBT_STAT_VIEWS          = 0;
@@ -227,6 +256,10 @@ localparam MBT_STAT_BOUND_POWER    = 16;
 localparam MBT_STAT_BOUND_HEAT     = 17;
 localparam MBT_STAT_BOUND_BUDGET   = 18;
 localparam MBT_STAT_BOUND_FLOOR    = 19;
+localparam MBT_STAT_ECG_R_WAVES    = 20;
+localparam MBT_STAT_ECG_IGNORED    = 21;
+localparam MBT_STAT_ECG_SUSPENDS   = 22;
+localparam MBT_STAT_ECG_REDUCED    = 23;
 
 localparam MBT_STAT_INFO_HEAD      = 0;
 localparam MBT_STAT_INFO_TAIL      = 1;

@@ -36,6 +36,11 @@ module mbt_reg (
     mbt_reg_cfg_loop_latency,
     mbt_reg_cfg_view_period,
     mbt_reg_cfg_fit_det_floor,
+    mbt_reg_cfg_ecg_enable,
+    mbt_reg_cfg_ecg_mcode,
+    mbt_reg_cfg_ecg_tol,
+    mbt_reg_cfg_ecg_refract,
+    mbt_reg_cfg_ecg_loss,
     mbt_reg_shd_ma_ref,
     mbt_reg_shd_gamma,
     mbt_reg_shd_p_ref,
@@ -55,10 +60,16 @@ module mbt_reg (
     mbt_reg_shd_rb_tol,
     mbt_reg_shd_rb_count,
     mbt_reg_shd_opp_weight,
+    mbt_reg_shd_ecg_gate,
+    mbt_reg_shd_ecg_start,
+    mbt_reg_shd_ecg_end,
+    mbt_reg_shd_ecg_ramp,
+    mbt_reg_shd_ecg_floor,
     mbt_reg_drv_pcap_ma,
     mbt_reg_drv_heat_recip,
     mbt_reg_drv_nom_incr,
     mbt_reg_drv_window,
+    mbt_reg_drv_ecg_slope,
     mbt_reg_enable,
     mbt_reg_cfg_load,
     mbt_reg_commit_armed,
@@ -106,13 +117,26 @@ module mbt_reg (
     mbt_glk_evt_valid,
     mbt_glk_evt_code,
     mbt_glk_evt_seq,
-    mbt_glk_evt_data
+    mbt_glk_evt_data,
+    mbt_ecg_state,
+    mbt_ecg_set_valid,
+    mbt_ecg_hist_count,
+    mbt_ecg_last_rr,
+    mbt_ecg_mean,
+    mbt_ecg_r_count,
+    mbt_ecg_r_accepted,
+    mbt_ecg_edge_ignored,
+    mbt_ecg_suspend,
+    mbt_ecg_evt_valid,
+    mbt_ecg_evt_code,
+    mbt_ecg_evt_data
 );
 
   // The includes hold every format of the block, most unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
   `include "mbt_reg_defs.vh"
+  `include "mbt_ecg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   parameter ORGAN_WINDOW_ON = 1;
@@ -120,6 +144,7 @@ module mbt_reg (
   parameter OPPOSITE_ON = 1;
   parameter BEAM_HARDENING_ON = 1;
   parameter READBACK_ON = 1;
+  parameter ECG_ON = 1;
 
   input wire clk;
   input wire rst_n;
@@ -161,6 +186,11 @@ module mbt_reg (
   output wire [MBT_LOOP_LAT_W-1:0] mbt_reg_cfg_loop_latency;
   output wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
   output wire [MBT_DET_FLOOR_W-1:0] mbt_reg_cfg_fit_det_floor;
+  output wire mbt_reg_cfg_ecg_enable;
+  output wire [MBT_ECG_MCODE_W-1:0] mbt_reg_cfg_ecg_mcode;
+  output wire [MBT_ECG_TOL_W-1:0] mbt_reg_cfg_ecg_tol;
+  output wire [MBT_ECG_TIME_W-1:0] mbt_reg_cfg_ecg_refract;
+  output wire [MBT_ECG_TIME_W-1:0] mbt_reg_cfg_ecg_loss;
 
   // shadow set
   output wire [MBT_MA_W-1:0] mbt_reg_shd_ma_ref;
@@ -182,12 +212,18 @@ module mbt_reg (
   output wire [MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   output wire [MBT_RB_COUNT_W-1:0] mbt_reg_shd_rb_count;
   output wire [MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
+  output wire mbt_reg_shd_ecg_gate;
+  output wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_start;
+  output wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_end;
+  output wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_ramp;
+  output wire [MBT_Q15_W-1:0] mbt_reg_shd_ecg_floor;
 
   // derived constants
   output wire [MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
   output wire [MBT_HEAT_RECIP_W-1:0] mbt_reg_drv_heat_recip;
   output wire [MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
   output wire [MBT_WINDOW_W-1:0] mbt_reg_drv_window;
+  output wire [MBT_ECG_SLOPE_W-1:0] mbt_reg_drv_ecg_slope;
 
   // control
   output wire mbt_reg_enable;
@@ -247,11 +283,26 @@ module mbt_reg (
   input wire [MBT_SEQ_W-1:0] mbt_glk_evt_seq;
   input wire [MBT_EVT_DATA_W-1:0] mbt_glk_evt_data;
 
+  // ECG gating
+  input wire [MBT_ECG_ST_W-1:0] mbt_ecg_state;
+  input wire mbt_ecg_set_valid;
+  input wire [MBT_ECG_COUNT_W-1:0] mbt_ecg_hist_count;
+  input wire [MBT_ECG_TIME_W-1:0] mbt_ecg_last_rr;
+  input wire [MBT_ECG_TIME_W-1:0] mbt_ecg_mean;
+  input wire [MBT_WORD_W-1:0] mbt_ecg_r_count;
+  input wire mbt_ecg_r_accepted;
+  input wire mbt_ecg_edge_ignored;
+  input wire mbt_ecg_suspend;
+  input wire mbt_ecg_evt_valid;
+  input wire [MBT_EVT_CODE_W-1:0] mbt_ecg_evt_code;
+  input wire [MBT_EVT_DATA_W-1:0] mbt_ecg_evt_data;
+
   localparam [0:0] ORGAN_EN = (ORGAN_WINDOW_ON != 0);
   localparam [0:0] ZREF_EN = (ZREF_ON != 0);
   localparam [0:0] OPP_EN = (OPPOSITE_ON != 0);
   localparam [0:0] BHC_EN = (BEAM_HARDENING_ON != 0);
   localparam [0:0] RB_EN = (READBACK_ON != 0);
+  localparam [0:0] ECG_EN = (ECG_ON != 0);
 
   // ==========================================================================
   // Interconnect
@@ -386,6 +437,17 @@ module mbt_reg (
   reg     [  MBT_RB_COUNT_W-1:0] mbt_reg_shd_rb_count_q;
   reg     [       MBT_Q15_W-1:0] mbt_reg_shd_opp_weight_q;
 
+  reg                            mbt_reg_cfg_ecg_enable_q;
+  reg     [ MBT_ECG_MCODE_W-1:0] mbt_reg_cfg_ecg_mcode_q;
+  reg     [   MBT_ECG_TOL_W-1:0] mbt_reg_cfg_ecg_tol_q;
+  reg     [  MBT_ECG_TIME_W-1:0] mbt_reg_cfg_ecg_refract_q;
+  reg     [  MBT_ECG_TIME_W-1:0] mbt_reg_cfg_ecg_loss_q;
+  reg                            mbt_reg_shd_ecg_gate_q;
+  reg     [     MBT_PHASE_W-1:0] mbt_reg_shd_ecg_start_q;
+  reg     [     MBT_PHASE_W-1:0] mbt_reg_shd_ecg_end_q;
+  reg     [     MBT_PHASE_W-1:0] mbt_reg_shd_ecg_ramp_q;
+  reg     [       MBT_Q15_W-1:0] mbt_reg_shd_ecg_floor_q;
+
   integer                        e;
 
   always @(posedge clk or negedge rst_n) begin
@@ -432,6 +494,16 @@ module mbt_reg (
       mbt_reg_shd_rb_tol_q        <= {MBT_MA_W{1'b0}};
       mbt_reg_shd_rb_count_q      <= 8'd0;
       mbt_reg_shd_opp_weight_q    <= {MBT_Q15_W{1'b0}};
+      mbt_reg_cfg_ecg_enable_q    <= 1'b0;
+      mbt_reg_cfg_ecg_mcode_q     <= {MBT_ECG_MCODE_W{1'b0}};
+      mbt_reg_cfg_ecg_tol_q       <= {MBT_ECG_TOL_W{1'b0}};
+      mbt_reg_cfg_ecg_refract_q   <= {MBT_ECG_TIME_W{1'b0}};
+      mbt_reg_cfg_ecg_loss_q      <= {MBT_ECG_TIME_W{1'b0}};
+      mbt_reg_shd_ecg_gate_q      <= 1'b0;
+      mbt_reg_shd_ecg_start_q     <= {MBT_PHASE_W{1'b0}};
+      mbt_reg_shd_ecg_end_q       <= {MBT_PHASE_W{1'b0}};
+      mbt_reg_shd_ecg_ramp_q      <= {MBT_PHASE_W{1'b0}};
+      mbt_reg_shd_ecg_floor_q     <= {MBT_Q15_W{1'b0}};
     end else if (mbt_reg_we) begin
       case (mbt_reg_waddr)
         MBT_RA_GEOMETRY: begin
@@ -498,6 +570,22 @@ module mbt_reg (
         MBT_RA_RB_TOL: if (RB_EN) mbt_reg_shd_rb_tol_q <= mbt_reg_wdata[MBT_MA_W-1:0];
         MBT_RA_RB_COUNT: if (RB_EN) mbt_reg_shd_rb_count_q <= mbt_reg_wdata[7:0];
         MBT_RA_OPP_WEIGHT: if (OPP_EN) mbt_reg_shd_opp_weight_q <= mbt_reg_wdata[MBT_Q15_W-1:0];
+        MBT_RA_ECG_CTRL:
+        if (ECG_EN) begin
+          mbt_reg_cfg_ecg_enable_q <= mbt_reg_wdata[MBT_ECGC_ENABLE];
+          mbt_reg_cfg_ecg_mcode_q  <= mbt_reg_wdata[MBT_ECGC_MCODE_LSB+:MBT_ECG_MCODE_W];
+        end
+        MBT_RA_ECG_TOL: if (ECG_EN) mbt_reg_cfg_ecg_tol_q <= mbt_reg_wdata[MBT_ECG_TOL_W-1:0];
+        MBT_RA_ECG_REFRACT: if (ECG_EN) mbt_reg_cfg_ecg_refract_q <= mbt_reg_wdata;
+        MBT_RA_ECG_LOSS: if (ECG_EN) mbt_reg_cfg_ecg_loss_q <= mbt_reg_wdata;
+        MBT_RA_ECG_GATE: if (ECG_EN) mbt_reg_shd_ecg_gate_q <= mbt_reg_wdata[0];
+        MBT_RA_ECG_WINDOW:
+        if (ECG_EN) begin
+          mbt_reg_shd_ecg_start_q <= mbt_reg_wdata[MBT_PHASE_W-1:0];
+          mbt_reg_shd_ecg_end_q   <= mbt_reg_wdata[MBT_ECGW_END_LSB+:MBT_PHASE_W];
+        end
+        MBT_RA_ECG_RAMP: if (ECG_EN) mbt_reg_shd_ecg_ramp_q <= mbt_reg_wdata[MBT_PHASE_W-1:0];
+        MBT_RA_ECG_FLOOR: if (ECG_EN) mbt_reg_shd_ecg_floor_q <= mbt_reg_wdata[MBT_Q15_W-1:0];
         default: ;
       endcase
     end
@@ -526,6 +614,11 @@ module mbt_reg (
   assign mbt_reg_cfg_loop_latency  = RB_EN ? mbt_reg_cfg_loop_latency_q : {MBT_LOOP_LAT_W{1'b0}};
   assign mbt_reg_cfg_view_period   = mbt_reg_cfg_view_period_q;
   assign mbt_reg_cfg_fit_det_floor = mbt_reg_cfg_fit_det_floor_q;
+  assign mbt_reg_cfg_ecg_enable    = ECG_EN && mbt_reg_cfg_ecg_enable_q;
+  assign mbt_reg_cfg_ecg_mcode     = ECG_EN ? mbt_reg_cfg_ecg_mcode_q : {MBT_ECG_MCODE_W{1'b0}};
+  assign mbt_reg_cfg_ecg_tol       = ECG_EN ? mbt_reg_cfg_ecg_tol_q : {MBT_ECG_TOL_W{1'b0}};
+  assign mbt_reg_cfg_ecg_refract   = ECG_EN ? mbt_reg_cfg_ecg_refract_q : {MBT_ECG_TIME_W{1'b0}};
+  assign mbt_reg_cfg_ecg_loss      = ECG_EN ? mbt_reg_cfg_ecg_loss_q : {MBT_ECG_TIME_W{1'b0}};
 
   assign mbt_reg_shd_ma_ref        = mbt_reg_shd_ma_ref_q;
   assign mbt_reg_shd_gamma         = mbt_reg_shd_gamma_q;
@@ -546,6 +639,11 @@ module mbt_reg (
   assign mbt_reg_shd_rb_tol        = RB_EN ? mbt_reg_shd_rb_tol_q : {MBT_MA_W{1'b0}};
   assign mbt_reg_shd_rb_count      = RB_EN ? mbt_reg_shd_rb_count_q : 8'd0;
   assign mbt_reg_shd_opp_weight    = OPP_EN ? mbt_reg_shd_opp_weight_q : {MBT_Q15_W{1'b0}};
+  assign mbt_reg_shd_ecg_gate      = ECG_EN && mbt_reg_shd_ecg_gate_q;
+  assign mbt_reg_shd_ecg_start     = ECG_EN ? mbt_reg_shd_ecg_start_q : {MBT_PHASE_W{1'b0}};
+  assign mbt_reg_shd_ecg_end       = ECG_EN ? mbt_reg_shd_ecg_end_q : {MBT_PHASE_W{1'b0}};
+  assign mbt_reg_shd_ecg_ramp      = ECG_EN ? mbt_reg_shd_ecg_ramp_q : {MBT_PHASE_W{1'b0}};
+  assign mbt_reg_shd_ecg_floor     = ECG_EN ? mbt_reg_shd_ecg_floor_q : {MBT_Q15_W{1'b0}};
 
   assign mbt_reg_enable            = mbt_reg_enabled;
   assign mbt_reg_commit_armed      = mbt_reg_armed;
@@ -572,11 +670,27 @@ module mbt_reg (
     MBT_RELEASE_MAJOR,
     MBT_RELEASE_MINOR,
     {(MBT_WORD_W - 2 * MBT_RELEASE_W - MBT_FEAT_W) {1'b0}},
+    ECG_EN,
     RB_EN,
     BHC_EN,
     OPP_EN,
     ZREF_EN,
     ORGAN_EN
+  };
+
+  // The ECG status inputs are read only here
+  wire [MBT_WORD_W-1:0] mbt_reg_ecg_status_word = {
+    {(MBT_WORD_W - MBT_ECGS_COUNT_LSB - MBT_ECG_COUNT_W) {1'b0}},
+    mbt_ecg_hist_count,
+    mbt_ecg_set_valid,
+    mbt_reg_cfg_ecg_enable,
+    mbt_ecg_state
+  };
+  wire [MBT_WORD_W-1:0] mbt_reg_ecg_ctrl_word = {
+    {(MBT_WORD_W - MBT_ECGC_MCODE_LSB - MBT_ECG_MCODE_W) {1'b0}},
+    mbt_reg_cfg_ecg_mcode,
+    {(MBT_ECGC_MCODE_LSB - 1) {1'b0}},
+    mbt_reg_cfg_ecg_enable
   };
 
   always @(*) begin
@@ -590,6 +704,10 @@ module mbt_reg (
       MBT_RA_HEAT_LIM: mbt_reg_rdata = mbt_lim_heat;
       MBT_RA_HEAT_CHK: mbt_reg_rdata = mbt_chk_heat;
       MBT_RA_COMMIT_COUNT: mbt_reg_rdata = mbt_reg_commit_count;
+      MBT_RA_ECG_STATUS: mbt_reg_rdata = ECG_EN ? mbt_reg_ecg_status_word : 32'd0;
+      MBT_RA_ECG_LAST_RR: mbt_reg_rdata = ECG_EN ? mbt_ecg_last_rr : 32'd0;
+      MBT_RA_ECG_MEAN: mbt_reg_rdata = ECG_EN ? mbt_ecg_mean : 32'd0;
+      MBT_RA_ECG_R_COUNT: mbt_reg_rdata = ECG_EN ? mbt_ecg_r_count : 32'd0;
       MBT_RA_EVT_STATUS:
       mbt_reg_rdata = {
         23'd0,
@@ -628,6 +746,10 @@ module mbt_reg (
       mbt_reg_rdata = {{(32 - MBT_LOOP_LAT_W) {1'b0}}, mbt_reg_cfg_loop_latency};
       MBT_RA_VIEW_PERIOD: mbt_reg_rdata = {{(32 - MBT_PERIOD_W) {1'b0}}, mbt_reg_cfg_view_period_q};
       MBT_RA_FIT_DET_FLOOR: mbt_reg_rdata = mbt_reg_cfg_fit_det_floor_q;
+      MBT_RA_ECG_CTRL: mbt_reg_rdata = mbt_reg_ecg_ctrl_word;
+      MBT_RA_ECG_TOL: mbt_reg_rdata = {{(32 - MBT_ECG_TOL_W) {1'b0}}, mbt_reg_cfg_ecg_tol};
+      MBT_RA_ECG_REFRACT: mbt_reg_rdata = mbt_reg_cfg_ecg_refract;
+      MBT_RA_ECG_LOSS: mbt_reg_rdata = mbt_reg_cfg_ecg_loss;
       MBT_RA_MA_REF: mbt_reg_rdata = {16'd0, mbt_reg_shd_ma_ref_q};
       MBT_RA_GAMMA: mbt_reg_rdata = {16'd0, mbt_reg_shd_gamma_q};
       MBT_RA_P_REF: mbt_reg_rdata = {16'd0, mbt_reg_shd_p_ref_q};
@@ -647,11 +769,16 @@ module mbt_reg (
       MBT_RA_RB_TOL: mbt_reg_rdata = {16'd0, mbt_reg_shd_rb_tol};
       MBT_RA_RB_COUNT: mbt_reg_rdata = {24'd0, mbt_reg_shd_rb_count};
       MBT_RA_OPP_WEIGHT: mbt_reg_rdata = {16'd0, mbt_reg_shd_opp_weight};
+      MBT_RA_ECG_GATE: mbt_reg_rdata = {31'd0, mbt_reg_shd_ecg_gate};
+      MBT_RA_ECG_WINDOW: mbt_reg_rdata = {mbt_reg_shd_ecg_end, mbt_reg_shd_ecg_start};
+      MBT_RA_ECG_RAMP: mbt_reg_rdata = {16'd0, mbt_reg_shd_ecg_ramp};
+      MBT_RA_ECG_FLOOR: mbt_reg_rdata = {16'd0, mbt_reg_shd_ecg_floor};
       MBT_RA_DRV_PCAP_MA: mbt_reg_rdata = {16'd0, mbt_reg_drv_pcap_ma};
       MBT_RA_DRV_HEAT_RECIP_LO: mbt_reg_rdata = mbt_reg_drv_heat_recip[31:0];
       MBT_RA_DRV_HEAT_RECIP_HI: mbt_reg_rdata = {16'd0, mbt_reg_drv_heat_recip[47:32]};
       MBT_RA_DRV_NOM_INCR: mbt_reg_rdata = mbt_reg_drv_nom_incr;
       MBT_RA_DRV_WINDOW: mbt_reg_rdata = {{(32 - MBT_WINDOW_W) {1'b0}}, mbt_reg_drv_window};
+      MBT_RA_DRV_ECG_SLOPE: mbt_reg_rdata = mbt_reg_drv_ecg_slope;
       default: mbt_reg_rdata = mbt_reg_stat_rdata;
     endcase
   end
@@ -664,7 +791,8 @@ module mbt_reg (
       .ZREF_ON          (ZREF_ON),
       .OPPOSITE_ON      (OPPOSITE_ON),
       .BEAM_HARDENING_ON(BEAM_HARDENING_ON),
-      .READBACK_ON      (READBACK_ON)
+      .READBACK_ON      (READBACK_ON),
+      .ECG_ON           (ECG_ON)
   ) u_apb (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -682,6 +810,10 @@ module mbt_reg (
       .mbt_reg_armed          (mbt_reg_armed),
       .mbt_reg_attached       (mbt_reg_attached),
       .mbt_reg_drained        (mbt_reg_drained),
+      .mbt_reg_ecg_enable     (mbt_reg_cfg_ecg_enable),
+      .mbt_reg_ecg_tol        (mbt_reg_cfg_ecg_tol),
+      .mbt_reg_ecg_refract    (mbt_reg_cfg_ecg_refract),
+      .mbt_reg_ecg_loss       (mbt_reg_cfg_ecg_loss),
       .mbt_ang_commit_attached(mbt_ang_commit_attached),
       .mbt_reg_apb_evt_free   (mbt_reg_apb_evt_free),
       .mbt_reg_rdata          (mbt_reg_rdata),
@@ -772,7 +904,9 @@ module mbt_reg (
   // ==========================================================================
   // Validation
   // ==========================================================================
-  mbt_reg_valid u_valid (
+  mbt_reg_valid #(
+      .ECG_ON(ECG_ON)
+  ) u_valid (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .mbt_reg_val_start       (mbt_reg_val_start),
@@ -791,10 +925,16 @@ module mbt_reg (
       .mbt_reg_cfg_heat_init   (mbt_reg_cfg_heat_init_q),
       .mbt_reg_cfg_ack_deadline(mbt_reg_cfg_ack_deadline_q),
       .mbt_reg_cfg_view_period (mbt_reg_cfg_view_period_q),
+      .mbt_reg_cfg_ecg_enable  (mbt_reg_cfg_ecg_enable),
       .mbt_reg_shd_power_cap   (mbt_reg_shd_power_cap_q),
       .mbt_reg_shd_heat_limit  (mbt_reg_shd_heat_limit_q),
       .mbt_reg_shd_budget      (mbt_reg_shd_budget_q),
       .mbt_reg_shd_fallback    (mbt_reg_shd_fallback_q),
+      .mbt_reg_shd_ecg_gate    (mbt_reg_shd_ecg_gate),
+      .mbt_reg_shd_ecg_start   (mbt_reg_shd_ecg_start),
+      .mbt_reg_shd_ecg_end     (mbt_reg_shd_ecg_end),
+      .mbt_reg_shd_ecg_ramp    (mbt_reg_shd_ecg_ramp),
+      .mbt_reg_shd_ecg_floor   (mbt_reg_shd_ecg_floor),
       .mbt_lim_heat            (mbt_lim_heat),
       .mbt_chk_heat            (mbt_chk_heat),
       .mbt_reg_val_not_drained (mbt_reg_not_drained),
@@ -816,13 +956,16 @@ module mbt_reg (
       .mbt_reg_drv_pcap_ma     (mbt_reg_drv_pcap_ma),
       .mbt_reg_drv_heat_recip  (mbt_reg_drv_heat_recip),
       .mbt_reg_drv_nom_incr    (mbt_reg_drv_nom_incr),
-      .mbt_reg_drv_window      (mbt_reg_drv_window)
+      .mbt_reg_drv_window      (mbt_reg_drv_window),
+      .mbt_reg_drv_ecg_slope   (mbt_reg_drv_ecg_slope)
   );
 
   // ==========================================================================
   // Events
   // ==========================================================================
-  mbt_reg_evt u_evt (
+  mbt_reg_evt #(
+      .ECG_ON(ECG_ON)
+  ) u_evt (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .mbt_ing_evt_valid      (mbt_ing_evt_valid),
@@ -841,6 +984,9 @@ module mbt_reg (
       .mbt_glk_evt_code       (mbt_glk_evt_code),
       .mbt_glk_evt_seq        (mbt_glk_evt_seq),
       .mbt_glk_evt_data       (mbt_glk_evt_data),
+      .mbt_ecg_evt_valid      (mbt_ecg_evt_valid),
+      .mbt_ecg_evt_code       (mbt_ecg_evt_code),
+      .mbt_ecg_evt_data       (mbt_ecg_evt_data),
       .mbt_reg_own_seq        (mbt_ing_seq_next),
       .mbt_reg_apb_evt_push   (mbt_reg_apb_evt_push),
       .mbt_reg_apb_evt_data   (mbt_reg_apb_evt_data),
@@ -867,7 +1013,9 @@ module mbt_reg (
   // ==========================================================================
   // Statistics
   // ==========================================================================
-  mbt_reg_stats u_stats (
+  mbt_reg_stats #(
+      .ECG_ON(ECG_ON)
+  ) u_stats (
       .clk                  (clk),
       .rst_n                (rst_n),
       .mbt_reg_enable       (mbt_reg_enabled),
@@ -885,6 +1033,9 @@ module mbt_reg (
       .mbt_glk_ack_late     (mbt_glk_ack_late),
       .mbt_glk_ack_unknown  (mbt_glk_ack_unknown),
       .mbt_glk_rb_mismatch  (mbt_glk_rb_mismatch),
+      .mbt_ecg_r_accepted   (mbt_ecg_r_accepted),
+      .mbt_ecg_edge_ignored (mbt_ecg_edge_ignored),
+      .mbt_ecg_suspend      (mbt_ecg_suspend),
       .mbt_reg_stat_word    (mbt_reg_read_word),
       .mbt_reg_stat_rdata   (mbt_reg_stat_rdata),
       .mbt_reg_stat_close   (mbt_reg_stat_close),

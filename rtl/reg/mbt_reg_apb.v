@@ -19,6 +19,10 @@ module mbt_reg_apb (
     mbt_reg_armed,
     mbt_reg_attached,
     mbt_reg_drained,
+    mbt_reg_ecg_enable,
+    mbt_reg_ecg_tol,
+    mbt_reg_ecg_refract,
+    mbt_reg_ecg_loss,
     mbt_ang_commit_attached,
     mbt_reg_apb_evt_free,
     mbt_reg_rdata,
@@ -46,6 +50,7 @@ module mbt_reg_apb (
   /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
   `include "mbt_reg_defs.vh"
+  `include "mbt_ecg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   parameter ORGAN_WINDOW_ON = 1;
@@ -53,6 +58,7 @@ module mbt_reg_apb (
   parameter OPPOSITE_ON = 1;
   parameter BEAM_HARDENING_ON = 1;
   parameter READBACK_ON = 1;
+  parameter ECG_ON = 1;
 
   input wire clk;
   input wire rst_n;
@@ -74,6 +80,10 @@ module mbt_reg_apb (
   input wire mbt_reg_armed;
   input wire mbt_reg_attached;
   input wire mbt_reg_drained;
+  input wire mbt_reg_ecg_enable;
+  input wire [MBT_ECG_TOL_W-1:0] mbt_reg_ecg_tol;
+  input wire [MBT_ECG_TIME_W-1:0] mbt_reg_ecg_refract;
+  input wire [MBT_ECG_TIME_W-1:0] mbt_reg_ecg_loss;
   input wire mbt_ang_commit_attached;
   input wire mbt_reg_apb_evt_free;
   input wire [MBT_WORD_W-1:0] mbt_reg_rdata;
@@ -119,6 +129,9 @@ module mbt_reg_apb (
   localparam [CLASS_W-1:0] C_OPP = (OPPOSITE_ON != 0) ? C_SHADOW : C_OFF;
   localparam [CLASS_W-1:0] C_ORGAN = (ORGAN_WINDOW_ON != 0) ? C_SHADOW : C_OFF;
   localparam [CLASS_W-1:0] C_ZREF = (ZREF_ON != 0) ? C_SHADOW : C_OFF;
+  localparam [CLASS_W-1:0] C_ECG_RO = (ECG_ON != 0) ? C_RO : C_OFF;
+  localparam [CLASS_W-1:0] C_ECG_STATIC = (ECG_ON != 0) ? C_STATIC : C_OFF;
+  localparam [CLASS_W-1:0] C_ECG_SHADOW = (ECG_ON != 0) ? C_SHADOW : C_OFF;
 
   wire [MBT_REG_WA_W-1:0] mbt_reg_word = mbt_paddr[MBT_REG_WA_W+1:2];
   reg  [     CLASS_W-1:0] mbt_reg_class;
@@ -134,8 +147,15 @@ module mbt_reg_apb (
       MBT_RA_STAT_FRAMES, MBT_RA_STAT_ACKS, MBT_RA_STAT_MONITOR, MBT_RA_STAT_PRED,
       MBT_RA_STAT_USED, MBT_RA_STAT_CUTS, MBT_RA_STAT_BOUND_PH, MBT_RA_STAT_BOUND_BF,
       MBT_RA_STAT_MA_RANGE, MBT_RA_STAT_MA_SUM, MBT_RA_STAT_HEAT_LIM, MBT_RA_STAT_HEAT_CHK,
-      MBT_RA_STAT_METRIC_MAX, MBT_RA_STAT_METRIC_SUM:
+      MBT_RA_STAT_METRIC_MAX, MBT_RA_STAT_METRIC_SUM, MBT_RA_STAT_ECG_BEATS, MBT_RA_STAT_ECG_GATE:
       mbt_reg_class = C_RO;
+      MBT_RA_ECG_STATUS, MBT_RA_ECG_LAST_RR, MBT_RA_ECG_MEAN, MBT_RA_ECG_R_COUNT,
+      MBT_RA_DRV_ECG_SLOPE:
+      mbt_reg_class = C_ECG_RO;
+      MBT_RA_ECG_CTRL, MBT_RA_ECG_TOL, MBT_RA_ECG_REFRACT, MBT_RA_ECG_LOSS:
+      mbt_reg_class = C_ECG_STATIC;
+      MBT_RA_ECG_GATE, MBT_RA_ECG_WINDOW, MBT_RA_ECG_RAMP, MBT_RA_ECG_FLOOR:
+      mbt_reg_class = C_ECG_SHADOW;
       MBT_RA_EVT_DATA: mbt_reg_class = C_POP;
       MBT_RA_CMD: mbt_reg_class = C_CMD;
       MBT_RA_INT_STATUS, MBT_RA_INT_ENABLE: mbt_reg_class = C_RW;
@@ -203,6 +223,19 @@ module mbt_reg_apb (
 
   wire                    mbt_reg_cmd_ok = mbt_reg_cmd_onehot && ((mbt_reg_cmd_bits & mbt_reg_cmd_allowed) != {MBT_CMD_W{1'b0}});
 
+  // ECG rules, on top of the static lock
+  localparam [MBT_ECG_TIME_W-1:0] REFRACT_MIN = MBT_ECG_REFRACT_MIN;
+
+  wire mbt_reg_ecg_static = (mbt_reg_cls == C_STATIC) && mbt_pwrite;
+  wire mbt_reg_ecg_ctrl_on = mbt_reg_ecg_static && (mbt_reg_word == MBT_RA_ECG_CTRL) &&
+      mbt_pwdata[MBT_ECGC_ENABLE];
+  wire mbt_reg_ecg_limits = mbt_reg_ecg_static && ((mbt_reg_word == MBT_RA_ECG_TOL) ||
+      (mbt_reg_word == MBT_RA_ECG_REFRACT) || (mbt_reg_word == MBT_RA_ECG_LOSS));
+  wire mbt_reg_ecg_locked = mbt_reg_ecg_enable && (mbt_reg_ecg_ctrl_on || mbt_reg_ecg_limits);
+  wire mbt_reg_ecg_invalid = (mbt_reg_ecg_tol == {MBT_ECG_TOL_W{1'b0}}) ||
+      (mbt_reg_ecg_tol >= MBT_ECG_TOL_ONE) || (mbt_reg_ecg_refract < REFRACT_MIN) ||
+      (mbt_reg_ecg_refract >= mbt_reg_ecg_loss);
+
   // refusal in order of precedence
   reg mbt_reg_refuse;
   reg [MBT_APBREF_W-1:0] mbt_reg_refuse_code;
@@ -224,6 +257,10 @@ module mbt_reg_apb (
       mbt_reg_refuse_code = MBT_APBREF_SHADOW;
     end else if ((mbt_reg_cls == C_CMD) && mbt_pwrite && !mbt_reg_cmd_ok) begin
       mbt_reg_refuse_code = MBT_APBREF_COMMAND;
+    end else if (mbt_reg_ecg_locked) begin
+      mbt_reg_refuse_code = MBT_APBREF_ECG_LOCKED;
+    end else if (mbt_reg_ecg_ctrl_on && mbt_reg_ecg_invalid) begin
+      mbt_reg_refuse_code = MBT_APBREF_ECG_INVALID;
     end else begin
       mbt_reg_refuse = 1'b0;
     end

@@ -21,6 +21,9 @@ module mbt_reg_evt (
     mbt_glk_evt_code,
     mbt_glk_evt_seq,
     mbt_glk_evt_data,
+    mbt_ecg_evt_valid,
+    mbt_ecg_evt_code,
+    mbt_ecg_evt_data,
     mbt_reg_own_seq,
     mbt_reg_apb_evt_push,
     mbt_reg_apb_evt_data,
@@ -50,6 +53,8 @@ module mbt_reg_evt (
   `include "mbt_reg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter ECG_ON = 1;
+
   localparam DROPS_W = 32;
 
   input wire clk;
@@ -72,6 +77,9 @@ module mbt_reg_evt (
   input wire [MBT_EVT_CODE_W-1:0] mbt_glk_evt_code;
   input wire [MBT_SEQ_W-1:0] mbt_glk_evt_seq;
   input wire [MBT_EVT_DATA_W-1:0] mbt_glk_evt_data;
+  input wire mbt_ecg_evt_valid;
+  input wire [MBT_EVT_CODE_W-1:0] mbt_ecg_evt_code;
+  input wire [MBT_EVT_DATA_W-1:0] mbt_ecg_evt_data;
 
   // own events
   input wire [MBT_SEQ_W-1:0] mbt_reg_own_seq;
@@ -252,8 +260,55 @@ module mbt_reg_evt (
 
   assign mbt_reg_rot_slot_valid = !mbt_reg_rot_empty;
 
-  assign mbt_reg_apb_evt_free   = !mbt_reg_apb_slot_valid;
-  assign mbt_reg_val_evt_free   = !mbt_reg_val_slot_valid;
+  // ECG events take the sequence number of the cycle they arrive in, like
+  // the own events, and wait in a queue of two. The ECG unit raises at most
+  // two in 64 cycles, and the own place moves the head within 25.
+  wire mbt_reg_ecg_slot_valid;
+  wire [MBT_EVT_W-1:0] mbt_reg_ecg_slot;
+  wire mbt_reg_ecg_slot_take;
+  wire mbt_reg_ecg_slot_drop;
+
+  generate
+    if (ECG_ON != 0) begin : g_ecg_queue
+      wire mbt_reg_ecg_empty;
+      wire mbt_reg_ecg_full;
+      // Fill level is watched by the bound checker only
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MBT_EVT_ECG_CNT_W-1:0] mbt_reg_ecg_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      mbt_fifo #(
+          .WIDTH  (MBT_EVT_W),
+          .DEPTH  (MBT_EVT_ECG_DEPTH),
+          .COUNT_W(MBT_EVT_ECG_CNT_W)
+      ) u_ecg_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (mbt_ecg_evt_valid),
+          .push_data({mbt_ecg_evt_data, mbt_reg_own_seq, mbt_ecg_evt_code}),
+          .pop      (mbt_reg_ecg_slot_take),
+          .pop_data (mbt_reg_ecg_slot),
+          .empty    (mbt_reg_ecg_empty),
+          .full     (mbt_reg_ecg_full),
+          .count    (mbt_reg_ecg_count)
+      );
+
+      assign mbt_reg_ecg_slot_valid = !mbt_reg_ecg_empty;
+      assign mbt_reg_ecg_slot_drop  = mbt_ecg_evt_valid && mbt_reg_ecg_full && !mbt_reg_ecg_slot_take;
+    end else begin : g_no_ecg_queue
+      // Read only by the ECG queue
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire mbt_reg_unused_ecg = |{mbt_ecg_evt_valid, mbt_ecg_evt_code, mbt_ecg_evt_data,
+          mbt_reg_ecg_slot_take};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign mbt_reg_ecg_slot_valid = 1'b0;
+      assign mbt_reg_ecg_slot       = {MBT_EVT_W{1'b0}};
+      assign mbt_reg_ecg_slot_drop  = 1'b0;
+    end
+  endgenerate
+
+  assign mbt_reg_apb_evt_free = !mbt_reg_apb_slot_valid;
+  assign mbt_reg_val_evt_free = !mbt_reg_val_slot_valid;
 
   // ==========================================================================
   // Arbiter, five places round robin
@@ -261,19 +316,20 @@ module mbt_reg_evt (
   // Places 0 to 3 are the unit queues and place 4 the own events, taken only
   // when an own event waits, so a flood of unit events delays an own event
   // but cannot hold it. Within the own place the order is commit done,
-  // rotation close, validation refusal, APB refusal. The order rotates past
-  // a served slot while others wait, because a fixed order would let a
+  // rotation close, validation refusal, APB refusal, ECG. The order rotates
+  // past a served slot while others wait, because a fixed order would let a
   // refilled slot hold the ones behind it, and starts again at commit done
   // once no other waits.
   localparam PLACES = UNITS + 1;
   localparam PLACE_W = 3;
   localparam OWN_PLACE = UNITS;
-  localparam OWNS = 4;
-  localparam OWN_W = 2;
+  localparam OWNS = 5;
+  localparam OWN_W = 3;
   localparam OWN_DONE = 0;
   localparam OWN_ROT = 1;
   localparam OWN_VAL = 2;
   localparam OWN_APB = 3;
+  localparam OWN_ECG = 4;
 
   wire    [     OWNS-1:0] mbt_reg_own_wait;
   wire    [   PLACES-1:0] mbt_reg_place_wait;
@@ -292,10 +348,14 @@ module mbt_reg_evt (
   integer                 k;
   integer                 n;
   reg     [    PLACE_W:0] mbt_reg_place;
-  reg     [    OWN_W-1:0] mbt_reg_idx;
+  reg     [      OWN_W:0] mbt_reg_idx;
 
   assign mbt_reg_own_wait = {
-    mbt_reg_apb_slot_valid, mbt_reg_val_slot_valid, mbt_reg_rot_slot_valid, mbt_reg_done_slot_valid
+    mbt_reg_ecg_slot_valid,
+    mbt_reg_apb_slot_valid,
+    mbt_reg_val_slot_valid,
+    mbt_reg_rot_slot_valid,
+    mbt_reg_done_slot_valid
   };
   assign mbt_reg_place_wait = {(mbt_reg_own_wait != {OWNS{1'b0}}), ~mbt_reg_src_empty};
 
@@ -320,9 +380,12 @@ module mbt_reg_evt (
     mbt_reg_own_sel    = {OWN_W{1'b0}};
     mbt_reg_own_onehot = {OWNS{1'b0}};
     for (n = OWNS - 1; n >= 0; n = n - 1) begin
-      mbt_reg_idx = mbt_reg_own_next + n[OWN_W-1:0];
-      if (mbt_reg_own_wait[mbt_reg_idx]) begin
-        mbt_reg_own_sel = mbt_reg_idx;
+      mbt_reg_idx = {1'b0, mbt_reg_own_next} + n[OWN_W:0];
+      if (mbt_reg_idx >= OWNS[OWN_W:0]) begin
+        mbt_reg_idx = mbt_reg_idx - OWNS[OWN_W:0];
+      end
+      if (mbt_reg_own_wait[mbt_reg_idx[OWN_W-1:0]]) begin
+        mbt_reg_own_sel = mbt_reg_idx[OWN_W-1:0];
       end
     end
     if (mbt_reg_own_grant) begin
@@ -349,6 +412,7 @@ module mbt_reg_evt (
   assign mbt_reg_rot_slot_take = mbt_reg_own_onehot[OWN_ROT];
   assign mbt_reg_val_slot_take = mbt_reg_own_onehot[OWN_VAL];
   assign mbt_reg_apb_slot_take = mbt_reg_own_onehot[OWN_APB];
+  assign mbt_reg_ecg_slot_take = mbt_reg_own_onehot[OWN_ECG];
 
   always @(*) begin
     mbt_reg_move_valid = mbt_reg_grant;
@@ -361,10 +425,11 @@ module mbt_reg_evt (
       endcase
     end else begin
       case (mbt_reg_own_sel)
-        2'd0:    mbt_reg_move_event = mbt_reg_done_slot;
-        2'd1:    mbt_reg_move_event = mbt_reg_rot_slot;
-        2'd2:    mbt_reg_move_event = mbt_reg_val_slot;
-        default: mbt_reg_move_event = mbt_reg_apb_slot;
+        3'd0:    mbt_reg_move_event = mbt_reg_done_slot;
+        3'd1:    mbt_reg_move_event = mbt_reg_rot_slot;
+        3'd2:    mbt_reg_move_event = mbt_reg_val_slot;
+        3'd3:    mbt_reg_move_event = mbt_reg_apb_slot;
+        default: mbt_reg_move_event = mbt_reg_ecg_slot;
       endcase
     end
   end
@@ -378,7 +443,11 @@ module mbt_reg_evt (
         mbt_reg_rr_next <= mbt_reg_own_grant ? {PLACE_W{1'b0}} : mbt_reg_place_sel + 1'b1;
       end
       if (mbt_reg_own_grant) begin
-        mbt_reg_own_next <= mbt_reg_own_others ? mbt_reg_own_sel + 1'b1 : {OWN_W{1'b0}};
+        if (mbt_reg_own_others && (mbt_reg_own_sel != OWN_ECG[OWN_W-1:0])) begin
+          mbt_reg_own_next <= mbt_reg_own_sel + 1'b1;
+        end else begin
+          mbt_reg_own_next <= {OWN_W{1'b0}};
+        end
       end
     end
   end
@@ -458,6 +527,7 @@ module mbt_reg_evt (
       {{(DROP_W - 1) {1'b0}}, mbt_reg_fifo_drop[1]} +
       {{(DROP_W - 1) {1'b0}}, mbt_reg_done_slot_drop} +
       {{(DROP_W - 1) {1'b0}}, mbt_reg_rot_slot_drop} +
+      {{(DROP_W - 1) {1'b0}}, mbt_reg_ecg_slot_drop} +
       {{(DROP_W - 1) {1'b0}}, mbt_reg_src_drop[0]} +
           {{(DROP_W - 1) {1'b0}}, mbt_reg_src_drop[1]} +
           {{(DROP_W - 1) {1'b0}}, mbt_reg_src_drop[2]} +

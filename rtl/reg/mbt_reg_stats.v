@@ -20,6 +20,9 @@ module mbt_reg_stats (
     mbt_glk_ack_late,
     mbt_glk_ack_unknown,
     mbt_glk_rb_mismatch,
+    mbt_ecg_r_accepted,
+    mbt_ecg_edge_ignored,
+    mbt_ecg_suspend,
     mbt_reg_stat_word,
     mbt_reg_stat_rdata,
     mbt_reg_stat_close,
@@ -31,6 +34,8 @@ module mbt_reg_stats (
   `include "mbt_defs.vh"
   `include "mbt_reg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  parameter ECG_ON = 1;
 
   input wire clk;
   input wire rst_n;
@@ -58,6 +63,9 @@ module mbt_reg_stats (
   input wire mbt_glk_ack_late;
   input wire mbt_glk_ack_unknown;
   input wire mbt_glk_rb_mismatch;
+  input wire mbt_ecg_r_accepted;
+  input wire mbt_ecg_edge_ignored;
+  input wire mbt_ecg_suspend;
 
   // software side
   input wire [MBT_REG_WA_W-1:0] mbt_reg_stat_word;
@@ -71,6 +79,7 @@ module mbt_reg_stats (
   localparam [CNT_W-1:0] CNT_FULL = {CNT_W{1'b1}};
   localparam [SUM_W-1:0] SUM_FULL = {SUM_W{1'b1}};
   localparam [MBT_STAT_QUIET_W-1:0] QUIET = MBT_STAT_QUIET;
+  localparam [0:0] ECG_EN = (ECG_ON != 0);
 
   // ==========================================================================
   // Record stage
@@ -182,6 +191,11 @@ module mbt_reg_stats (
   assign mbt_reg_count_inc[MBT_STAT_BOUND_HEAT]   = mbt_reg_rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_HEAT);
   assign mbt_reg_count_inc[MBT_STAT_BOUND_BUDGET] = mbt_reg_rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_BUDGET);
   assign mbt_reg_count_inc[MBT_STAT_BOUND_FLOOR]  = mbt_reg_rec_valid_s1 && (mbt_reg_bound_s1 == MBT_BOUND_FLOOR);
+  assign mbt_reg_count_inc[MBT_STAT_ECG_R_WAVES] = ECG_EN && mbt_ecg_r_accepted;
+  assign mbt_reg_count_inc[MBT_STAT_ECG_IGNORED] = ECG_EN && mbt_ecg_edge_ignored;
+  assign mbt_reg_count_inc[MBT_STAT_ECG_SUSPENDS] = ECG_EN && mbt_ecg_suspend;
+  assign mbt_reg_count_inc[MBT_STAT_ECG_REDUCED] = ECG_EN && mbt_reg_rec_valid_s1 &&
+      mbt_reg_flags_s1[MBT_FLG_ECG_REDUCED];
 
   reg [CNT_N*CNT_W-1:0] mbt_reg_live_count;
   reg [CNT_N*CNT_W-1:0] mbt_reg_snap_count;
@@ -357,6 +371,8 @@ module mbt_reg_stats (
       MBT_RA_STAT_HEAT_CHK:   mbt_reg_stat_rdata = mbt_reg_snap_heat_chk;
       MBT_RA_STAT_METRIC_MAX: mbt_reg_stat_rdata = {16'd0, mbt_reg_snap_metric_max};
       MBT_RA_STAT_METRIC_SUM: mbt_reg_stat_rdata = mbt_reg_snap_metric_sum;
+      MBT_RA_STAT_ECG_BEATS:  mbt_reg_stat_rdata = mbt_reg_snap_pair[MBT_STAT_ECG_R_WAVES/2];
+      MBT_RA_STAT_ECG_GATE:   mbt_reg_stat_rdata = mbt_reg_snap_pair[MBT_STAT_ECG_SUSPENDS/2];
       default:                mbt_reg_stat_rdata = 32'd0;
     endcase
   end

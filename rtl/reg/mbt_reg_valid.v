@@ -21,10 +21,16 @@ module mbt_reg_valid (
     mbt_reg_cfg_heat_init,
     mbt_reg_cfg_ack_deadline,
     mbt_reg_cfg_view_period,
+    mbt_reg_cfg_ecg_enable,
     mbt_reg_shd_power_cap,
     mbt_reg_shd_heat_limit,
     mbt_reg_shd_budget,
     mbt_reg_shd_fallback,
+    mbt_reg_shd_ecg_gate,
+    mbt_reg_shd_ecg_start,
+    mbt_reg_shd_ecg_end,
+    mbt_reg_shd_ecg_ramp,
+    mbt_reg_shd_ecg_floor,
     mbt_lim_heat,
     mbt_chk_heat,
     mbt_reg_val_not_drained,
@@ -46,14 +52,18 @@ module mbt_reg_valid (
     mbt_reg_drv_pcap_ma,
     mbt_reg_drv_heat_recip,
     mbt_reg_drv_nom_incr,
-    mbt_reg_drv_window
+    mbt_reg_drv_window,
+    mbt_reg_drv_ecg_slope
 );
 
   // The includes hold every format of the block, most unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
   `include "mbt_reg_defs.vh"
+  `include "mbt_ecg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  parameter ECG_ON = 1;
 
   input wire clk;
   input wire rst_n;
@@ -77,10 +87,16 @@ module mbt_reg_valid (
   input wire [MBT_HEAT_W-1:0] mbt_reg_cfg_heat_init;
   input wire [MBT_DEADLINE_W-1:0] mbt_reg_cfg_ack_deadline;
   input wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
+  input wire mbt_reg_cfg_ecg_enable;
   input wire [MBT_POWER_W-1:0] mbt_reg_shd_power_cap;
   input wire [MBT_HEAT_W-1:0] mbt_reg_shd_heat_limit;
   input wire [MBT_BUDGET_W-1:0] mbt_reg_shd_budget;
   input wire [MBT_MA_W-1:0] mbt_reg_shd_fallback;
+  input wire mbt_reg_shd_ecg_gate;
+  input wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_start;
+  input wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_end;
+  input wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_ramp;
+  input wire [MBT_Q15_W-1:0] mbt_reg_shd_ecg_floor;
 
   // present state and history
   input wire [MBT_HEAT_W-1:0] mbt_lim_heat;
@@ -107,6 +123,7 @@ module mbt_reg_valid (
   output reg [MBT_HEAT_RECIP_W-1:0] mbt_reg_drv_heat_recip;
   output reg [MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
   output reg [MBT_WINDOW_W-1:0] mbt_reg_drv_window;
+  output reg [MBT_ECG_SLOPE_W-1:0] mbt_reg_drv_ecg_slope;
 
   // ==========================================================================
   // Sequencer
@@ -386,6 +403,49 @@ module mbt_reg_valid (
   end
 
   // ==========================================================================
+  // ECG ramp slope
+  // ==========================================================================
+  // K = floor((2^15 - F) * 2^16 / W) takes a divider of its own, which runs
+  // its 32 steps in the first 32 cycles of round 0, so the slope adds no
+  // cycle to the validation. The shadow set cannot change while it runs.
+  // A floor at or above 1.0 gives K = 0.
+  wire [MBT_ECG_SLOPE_W-1:0] mbt_reg_slope;
+
+  generate
+    if (ECG_ON != 0) begin : g_slope
+      localparam [COUNT_W-1:0] SLOPE_LAST = LAST_STEP - MBT_REG_SLOPE_STEPS;
+
+      wire [MBT_Q15_W-1:0] mbt_reg_rise = (mbt_reg_shd_ecg_floor >= MBT_Q15_ONE) ? {MBT_Q15_W{1'b0}} :
+          MBT_Q15_ONE - mbt_reg_shd_ecg_floor;
+      wire mbt_reg_slope_load = mbt_reg_eng_load && (mbt_reg_round == 2'd0);
+      wire mbt_reg_slope_step = mbt_reg_div_step && (mbt_reg_round == 2'd0) && (mbt_reg_count > SLOPE_LAST);
+      wire [MBT_ECG_SLOPE_W-1:0] mbt_reg_slope_q;
+
+      mbt_reg_div #(
+          .DIVIDEND_W(MBT_ECG_SLOPE_W),
+          .DIVISOR_W (MBT_PHASE_W)
+      ) u_slope_div (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .mbt_reg_div_load    (mbt_reg_slope_load),
+          .mbt_reg_div_step    (mbt_reg_slope_step),
+          .mbt_reg_div_dividend({mbt_reg_rise, {(MBT_ECG_SLOPE_W - MBT_Q15_W) {1'b0}}}),
+          .mbt_reg_div_divisor (mbt_reg_shd_ecg_ramp),
+          .mbt_reg_div_quotient(mbt_reg_slope_q)
+      );
+
+      assign mbt_reg_slope = (mbt_reg_shd_ecg_ramp == {MBT_PHASE_W{1'b0}}) ? {MBT_ECG_SLOPE_W{1'b0}} :
+          mbt_reg_slope_q;
+    end else begin : g_no_slope
+      // Read only by the slope divider
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire mbt_reg_unused_slope = |{mbt_reg_shd_ecg_ramp, mbt_reg_shd_ecg_floor};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign mbt_reg_slope = {MBT_ECG_SLOPE_W{1'b0}};
+    end
+  endgenerate
+
+  // ==========================================================================
   // Heat margin and heat check
   // ==========================================================================
   // heat(max) holds from cycle 52 of a validation until the next validation
@@ -462,6 +522,14 @@ module mbt_reg_valid (
 
   wire mbt_reg_budget_low = mbt_reg_shd_budget < mbt_reg_hist_budget;
 
+  // ECG window, only with the ECG enable and gating on
+  localparam [MBT_PHASE_W:0] PHASE_FULL = {1'b1, {MBT_PHASE_W{1'b0}}};
+
+  wire mbt_reg_ecg_check = (ECG_ON != 0) && mbt_reg_cfg_ecg_enable && mbt_reg_shd_ecg_gate;
+  wire [MBT_PHASE_W-1:0] mbt_reg_ecg_inside = mbt_reg_shd_ecg_end - mbt_reg_shd_ecg_start;
+  wire [MBT_PHASE_W:0] mbt_reg_ecg_outside = PHASE_FULL - {1'b0, mbt_reg_ecg_inside};
+  wire [MBT_PHASE_W:0] mbt_reg_ecg_ramps = {mbt_reg_shd_ecg_ramp, 1'b0};
+
   reg [MBT_REF_W-1:0] mbt_reg_reasons_next;
 
   always @(*) begin
@@ -483,6 +551,11 @@ module mbt_reg_valid (
       mbt_reg_reasons_next[MBT_REF_NOT_DRAINED] = mbt_reg_not_drained;
     end
     mbt_reg_reasons_next[MBT_REF_HEAT_BELOW] = mbt_reg_heat_over;
+    if (mbt_reg_ecg_check) begin
+      mbt_reg_reasons_next[MBT_REF_ECG_FLOOR]  = mbt_reg_shd_ecg_floor > MBT_Q15_ONE;
+      mbt_reg_reasons_next[MBT_REF_ECG_WINDOW] = mbt_reg_shd_ecg_start == mbt_reg_shd_ecg_end;
+      mbt_reg_reasons_next[MBT_REF_ECG_RAMP]   = mbt_reg_ecg_ramps > mbt_reg_ecg_outside;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -504,12 +577,14 @@ module mbt_reg_valid (
       mbt_reg_drv_heat_recip <= {MBT_HEAT_RECIP_W{1'b0}};
       mbt_reg_drv_nom_incr   <= {MBT_INCR_W{1'b0}};
       mbt_reg_drv_window     <= {MBT_WINDOW_W{1'b0}};
+      mbt_reg_drv_ecg_slope  <= {MBT_ECG_SLOPE_W{1'b0}};
     end else if (mbt_reg_done && !mbt_reg_val_abort && (mbt_reg_reasons == {MBT_REF_W{1'b0}})) begin
       mbt_reg_drv_pcap_ma <= (mbt_reg_quo_pcap[DIVIDEND_W-1:MBT_MA_W] != {(DIVIDEND_W - MBT_MA_W) {1'b0}}) ?
           {MBT_MA_W{1'b1}} : mbt_reg_quo_pcap[MBT_MA_W-1:0];
       mbt_reg_drv_heat_recip <= mbt_reg_quo_recip;
       mbt_reg_drv_nom_incr <= mbt_reg_quo_incr;
       mbt_reg_drv_window <= mbt_reg_cfg_nviews[MBT_NVIEWS_W-1:1];
+      mbt_reg_drv_ecg_slope <= mbt_reg_slope;
     end
   end
 

@@ -13,9 +13,12 @@ module tb_reg;
   localparam OPP = FULL;
   localparam BHC = FULL;
   localparam RB = FULL;
+  localparam ECG = FULL;
 
-  // FEATURE: release 1.0 in 31:16, build parameters in 4:0
-  localparam logic [31:0] FEATURE_WORD = {8'd1, 8'd0, 11'd0, 1'(RB), 1'(BHC), 1'(OPP), 1'(ZR), 1'(ORG)};
+  // FEATURE: release 1.0 in 31:16, build parameters in 5:0
+  localparam logic [31:0] FEATURE_WORD = {
+    8'd1, 8'd0, 10'd0, 1'(ECG), 1'(RB), 1'(BHC), 1'(OPP), 1'(ZR), 1'(ORG)
+  };
 
   localparam int VAL_LAT = 151;
   localparam int HEAT_RECORDS = 3;
@@ -193,6 +196,17 @@ module tb_reg;
   wire  [ 47:0] drv_heat_recip;
   wire  [ 31:0] drv_nom_incr;
   wire  [ 11:0] drv_window;
+  wire          cfg_ecg_enable;
+  wire  [  1:0] cfg_ecg_mcode;
+  wire  [ 16:0] cfg_ecg_tol;
+  wire  [ 31:0] cfg_ecg_refract;
+  wire  [ 31:0] cfg_ecg_loss;
+  wire          shd_ecg_gate;
+  wire  [ 15:0] shd_ecg_start;
+  wire  [ 15:0] shd_ecg_end;
+  wire  [ 15:0] shd_ecg_ramp;
+  wire  [ 15:0] shd_ecg_floor;
+  wire  [ 31:0] drv_ecg_slope;
   wire          reg_enable;
   wire          cfg_load;
   wire          commit_armed;
@@ -230,13 +244,26 @@ module tb_reg;
   logic [  7:0] src_code          [4];
   logic [ 15:0] src_seq           [4];
   logic [ 31:0] src_data          [4];
+  logic [  1:0] ecg_state;
+  logic         ecg_set_valid;
+  logic [  3:0] ecg_hist_count;
+  logic [ 31:0] ecg_last_rr;
+  logic [ 31:0] ecg_mean;
+  logic [ 31:0] ecg_r_count;
+  logic         ecg_r_accepted;
+  logic         ecg_edge_ignored;
+  logic         ecg_suspend;
+  logic         ecg_evt_valid;
+  logic [  7:0] ecg_evt_code;
+  logic [ 31:0] ecg_evt_data;
 
   mbt_reg #(
       .ORGAN_WINDOW_ON  (ORG),
       .ZREF_ON          (ZR),
       .OPPOSITE_ON      (OPP),
       .BEAM_HARDENING_ON(BHC),
-      .READBACK_ON      (RB)
+      .READBACK_ON      (RB),
+      .ECG_ON           (ECG)
   ) dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -271,6 +298,11 @@ module tb_reg;
       .mbt_reg_cfg_loop_latency (cfg_loop_latency),
       .mbt_reg_cfg_view_period  (cfg_view_period),
       .mbt_reg_cfg_fit_det_floor(cfg_fit_det_floor),
+      .mbt_reg_cfg_ecg_enable   (cfg_ecg_enable),
+      .mbt_reg_cfg_ecg_mcode    (cfg_ecg_mcode),
+      .mbt_reg_cfg_ecg_tol      (cfg_ecg_tol),
+      .mbt_reg_cfg_ecg_refract  (cfg_ecg_refract),
+      .mbt_reg_cfg_ecg_loss     (cfg_ecg_loss),
       .mbt_reg_shd_ma_ref       (shd_ma_ref),
       .mbt_reg_shd_gamma        (shd_gamma),
       .mbt_reg_shd_p_ref        (shd_p_ref),
@@ -290,10 +322,16 @@ module tb_reg;
       .mbt_reg_shd_rb_tol       (shd_rb_tol),
       .mbt_reg_shd_rb_count     (shd_rb_count),
       .mbt_reg_shd_opp_weight   (shd_opp_weight),
+      .mbt_reg_shd_ecg_gate     (shd_ecg_gate),
+      .mbt_reg_shd_ecg_start    (shd_ecg_start),
+      .mbt_reg_shd_ecg_end      (shd_ecg_end),
+      .mbt_reg_shd_ecg_ramp     (shd_ecg_ramp),
+      .mbt_reg_shd_ecg_floor    (shd_ecg_floor),
       .mbt_reg_drv_pcap_ma      (drv_pcap_ma),
       .mbt_reg_drv_heat_recip   (drv_heat_recip),
       .mbt_reg_drv_nom_incr     (drv_nom_incr),
       .mbt_reg_drv_window       (drv_window),
+      .mbt_reg_drv_ecg_slope    (drv_ecg_slope),
       .mbt_reg_enable           (reg_enable),
       .mbt_reg_cfg_load         (cfg_load),
       .mbt_reg_commit_armed     (commit_armed),
@@ -341,7 +379,19 @@ module tb_reg;
       .mbt_glk_evt_valid        (src_valid[3]),
       .mbt_glk_evt_code         (src_code[3]),
       .mbt_glk_evt_seq          (src_seq[3]),
-      .mbt_glk_evt_data         (src_data[3])
+      .mbt_glk_evt_data         (src_data[3]),
+      .mbt_ecg_state            (ecg_state),
+      .mbt_ecg_set_valid        (ecg_set_valid),
+      .mbt_ecg_hist_count       (ecg_hist_count),
+      .mbt_ecg_last_rr          (ecg_last_rr),
+      .mbt_ecg_mean             (ecg_mean),
+      .mbt_ecg_r_count          (ecg_r_count),
+      .mbt_ecg_r_accepted       (ecg_r_accepted),
+      .mbt_ecg_edge_ignored     (ecg_edge_ignored),
+      .mbt_ecg_suspend          (ecg_suspend),
+      .mbt_ecg_evt_valid        (ecg_evt_valid),
+      .mbt_ecg_evt_code         (ecg_evt_code),
+      .mbt_ecg_evt_data         (ecg_evt_data)
   );
 
   // --------------------------------------------------------------------------
@@ -1053,6 +1103,18 @@ module tb_reg;
     ack_late     = 1'b0;
     ack_unknown  = 1'b0;
     rb_mismatch  = 1'b0;
+    ecg_state        = 2'd0;
+    ecg_set_valid    = 1'b0;
+    ecg_hist_count   = 4'd0;
+    ecg_last_rr      = 32'd0;
+    ecg_mean         = 32'd0;
+    ecg_r_count      = 32'd0;
+    ecg_r_accepted   = 1'b0;
+    ecg_edge_ignored = 1'b0;
+    ecg_suspend      = 1'b0;
+    ecg_evt_valid    = 1'b0;
+    ecg_evt_code     = 8'h0;
+    ecg_evt_data     = 32'h0;
     for (int i = 0; i < 4; i++) begin
       src_code[i] = 8'h0;
       src_seq[i]  = 16'h0;
@@ -1235,7 +1297,7 @@ module tb_reg;
     // unmapped addresses
     expect_refused(1'b0, 16'h0FFC, 0, 0, REF_UNMAPPED, "unmapped read 0x0FFC");
     expect_refused(1'b1, 16'h0400, 1, 4'hF, REF_READ_ONLY, "statistics register write");
-    expect_refused(1'b0, 16'h0448, 0, 0, REF_UNMAPPED, "statistics range read past the map");
+    expect_refused(1'b0, 16'h0450, 0, 0, REF_UNMAPPED, "statistics range read past the map");
     expect_refused(1'b0, 16'h04FC, 0, 0, REF_UNMAPPED, "statistics range read");
     expect_refused(1'b1, 16'h1000, 1, 4'hF, REF_UNMAPPED, "gap write 0x1000");
     expect_refused(1'b0, 16'h3FFC, 0, 0, REF_UNMAPPED, "gap read 0x3FFC");
