@@ -4,16 +4,19 @@
 
 [tasks]
 drops
+drops_min
 
 [options]
 mode prove
-depth 24
+drops: depth 28
+drops_min: depth 24
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --top evt_queue_formal -I . mbt_fifo.v mbt_reg_evt.v evt_queue_formal.sv
+drops: read_slang --top evt_queue_formal -I . mbt_fifo.v mbt_reg_evt.v evt_queue_formal.sv
+drops_min: read_slang --top evt_queue_formal -I . -D NO_ECG mbt_fifo.v mbt_reg_evt.v evt_queue_formal.sv
 hierarchy -top evt_queue_formal
 setundef -undriven -anyseq
 prep -top evt_queue_formal

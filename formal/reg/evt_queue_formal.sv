@@ -8,6 +8,9 @@ module evt_queue_formal (
     unit_code,
     unit_seq,
     unit_data,
+    ecg_valid,
+    ecg_code,
+    ecg_data,
     own_seq,
     apb_push,
     val_push,
@@ -22,13 +25,27 @@ module evt_queue_formal (
   `include "mbt_defs.vh"
   `include "mbt_reg_defs.vh"
 
+  // The minimum build has no ECG queue, and its own events keep the bound
+  // of four slots.
+`ifdef NO_ECG
+  localparam ECG_ON = 0;
+  localparam OWN_WAIT_MAX = 19;
+`else
+  localparam ECG_ON = 1;
+  localparam OWN_WAIT_MAX = 24;
+`endif
+
   localparam UNITS = MBT_EVT_UNIT_SOURCES;
   localparam CNT_W = MBT_EVT_SRC_CNT_W;
   localparam CHK = MBT_EVT_CHK_SOURCE;
   localparam WAIT_W = 3;
-  localparam OWNS = 4;
+  localparam OWNS = 5;
+  localparam OWN_ECG = 4;
   localparam OWN_WAIT_W = 5;
-  localparam OWN_WAIT_MAX = 19;
+  localparam ECG_WINDOW = 64;
+  localparam ECG_EVENTS = 2;
+  localparam AGE_W = 6;
+  localparam ECG_AGE_SECOND = 26;
   localparam LIM = 1;
   localparam LIM_WINDOW = 21;
   localparam LIM_EVENTS = 4;
@@ -39,13 +56,17 @@ module evt_queue_formal (
   // ==========================================================================
   // Every input is free in every cycle. The checker's port may carry an
   // event in every cycle, which covers every pattern of causes and clears.
-  // Ingest, link and the own events are not held to any rate. Only the
-  // limiter keeps its four events in any 21 cycles.
+  // Ingest, link and the own events are not held to any rate. The limiter
+  // keeps its four events in any 21 cycles, and the ECG unit its two in any
+  // 64 cycles.
   input wire clk;
   input wire [UNITS-1:0] unit_valid;
   input wire [MBT_EVT_CODE_W*UNITS-1:0] unit_code;
   input wire [MBT_SEQ_W*UNITS-1:0] unit_seq;
   input wire [MBT_EVT_DATA_W*UNITS-1:0] unit_data;
+  input wire ecg_valid;
+  input wire [MBT_EVT_CODE_W-1:0] ecg_code;
+  input wire [MBT_EVT_DATA_W-1:0] ecg_data;
   input wire [MBT_SEQ_W-1:0] own_seq;
   input wire apb_push;
   input wire val_push;
@@ -83,6 +104,25 @@ module evt_queue_formal (
     if (rst_n) assume (lim_recent <= LIM_EVENTS);
   end
 
+  // ECG rate over the last ECG_WINDOW cycles
+  reg [ECG_WINDOW-2:0] ecg_history;
+  reg [2:0] ecg_recent;
+
+  always @(posedge clk) begin
+    ecg_history <= {ecg_history[ECG_WINDOW-3:0], ecg_valid};
+  end
+
+  always @(*) begin
+    ecg_recent = {2'd0, ecg_valid};
+    for (h = 0; h < ECG_WINDOW - 1; h = h + 1) begin
+      if (ecg_history[h] && ecg_recent != 3'd7) ecg_recent = ecg_recent + 3'd1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) assume (ecg_recent <= ECG_EVENTS);
+  end
+
   // ==========================================================================
   // Event buffering
   // ==========================================================================
@@ -90,7 +130,9 @@ module evt_queue_formal (
   wire [DROPS_W-1:0] evt_drops;
   wire evt_dropped;
 
-  mbt_reg_evt u_evt (
+  mbt_reg_evt #(
+      .ECG_ON(ECG_ON)
+  ) u_evt (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .mbt_ing_evt_valid      (unit_valid[0]),
@@ -109,6 +151,9 @@ module evt_queue_formal (
       .mbt_glk_evt_code       (unit_code[3*MBT_EVT_CODE_W+:MBT_EVT_CODE_W]),
       .mbt_glk_evt_seq        (unit_seq[3*MBT_SEQ_W+:MBT_SEQ_W]),
       .mbt_glk_evt_data       (unit_data[3*MBT_EVT_DATA_W+:MBT_EVT_DATA_W]),
+      .mbt_ecg_evt_valid      (ecg_valid),
+      .mbt_ecg_evt_code       (ecg_code),
+      .mbt_ecg_evt_data       (ecg_data),
       .mbt_reg_own_seq        (own_seq),
       .mbt_reg_apb_evt_push   (apb_push),
       .mbt_reg_apb_evt_data   (own_data),
@@ -155,12 +200,14 @@ module evt_queue_formal (
 
   // cycles each own slot has held an event without moving it
   wire [OWNS-1:0] own_valid = {
+    u_evt.mbt_reg_ecg_slot_valid,
     u_evt.mbt_reg_apb_slot_valid,
     u_evt.mbt_reg_val_slot_valid,
     u_evt.mbt_reg_rot_slot_valid,
     u_evt.mbt_reg_done_slot_valid
   };
   wire [OWNS-1:0] own_take = {
+    u_evt.mbt_reg_ecg_slot_take,
     u_evt.mbt_reg_apb_slot_take,
     u_evt.mbt_reg_val_slot_take,
     u_evt.mbt_reg_rot_slot_take,
@@ -219,6 +266,34 @@ module evt_queue_formal (
     end
   end
 
+  // Age of each queued ECG event, cycles since it arrived, head first. An
+  // event that arrived in cycle c has age 1 in cycle c + 1, when it shows in
+  // ecg_history[0].
+  reg  [     1:0] ecg_count;
+  reg  [AGE_W-1:0] ecg_age_head;
+  reg  [AGE_W-1:0] ecg_age_second;
+  wire            ecg_push = ecg_valid && !u_evt.mbt_reg_ecg_slot_drop && (ECG_ON != 0);
+  wire            ecg_pop = u_evt.mbt_reg_ecg_slot_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecg_count      <= 2'd0;
+      ecg_age_head   <= {AGE_W{1'b0}};
+      ecg_age_second <= {AGE_W{1'b0}};
+    end else begin
+      ecg_count <= ecg_count + {1'b0, ecg_push} - {1'b0, ecg_pop};
+      if (ecg_pop) begin
+        ecg_age_head   <= (ecg_count == 2'd2) ? ecg_age_second + 1'b1 : {{(AGE_W - 1) {1'b0}}, 1'b1};
+        ecg_age_second <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        ecg_age_head   <= (ecg_count == 2'd0) ? {{(AGE_W - 1) {1'b0}}, 1'b1} : ecg_age_head + 1'b1;
+        ecg_age_second <= (ecg_count == 2'd2) ? ecg_age_second + 1'b1 : {{(AGE_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  wire [OWN_WAIT_W-1:0] ecg_waited = own_waited[OWN_ECG*OWN_WAIT_W+:OWN_WAIT_W];
+
   integer g;
 
   always @(posedge clk) begin
@@ -241,11 +316,32 @@ module evt_queue_formal (
       end
 
       // the own place comes round within five cycles and each own slot
-      // moves its event within 20, whatever the unit queues hold
+      // moves its event within 25, or within 20 without the ECG queue,
+      // whatever the unit queues hold
       assert (own_place_waited <= 3'd4);
-      if (own_valid == {OWNS{1'b0}}) assert (u_evt.mbt_reg_own_next == 2'd0);
+      if (own_valid == {OWNS{1'b0}}) assert (u_evt.mbt_reg_own_next == 3'd0);
+      assert (u_evt.mbt_reg_own_next < OWNS);
       for (g = 0; g < OWNS; g = g + 1) begin
         assert (own_waited[g*OWN_WAIT_W+:OWN_WAIT_W] <= OWN_WAIT_MAX);
+      end
+
+      // the ECG queue never drops at its rate: both events it can hold
+      // arrived within the last 63 cycles, so a third would break the rate
+      assert (!u_evt.mbt_reg_ecg_slot_drop);
+      if (ECG_ON == 0) assert (!own_valid[OWN_ECG]);
+      assert (ecg_count <= MBT_EVT_ECG_DEPTH);
+      assert ((ecg_count != 2'd0) == own_valid[OWN_ECG]);
+`ifndef NO_ECG
+      assert (ecg_count == u_evt.g_ecg_queue.mbt_reg_ecg_count);
+`endif
+      if (ecg_count != 2'd0) begin
+        assert (ecg_age_head >= 1 && ecg_age_head <= ecg_waited + ECG_AGE_SECOND);
+        assert (ecg_history[ecg_age_head-1]);
+      end
+      if (ecg_count == 2'd2) begin
+        assert (ecg_age_second >= 1 && ecg_age_second < ecg_age_head);
+        assert (ecg_age_second <= ecg_waited + 1);
+        assert (ecg_history[ecg_age_second-1]);
       end
 
       // a second event is written only behind a first one
