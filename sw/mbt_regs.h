@@ -17,7 +17,7 @@
 #define MBT_ZTAB_ADDR(i)           (MBT_ZTAB_BASE + 4u * (unsigned)(i))
 #define MBT_GTAB_ADDR(i)           (MBT_GTAB_BASE + 4u * (unsigned)(i))
 #define MBT_STATS_BASE             0x0400u
-#define MBT_STATS_END              0x04FFu  /* 0x0448 and above unmapped */
+#define MBT_STATS_END              0x04FFu  /* 0x0450 and above unmapped */
 
 /* ----------------------------------------------------------------------------
  * Register addresses
@@ -32,6 +32,10 @@
 #define MBT_HEAT_LIM               0x001Cu
 #define MBT_HEAT_CHK               0x0020u
 #define MBT_COMMIT_COUNT           0x0024u
+#define MBT_ECG_STATUS             0x0030u
+#define MBT_ECG_LAST_RR            0x0034u
+#define MBT_ECG_MEAN               0x0038u
+#define MBT_ECG_R_COUNT            0x003Cu
 #define MBT_EVT_STATUS             0x0040u
 #define MBT_EVT_HEAD               0x0044u
 #define MBT_EVT_DATA               0x0048u
@@ -63,6 +67,10 @@
 #define MBT_LOOP_LATENCY           0x0164u
 #define MBT_VIEW_PERIOD            0x0168u
 #define MBT_FIT_DET_FLOOR          0x016Cu
+#define MBT_ECG_CTRL               0x0180u
+#define MBT_ECG_TOL                0x0184u
+#define MBT_ECG_REFRACT            0x0188u
+#define MBT_ECG_LOSS               0x018Cu
 
 #define MBT_MA_REF                 0x0200u
 #define MBT_GAMMA                  0x0204u
@@ -83,12 +91,17 @@
 #define MBT_RB_TOL                 0x0240u
 #define MBT_RB_COUNT               0x0244u
 #define MBT_OPP_WEIGHT             0x0248u
+#define MBT_ECG_GATE               0x0250u
+#define MBT_ECG_WINDOW             0x0254u
+#define MBT_ECG_RAMP               0x0258u
+#define MBT_ECG_FLOOR              0x025Cu
 
 #define MBT_DRV_PCAP_MA            0x0300u
 #define MBT_DRV_HEAT_RECIP_LO      0x0304u
 #define MBT_DRV_HEAT_RECIP_HI      0x0308u
 #define MBT_DRV_NOM_INCR           0x030Cu
 #define MBT_DRV_WINDOW             0x0310u
+#define MBT_DRV_ECG_SLOPE          0x0314u
 
 #define MBT_STAT_ROTATIONS         0x0400u
 #define MBT_STAT_INFO              0x0404u
@@ -108,6 +121,8 @@
 #define MBT_STAT_HEAT_CHK          0x043Cu
 #define MBT_STAT_METRIC_MAX        0x0440u
 #define MBT_STAT_METRIC_SUM        0x0444u
+#define MBT_STAT_ECG_BEATS         0x0448u
+#define MBT_STAT_ECG_GATE          0x044Cu
 
 /* ----------------------------------------------------------------------------
  * FEATURE
@@ -117,6 +132,7 @@
 #define MBT_FEATURE_OPPOSITE       (1u << 2)
 #define MBT_FEATURE_BEAM_HARDENING (1u << 3)
 #define MBT_FEATURE_READBACK       (1u << 4)
+#define MBT_FEATURE_ECG            (1u << 5)
 #define MBT_FEATURE_MAJOR(v)       (((v) >> 24) & 0xFFu)
 #define MBT_FEATURE_MINOR(v)       (((v) >> 16) & 0xFFu)
 #define MBT_RELEASE_MAJOR          1u
@@ -175,6 +191,9 @@
 #define MBT_REF_STATIC_RANGE       (1u << 10)
 #define MBT_REF_HEAT_BELOW         (1u << 11)
 #define MBT_REF_NOT_DRAINED        (1u << 12)
+#define MBT_REF_ECG_FLOOR          (1u << 13)
+#define MBT_REF_ECG_WINDOW         (1u << 14)
+#define MBT_REF_ECG_RAMP           (1u << 15)
 
 /* ----------------------------------------------------------------------------
  * INT_STATUS and INT_ENABLE
@@ -224,11 +243,26 @@
 #define MBT_EVT_SAFE_REDUCED       0x0Eu
 #define MBT_EVT_CHK_FAIL           0x0Fu
 #define MBT_EVT_ROT_CLOSE          0x10u
+#define MBT_EVT_ECG_SUSPEND        0x11u
+#define MBT_EVT_ECG_CLEAR          0x12u
+#define MBT_EVT_ECG_GATING         0x13u
 
 /* MBT_EVT_ROT_CLOSE data */
 #define MBT_ROTEVT_COUNT_MASK      0x3FFFFFFFu  /* STAT_ROTATIONS after the close */
 #define MBT_ROTEVT_HEAD            (1u << 30)
 #define MBT_ROTEVT_TAIL            (1u << 31)
+
+/* MBT_EVT_ECG_SUSPEND data */
+#define MBT_ECGEVT_SUSPEND_TIME_MASK  0x7FFFFFFFu  /* time since the last normal R wave */
+#define MBT_ECGEVT_SUSPEND_LATE       (1u << 31)
+
+/* MBT_EVT_ECG_CLEAR data, MBT_EVT_ECG_GATING carries the mean */
+#define MBT_ECGEVT_CLEAR_TIME_MASK    0x3FFFFFFFu
+#define MBT_ECGEVT_CLEAR_REASON_SHIFT 30u
+#define MBT_ECGEVT_CLEAR_REASON_MASK  (0x3u << MBT_ECGEVT_CLEAR_REASON_SHIFT)
+#define MBT_ECG_CLEAR_LOSS            0u
+#define MBT_ECG_CLEAR_RWAVE           1u
+#define MBT_ECG_CLEAR_PASSED          2u
 
 /* MBT_EVT_APB_REF data */
 #define MBT_APBREF_ADDR_MASK       0x0000FFFFu
@@ -241,6 +275,8 @@
 #define MBT_APBREF_STATIC          3u
 #define MBT_APBREF_SHADOW          4u
 #define MBT_APBREF_COMMAND         5u
+#define MBT_APBREF_ECG_LOCKED      6u
+#define MBT_APBREF_ECG_INVALID     7u
 
 /* ----------------------------------------------------------------------------
  * Static register fields
@@ -265,6 +301,11 @@
 #define MBT_ACK_DEADLINE_MASK      0x0000FFFFu
 #define MBT_LOOP_LATENCY_MASK      0x000001FFu
 #define MBT_VIEW_PERIOD_MASK       0x00FFFFFFu
+#define MBT_ECG_CTRL_ENABLE        (1u << 0)
+#define MBT_ECG_CTRL_MCODE_SHIFT   4u
+#define MBT_ECG_CTRL_MCODE_MASK    0x00000030u  /* M = 2^MCODE intervals */
+#define MBT_ECG_TOL_MASK           0x0001FFFFu  /* Q0.16 */
+#define MBT_ECG_TOL_ONE            0x00010000u
 
 /* ----------------------------------------------------------------------------
  * Shadow register fields
@@ -274,6 +315,14 @@
 #define MBT_P_REF_MASK             0x0000FFFFu  /* Q4.12 */
 #define MBT_ANGLE_MASK             0x000FFFFFu  /* organ start, width, ramp */
 #define MBT_RB_COUNT_MASK          0x000000FFu
+#define MBT_ECG_GATE_ON            (1u << 0)
+#define MBT_ECG_WINDOW_START_SHIFT 0u
+#define MBT_ECG_WINDOW_START_MASK  0x0000FFFFu  /* Q0.16 */
+#define MBT_ECG_WINDOW_END_SHIFT   16u
+#define MBT_ECG_WINDOW_END_MASK    0xFFFF0000u
+#define MBT_ECG_RAMP_MASK          0x0000FFFFu  /* Q0.16 */
+#define MBT_ECG_FLOOR_MASK         0x0000FFFFu  /* Q1.15 */
+#define MBT_ECG_FLOOR_ONE          0x00008000u
 
 /* ----------------------------------------------------------------------------
  * Derived constants
@@ -281,6 +330,18 @@
 #define MBT_DRV_PCAP_MA_MASK       0x0000FFFFu
 #define MBT_DRV_HEAT_RECIP_HI_MASK 0x0000FFFFu
 #define MBT_DRV_WINDOW_MASK        0x00000FFFu
+
+/* ----------------------------------------------------------------------------
+ * ECG status
+ * ---------------------------------------------------------------------------- */
+#define MBT_ECG_STATUS_STATE_MASK  0x00000003u
+#define MBT_ECG_STATUS_ENABLE      (1u << 2)
+#define MBT_ECG_STATUS_SET_VALID   (1u << 3)
+#define MBT_ECG_STATUS_COUNT_SHIFT 4u
+#define MBT_ECG_STATUS_COUNT_MASK  0x000000F0u  /* intervals in the history */
+#define MBT_ECG_ST_ACQUIRE         0u
+#define MBT_ECG_ST_GATING          1u
+#define MBT_ECG_ST_SUSPENDED       2u
 
 /* ----------------------------------------------------------------------------
  * Statistics snapshot
@@ -336,6 +397,14 @@
 #define MBT_STAT_MA_RANGE_MAX_SHIFT             16u
 #define MBT_STAT_MA_RANGE_MAX_MASK              0xFFFF0000u
 #define MBT_STAT_METRIC_MAX_MASK                0x0000FFFFu
+#define MBT_STAT_ECG_BEATS_R_WAVES_SHIFT        0u
+#define MBT_STAT_ECG_BEATS_R_WAVES_MASK         0x0000FFFFu
+#define MBT_STAT_ECG_BEATS_IGNORED_SHIFT        16u
+#define MBT_STAT_ECG_BEATS_IGNORED_MASK         0xFFFF0000u
+#define MBT_STAT_ECG_GATE_SUSPENDS_SHIFT        0u
+#define MBT_STAT_ECG_GATE_SUSPENDS_MASK         0x0000FFFFu
+#define MBT_STAT_ECG_GATE_REDUCED_SHIFT         16u
+#define MBT_STAT_ECG_GATE_REDUCED_MASK          0xFFFF0000u
 
 /* ----------------------------------------------------------------------------
  * Static ranges checked at enable
@@ -350,5 +419,8 @@
 #define MBT_LOOKAHEAD_MIN          1u
 #define MBT_LOOKAHEAD_MAX          256u
 #define MBT_VIEW_PERIOD_MIN        21u
+
+/* checked when ECG_CTRL bit 0 is written */
+#define MBT_ECG_REFRACT_MIN        64u
 
 #endif /* MBT_REGS_H */

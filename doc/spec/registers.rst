@@ -21,7 +21,7 @@ Module              Function
 ``mbt_reg_ctl``     enable, commit, history tracking, interrupt
 ``mbt_reg_valid``   validation sequencer, checks, derived constants
 ``mbt_reg_mul``     32-step shift-add multiplier
-``mbt_reg_div``     48-step shift-subtract divider
+``mbt_reg_div``     shift-subtract divider, one step per cycle
 ``mbt_reg_evt``     source queues, arbiter, event FIFO, drop count
 ``mbt_reg_stats``   per-rotation live set, snapshot and rotation close
 ==================  ==========================================================
@@ -48,9 +48,11 @@ Window             Access     Content
 its decision cycle, which is the first cycle of the access phase (``PSEL`` and
 ``PENABLE`` high) unless a refusal event of an earlier access is still waiting
 to enter the event buffer (section 11.8), in which case the decision waits
-for it. That event leaves its slot at the latest in the 20th cycle after the
+for it. That event leaves its slot at the latest in the 25th cycle after the
 decision cycle of the earlier access, so an access that waits for it has at
-most 19 wait states (``make formal-reg.evt_queue.drops``, ``reg_event_flood``).
+most 24 wait states (``make formal-reg.evt_queue.drops``, ``reg_event_flood``).
+With ``ECG_ON`` at 0 the bounds are the 20th cycle and 19 wait states
+(``make formal-reg.evt_queue.drops_min``).
 Every state change caused by the access, and the capture of its read
 data, happens at the clock edge that ends the decision cycle. All decisions
 use the state as it was during the decision cycle.
@@ -96,7 +98,7 @@ reported as the refusal code in the event data.
 Code  Name                    Access refused
 ====  ======================  ====================================================
 0     unmapped                an address outside the map of section 11.3, the
-                              statistics range past 0x0444, 0x1000 to 0x3FFF, or the
+                              statistics range past 0x044C, 0x1000 to 0x3FFF, or the
                               z reference window when ``ZREF_ON`` is 0
 1     read-only               a write to a read-only register
 2     strobe                  a write with ``PSTRB`` other than 4'b1111
@@ -107,6 +109,13 @@ Code  Name                    Access refused
                               attached, or while validation runs
 5     command                 a ``CMD`` write that does not set exactly one bit,
                               or a command not allowed in the present state
+6     ECG locked              a write of ``ECG_TOL``, ``ECG_REFRACT`` or
+                              ``ECG_LOSS``, or of ``ECG_CTRL`` with bit 0 set, while
+                              the ECG enable is on
+7     ECG invalid             a write of ``ECG_CTRL`` with bit 0 set while the ECG
+                              enable is off, when the present ``ECG_TOL``,
+                              ``ECG_REFRACT`` or ``ECG_LOSS`` is invalid (section
+                              10.11.12)
 ====  ======================  ====================================================
 
 Registers of a feature that is left out (``*_ON`` = 0) read as zero and
@@ -150,7 +159,7 @@ the register.
 ==========  ======================  ======  =====  ==================  ==================================
 Address     Name                    Access  Class  Feature             Fields
 ==========  ======================  ======  =====  ==================  ==================================
-0x0000      ``FEATURE``             RO                                 4:0 features, 31:16 release
+0x0000      ``FEATURE``             RO                                 5:0 features, 31:16 release
 0x0004      ``CMD``                 WO                                 5:0 commands
 0x0008      ``STATUS``              RO                                 state, section 11.3.2
 0x000C      ``VAL_RESULT``          RO                                 last validation result
@@ -160,6 +169,10 @@ Address     Name                    Access  Class  Feature             Fields
 0x001C      ``HEAT_LIM``            RO                                 limiter heat
 0x0020      ``HEAT_CHK``            RO                                 checker heat
 0x0024      ``COMMIT_COUNT``        RO                                 completed commits
+0x0030      ``ECG_STATUS``          RO             ECG_ON              state, section 10.11.12
+0x0034      ``ECG_LAST_RR``         RO             ECG_ON              31:0 last interval
+0x0038      ``ECG_MEAN``            RO             ECG_ON              31:0 mean R-R interval
+0x003C      ``ECG_R_COUNT``         RO             ECG_ON              31:0 accepted R waves
 0x0040      ``EVT_STATUS``          RO                                 5:0 count, 8 overflow
 0x0044      ``EVT_HEAD``            RO                                 head code and sequence
 0x0048      ``EVT_DATA``            RP                                 head data, pops
@@ -188,6 +201,10 @@ Address     Name                    Access  Class  Feature             Fields
 0x0164      ``LOOP_LATENCY``        RW      S      READBACK_ON         8:0 L, frames
 0x0168      ``VIEW_PERIOD``         RW      S                          23:0 cycles
 0x016C      ``FIT_DET_FLOOR``       RW      S                          31:0 determinant floor
+0x0180      ``ECG_CTRL``            RW      S      ECG_ON              0 ECG enable, 5:4 MCODE
+0x0184      ``ECG_TOL``             RW      S      ECG_ON              16:0 tol, Q0.16
+0x0188      ``ECG_REFRACT``         RW      S      ECG_ON              31:0 cycles
+0x018C      ``ECG_LOSS``            RW      S      ECG_ON              31:0 cycles
 0x0200      ``MA_REF``              RW      D                          15:0 Q12.4
 0x0204      ``GAMMA``               RW      D                          15:0 Q1.15
 0x0208      ``P_REF``               RW      D                          15:0 Q4.12
@@ -207,11 +224,16 @@ Address     Name                    Access  Class  Feature             Fields
 0x0240      ``RB_TOL``              RW      D      READBACK_ON         15:0 Q12.4
 0x0244      ``RB_COUNT``            RW      D      READBACK_ON         7:0 views
 0x0248      ``OPP_WEIGHT``          RW      D      OPPOSITE_ON         15:0 Q1.15
+0x0250      ``ECG_GATE``            RW      D      ECG_ON              0 gating on
+0x0254      ``ECG_WINDOW``          RW      D      ECG_ON              15:0 start, 31:16 end, Q0.16
+0x0258      ``ECG_RAMP``            RW      D      ECG_ON              15:0 Q0.16
+0x025C      ``ECG_FLOOR``           RW      D      ECG_ON              15:0 Q1.15
 0x0300      ``DRV_PCAP_MA``         RO                                 15:0 power cap in setpoint units
 0x0304      ``DRV_HEAT_RECIP_LO``   RO                                 31:0 heat reciprocal, low
 0x0308      ``DRV_HEAT_RECIP_HI``   RO                                 15:0 heat reciprocal, bits 47:32
 0x030C      ``DRV_NOM_INCR``        RO                                 31:0 nominal increment
 0x0310      ``DRV_WINDOW``          RO                                 11:0 window length
+0x0314      ``DRV_ECG_SLOPE``       RO             ECG_ON              31:0 ECG ramp slope K
 0x0400      ``STAT_*``              RO                                 statistics snapshot, section 11.13
 ==========  ======================  ======  =====  ==================  ==================================
 
@@ -223,14 +245,19 @@ section 10.6.7). Both hold any 16-bit value, and the fit unit limits each to
 drives ``mbt_reg_cfg_*`` and each shadow field drives ``mbt_reg_shd_*`` directly from its register. The
 active kV entry, selected by ``KV_SEL``, drives ``mbt_reg_cfg_kv``,
 ``mbt_reg_cfg_ma_min`` and ``mbt_reg_cfg_ma_max``. A field of a left-out
-feature drives zero.
+feature drives zero. The ECG registers, their fields and the rules of
+``ECG_CTRL`` are given in section 10.11.12. The four RO registers of
+``ECG_ON`` show the unit's outputs of section 10.11.1 as they are in the
+decision cycle of the read, and ``ECG_STATUS`` bit 2 is the ECG enable of
+``ECG_CTRL``. A write of ``ECG_CTRL`` with bit 0 clear is refused only by
+codes 2 and 3.
 
 11.3.1 Feature and command registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``FEATURE`` holds one bit per build parameter: bit 0 ``ORGAN_WINDOW_ON``, bit
-1 ``ZREF_ON``, bit 2 ``OPPOSITE_ON``, bit 3 ``BEAM_HARDENING_ON`` and bit 4
-``READBACK_ON``.
+1 ``ZREF_ON``, bit 2 ``OPPOSITE_ON``, bit 3 ``BEAM_HARDENING_ON``, bit 4
+``READBACK_ON`` and bit 5 ``ECG_ON``.
 Bits 31:24 hold the major and bits 23:16 the minor release number, so
 software can tell this release, 1.0 (0x0100 in bits 31:16), from later ones.
 
@@ -497,7 +524,14 @@ Bit  Reason                        Applies  Refused when
 10   ``MBT_REF_STATIC_RANGE``      enable   a static field outside the range below
 11   ``MBT_REF_HEAT_BELOW``        both     present heat + M > heat_limit
 12   ``MBT_REF_NOT_DRAINED``       enable   not drained, or a commit attached
+13   ``MBT_REF_ECG_FLOOR``         both     ECG floor above 0x8000
+14   ``MBT_REF_ECG_WINDOW``        both     ECG window start equal to its end
+15   ``MBT_REF_ECG_RAMP``          both     2 · ramp above 2^16 − ((end − start) mod 2^16)
 ===  ============================  =======  =====================================================
+
+Bits 13 to 15 are checked only when ``ECG_ON`` is 1, the ECG enable is on and
+``ECG_GATE`` bit 0 is set in the set being validated (section 10.11.12).
+Otherwise they are never set, whatever the ECG window registers hold.
 
 The static ranges are: 16 <= NCH <= 1,024, 1 <= NRG <= 8, NCH * NRG <= 8,192,
 600 <= N <= 4,800 with N even, 1 <= d <= 256, kV >= 1, k_heat >= 1,
@@ -547,7 +581,12 @@ Output                      Width  Value
 ``mbt_reg_drv_heat_recip``  48     floor(2^40 / (kV * k_heat))
 ``mbt_reg_drv_nom_incr``    32     floor(2^32 / N), counts with 12 fraction bits
 ``mbt_reg_drv_window``      12     N / 2
+``mbt_reg_drv_ecg_slope``   32     floor((2^15 − F) · 2^16 / W), F the ECG
+                                   floor and W the ECG ramp
 ==========================  =====  ==========================================
+
+The slope K is 0 when W is 0, and also when F is 2^15 or more, which only a
+set with gating off can hold. It is 0 at every validation when ``ECG_ON`` is 0.
 
 The derived registers are written only by a passing validation, at the edge
 that raises ``mbt_reg_enable`` or ``mbt_reg_commit_armed``. They reset to zero.
@@ -582,7 +621,9 @@ kV * fb * k_heat with 2^40 / (kV * k_heat), and heat_limit * k_cool with
 2^32 / N. The first round loads the multiplier again when its first product
 is complete, so heat(max) is ready from cycle 52 and adds no cycle to the
 validation. Two more cycles collect the last results and evaluate the checks
-in cycle 150. The register set cannot change while the sequencer runs,
+in cycle 150. The ECG slope K has a 32-step divider of its own, loaded with
+the first round and stepped in its first 32 cycles, so it adds no cycle and
+``MBT_REG_VAL_LAT`` and the heat check of section 11.5.1 are unchanged. The register set cannot change while the sequencer runs,
 because every write that it reads is refused. ``STATUS.VBUSY`` is high from
 the cycle after the decision cycle. The result takes effect at the edge that
 ends cycle ``MBT_REG_VAL_LAT`` (151) counted from the decision cycle as cycle
@@ -612,8 +653,12 @@ DAS and the generator follow their protocols. A DAS that ends a packet on
 every beat makes ingest raise ``MBT_EVT_RUNT`` in every cycle (section
 10.1), and a generator that returns an ack in every cycle makes the link
 raise ``MBT_EVT_ACK_UNKNOWN`` or ``MBT_EVT_ACK_LATE`` in every cycle
-(section 10.10.5). The register unit raises its own events, listed below. Their sequence number is ``mbt_ing_seq_next``
-in the cycle the event is raised.
+(section 10.10.5). The ECG unit raises at most one event per cycle and at
+most two in any 64 consecutive cycles (section 10.11.11). Its events carry
+no sequence number, and the register unit gives each the
+``mbt_ing_seq_next`` of the cycle in which ``mbt_ecg_evt_valid`` is high.
+The register unit raises its own events, listed below. Their sequence number
+is ``mbt_ing_seq_next`` in the cycle the event is raised.
 
 ==========================  ============================================================
 Own event                   Data
@@ -648,38 +693,51 @@ Code  Event                       Source  Section
 0x0D  ``MBT_EVT_SAFE_CLEAR``      chk     10.9.7
 0x0F  ``MBT_EVT_CHK_FAIL``        chk     10.9.7
 0x10  ``MBT_EVT_ROT_CLOSE``       reg     11.13.5
+0x11  ``MBT_EVT_ECG_SUSPEND``     ecg     10.11.11
+0x12  ``MBT_EVT_ECG_CLEAR``       ecg     10.11.11
+0x13  ``MBT_EVT_ECG_GATING``      ecg     10.11.11
 ====  ==========================  ======  ==================
 
 Each of the four unit sources has its own 4-entry queue. The own events wait
 in three one-entry slots (APB refusal, validation refusal, commit done) and
-a two-entry rotation-close queue (section 11.13.5). One event per cycle moves
-from a queue or slot into the 32-entry event FIFO, and a second one from a
-full checker queue as given below. The mover is a round robin of five
-places: the queues of ingest, limiter, checker and link, and the own events.
-A place with nothing waiting is passed over, so an event moves in every
-cycle in which one waits. The own place serves its slots in the order
-commit done, rotation close, validation refusal, APB refusal. When it serves
-a slot while another own event waits, its next turn starts at the slot after
-that one, and once no own event waits it starts again at commit done. A slot
-that refills in every turn therefore cannot hold the slots behind it.
+a two-entry rotation-close queue (section 11.13.5). The ECG events wait in a
+two-entry queue that the own place serves as its fifth slot. One event per
+cycle moves from a queue or slot into the 32-entry event FIFO, and a second
+one from a full checker queue as given below. The mover is a round robin of
+five places: the queues of ingest, limiter, checker and link, and the own
+events. A place with nothing waiting is passed over, so an event moves in
+every cycle in which one waits. The own place serves its slots in the order
+commit done, rotation close, validation refusal, APB refusal, ECG. When it
+serves a slot while another own event waits, its next turn starts at the
+slot after that one, and once no own event waits it starts again at commit
+done. A slot that refills in every turn therefore cannot hold the slots
+behind it.
+
+The ECG events share the own place rather than take a sixth place, so the
+bounds of the four unit queues, the limiter's rate argument and the second
+move of the checker's queue are those of a round robin of five places, as
+without ECG gating. Only the own events wait one turn more.
 
 The following table gives the longest wait, in cycles in which the event
 waits without moving, whatever the sources raise and whatever software pops.
+The ECG queue counts as an own slot.
 
-==================================  =============
-Waiting                             Longest wait
-==================================  =============
-a unit queue holding an event       4
-the own place, any own event        4
-an own event in its slot or queue   19
-==================================  =============
+==================================  =============  ===================
+Waiting                             Longest wait   ``ECG_ON`` = 0
+==================================  =============  ===================
+a unit queue holding an event       4              4
+the own place, any own event        4              4
+an own event in its slot or queue   24             19
+==================================  =============  ===================
 
-An own event is served within four turns of the own place, and each turn
-comes within five cycles, so it moves at the latest in the 20th cycle after
-it entered its slot. ``make formal-reg.evt_queue.drops`` proves the three
-bounds. The refusal event of an APB access therefore leaves its slot by
-the 20th cycle after the decision cycle, and the next access has at most 19
-wait states (section 11.2.1). Two validation results that refuse, counting
+An own event is served within five turns of the own place (four with
+``ECG_ON`` at 0), and each turn comes within five cycles, so it moves at the
+latest in the 25th cycle (20th) after it entered its slot. ``make
+formal-reg.evt_queue.drops`` proves the three bounds, and ``make
+formal-reg.evt_queue.drops_min`` the bounds with ``ECG_ON`` at 0. The
+refusal event of an APB access therefore leaves its slot by the 25th cycle
+(20th) after the decision cycle, and the next access has at most 24 wait
+states (19) (section 11.2.1). Two validation results that refuse, counting
 a heat refusal of an armed commit as one, are at least 151 cycles apart,
 because each needs a validation of its own, so a validation result always
 finds its slot free. An APB access and a validation result still wait while
@@ -695,6 +753,13 @@ proof above checks the limiter's queue under this rate with every other
 source free. Commit done events are at least a validation apart, and
 rotation closes are spaced as section 11.13.5 gives, so neither is dropped
 by its slot or queue.
+
+An ECG event waits at most 24 cycles at the head of the ECG queue and at
+most 25 behind the event ahead of it, so both events the queue holds arrived
+within the last 50 cycles. A third arriving then would be the third in 64
+cycles, so at the ECG unit's rate the ECG queue never overflows. The proof
+above checks this with the ECG source free within its rate and every other
+source free.
 
 Under malformed input the queues of ingest and link can overflow. A source
 that raises an event in every cycle while no other unit queue holds one is
@@ -723,15 +788,16 @@ A queue is served in every cycle when it alone holds events, every other
 cycle when two places wait, and every fifth cycle when all five do. Every
 drop of a unit queue is counted in ``EVT_DROPS`` and sets
 ``INT_STATUS.EVT_OVERFLOW``, like a drop at the FIFO. Events of the limiter
-and of the checker are never dropped before the FIFO, whatever the input.
+and of the checker are never dropped before the FIFO, whatever the input,
+and neither are the events of the ECG unit.
 Note that a ``MBT_EVT_RESEND`` that the link overwrites in its own one-entry
 buffer under acks in every cycle (section 10.10.5) never reaches the
 register unit and is not counted.
 
 A flood from ingest or link delays the own events by the bounds above and
-no more. An access after a refused one then has at most 19 wait states, and
-commit done and rotation close events still find room in their slot or
-queue. In a full FIFO they are dropped and counted like every other event.
+no more. An access after a refused one then has at most 24 wait states (19
+with ``ECG_ON`` at 0), and commit done, rotation close and ECG events still
+find room in their slot or queue. In a full FIFO they are dropped and counted like every other event.
 
 The checker is not bound by four events in 21 cycles either. Between two clears it raises at most
 one ``MBT_EVT_SAFE_ENTRY`` for each of its six cause bits and one
@@ -759,7 +825,8 @@ incremented (saturating at 0xFFFFFFFF) and ``INT_STATUS.EVT_OVERFLOW`` is set.
 When two events move and the FIFO has room for one, the first is stored and
 the checker's second is dropped. A unit queue that is full when its source
 raises an event drops it the same way, which only the ingest and link queues
-can do. ``EVT_STATUS`` holds the fill count in
+can do. A drop of the ECG queue would be counted the same way, but the rate
+of the ECG unit rules it out. ``EVT_STATUS`` holds the fill count in
 bits 5:0 and a copy of the overflow flag in bit 8.
 
 Software reads ``EVT_HEAD`` and then ``EVT_DATA``. ``EVT_HEAD`` holds the
@@ -829,6 +896,7 @@ table read wait states       4      ``MBT_TAB_RD_LAT`` + 2
 ``MBT_REG_HEAT_RECORDS``     3      records covered by the heat margin
 ``MBT_EVT_FIFO_DEPTH``       32     event FIFO entries
 ``MBT_EVT_SRC_DEPTH``        4      queue entries per unit source
+``MBT_EVT_ECG_DEPTH``        2      ECG queue entries
 event moves per cycle        1      2 while the checker's queue is full
 event entry latency          2      raised in cycle t, counted from cycle t + 2
 interrupt latency            1      ``mbt_irq`` follows ``INT_STATUS`` one cycle later

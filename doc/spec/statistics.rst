@@ -113,6 +113,7 @@ Field                  Counted per record
 ``HEAT_LIM``           largest limiter heat after the update by the final
                        setpoint of a counted record
 ``HEAT_CHK``           the same for the checker heat
+``ECG_REDUCED``        ``FLAGS.ECG_REDUCED`` (bit 15) set
 =====================  ============================================================
 
 The heat after the update by a final setpoint is the value that ``mbt_lim_heat``
@@ -159,7 +160,18 @@ Field                  Counted per cycle
 ``SAFE_ENTRIES``       ``mbt_chk_safe`` rises, counted like
                        ``INT_STATUS.SAFE_ENTRY`` (the first cycle in which
                        ``mbt_chk_safe`` is high, not the safe state of reset)
+``ECG_R_WAVES``        an R wave is accepted (the cycle ``mbt_ecg_r_accepted`` is
+                       high)
+``ECG_IGNORED``        an edge falls in the refractory time (the cycle
+                       ``mbt_ecg_edge_ignored`` is high)
+``ECG_SUSPENDS``       SUSPENDED is entered (the cycle ``mbt_ecg_suspend`` is
+                       high, one cycle after the decision cycle)
 =====================  ============================================================
+
+The three ECG facts and ``ECG_REDUCED`` are counted only when ``ECG_ON`` is 1
+and read zero otherwise. The ECG unit measures R waves whether or not the
+block is enabled, so R waves and ignored edges between a partial close and
+the next enable are cleared by that enable like every other per-cycle fact.
 
 These facts are counted from the units' own signals, not from the event FIFO,
 so a full FIFO loses no count.
@@ -193,9 +205,11 @@ Address     Name                    Bits 15:0                             Bits 3
 0x043C      ``STAT_HEAT_CHK``       ``HEAT_CHK``, 32 bits
 0x0440      ``STAT_METRIC_MAX``     ``METRIC_MAX``                        zero
 0x0444      ``STAT_METRIC_SUM``     ``METRIC_SUM``, 32 bits
+0x0448      ``STAT_ECG_BEATS``      ``ECG_R_WAVES``                       ``ECG_IGNORED``
+0x044C      ``STAT_ECG_GATE``       ``ECG_SUSPENDS``                      ``ECG_REDUCED``
 ==========  ======================  ====================================  ===================
 
-Addresses 0x0448 to 0x04FF are unmapped. The live set cannot be read. Before
+Addresses 0x0450 to 0x04FF are unmapped. The live set cannot be read. Before
 the first close every snapshot register reads zero, including ``MA_MIN``.
 
 11.13.4 Consistent reads
@@ -235,11 +249,12 @@ including a partial close, and enabled by ``INT_ENABLE`` bit 6. The event
 ``MBT_EVT_ROT_CLOSE`` is an own event of the register unit. It waits in a
 two-entry queue of its own and is served by the own place of the event round
 robin in the order commit done, rotation close, validation refusal, APB
-refusal (section 11.8). When no other own event waits, the own place starts
-at commit done, so a commit that completes at the edge of a close enters the
-event FIFO before the close. A close leaves its queue at the latest in the
-20th cycle after it entered, whatever the unit sources raise. A partial
-close can follow a close by 15 cycles, so the queue holds two events. The
+refusal, ECG (section 11.8). When no other own event waits, the own place
+starts at commit done, so a commit that completes at the edge of a close
+enters the event FIFO before the close. A close leaves its queue at the
+latest in the 25th cycle after it entered (20th with ``ECG_ON`` at 0),
+whatever the unit sources raise. A partial close can follow a close by 15
+cycles, so the queue holds two events. The
 next close after a partial close needs an enable, whose validation alone
 takes 151 cycles, and closes by records are at least 42 cycles apart, so the
 queue never holds three events. This holds under runts or acks in every
