@@ -18,8 +18,8 @@ cover: depth 155
 smtbmc yices
 
 [script]
-bound: read_slang --top top_latency_formal -G OPTION_ON=1 -G FIRST_BYTE_LAT=104 -G HEAT_LAT=80 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
-bound_min: read_slang --top top_latency_formal -G OPTION_ON=0 -G FIRST_BYTE_LAT=101 -G HEAT_LAT=77 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
+bound: read_slang --top top_latency_formal -G OPTION_ON=1 -G FIRST_BYTE_LAT=104 -G HEAT_LAT=80 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv ecg_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
+bound_min: read_slang --top top_latency_formal -G OPTION_ON=0 -G FIRST_BYTE_LAT=101 -G HEAT_LAT=77 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv ecg_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
 hierarchy -top top_latency_formal
 setundef -undriven -anyseq
 prep -top top_latency_formal
@@ -40,6 +40,7 @@ opt -full
 ../../rtl/include/mbt_lim_defs.vh
 ../../rtl/include/mbt_chk_defs.vh
 ../../rtl/include/mbt_glk_defs.vh
+../../rtl/include/mbt_ecg_defs.vh
 ../../rtl/common/mbt_rst_sync.v
 ../../rtl/common/mbt_fifo.v
 ../../rtl/common/mbt_view_join.v
@@ -53,6 +54,7 @@ contract/red_contract.sv
 contract/ang_contract.sv
 contract/zrf_contract.sv
 contract/fit_contract.sv
+contract/ecg_contract.sv
 contract/mod_contract.sv
 contract/lim_contract.sv
 contract/chk_contract.sv

@@ -29,6 +29,7 @@
 //   join        real RTL, each side at most its queue depth    lat:join_latency:pair
 //               ahead
 //   registers   free outputs, not proved
+//   ECG gating  free outputs, the weight enters no latency
 //
 // Nets that a model leaves undriven are free in every cycle, because the
 // setundef pass of the .sby script makes them so.
@@ -52,6 +53,7 @@ module top_latency_formal #(
     pwdata,
     pstrb,
     pprot,
+    ecg_trigger,
     pick
 );
 
@@ -133,6 +135,7 @@ module top_latency_formal #(
   input wire [31:0] pwdata;
   input wire [3:0] pstrb;
   input wire [2:0] pprot;
+  input wire ecg_trigger;
   input wire pick;
 
   reg  first_cycle = 1'b1;
@@ -161,34 +164,36 @@ module top_latency_formal #(
       .ZREF_ON          (OPTION_ON),
       .OPPOSITE_ON      (OPTION_ON),
       .BEAM_HARDENING_ON(OPTION_ON),
-      .READBACK_ON      (OPTION_ON)
+      .READBACK_ON      (OPTION_ON),
+      .ECG_ON           (OPTION_ON)
   ) u_top (
-      .mbt_clk       (clk),
-      .mbt_rst_n     (rst_n),
-      .mbt_das_tvalid(das_tvalid),
-      .mbt_das_tready(das_tready),
-      .mbt_das_tdata (das_tdata),
-      .mbt_das_tlast (das_tlast),
-      .mbt_rb_tvalid (rb_tvalid),
-      .mbt_rb_tready (rb_tready),
-      .mbt_rb_tdata  (rb_tdata),
-      .mbt_rb_tuser  (rb_tuser),
-      .mbt_psel      (psel),
-      .mbt_penable   (penable),
-      .mbt_pwrite    (pwrite),
-      .mbt_paddr     (paddr),
-      .mbt_pwdata    (pwdata),
-      .mbt_pstrb     (pstrb),
-      .mbt_pprot     (pprot),
-      .mbt_prdata    (prdata),
-      .mbt_pready    (pready),
-      .mbt_pslverr   (pslverr),
-      .mbt_cmd_tvalid(cmd_tvalid),
-      .mbt_cmd_tready(1'b1),
-      .mbt_cmd_tdata (cmd_tdata),
-      .mbt_cmd_tlast (cmd_tlast),
-      .mbt_irq       (irq),
-      .mbt_safe_state(safe_state)
+      .mbt_clk        (clk),
+      .mbt_rst_n      (rst_n),
+      .mbt_das_tvalid (das_tvalid),
+      .mbt_das_tready (das_tready),
+      .mbt_das_tdata  (das_tdata),
+      .mbt_das_tlast  (das_tlast),
+      .mbt_rb_tvalid  (rb_tvalid),
+      .mbt_rb_tready  (rb_tready),
+      .mbt_rb_tdata   (rb_tdata),
+      .mbt_rb_tuser   (rb_tuser),
+      .mbt_psel       (psel),
+      .mbt_penable    (penable),
+      .mbt_pwrite     (pwrite),
+      .mbt_paddr      (paddr),
+      .mbt_pwdata     (pwdata),
+      .mbt_pstrb      (pstrb),
+      .mbt_pprot      (pprot),
+      .mbt_prdata     (prdata),
+      .mbt_pready     (pready),
+      .mbt_pslverr    (pslverr),
+      .mbt_cmd_tvalid (cmd_tvalid),
+      .mbt_cmd_tready (1'b1),
+      .mbt_cmd_tdata  (cmd_tdata),
+      .mbt_cmd_tlast  (cmd_tlast),
+      .mbt_irq        (irq),
+      .mbt_safe_state (safe_state),
+      .mbt_ecg_trigger(ecg_trigger)
   );
 
   // ==========================================================================

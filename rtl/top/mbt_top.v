@@ -7,7 +7,8 @@ module mbt_top #(
     parameter ZREF_ON           = 1,
     parameter OPPOSITE_ON       = 1,
     parameter BEAM_HARDENING_ON = 1,
-    parameter READBACK_ON       = 1
+    parameter READBACK_ON       = 1,
+    parameter ECG_ON            = 1
 ) (
     input wire mbt_clk,
     input wire mbt_rst_n,
@@ -43,12 +44,16 @@ module mbt_top #(
     output wire       mbt_cmd_tlast,
 
     output wire mbt_irq,
-    output wire mbt_safe_state
+    output wire mbt_safe_state,
+
+    // R-wave trigger, asynchronous
+    input wire mbt_ecg_trigger
 );
 
   // The includes hold every format of the block, most unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "mbt_defs.vh"
+  `include "mbt_ecg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
@@ -87,6 +92,11 @@ module mbt_top #(
   wire [  MBT_LOOP_LAT_W-1:0] mbt_reg_cfg_loop_latency;
   wire [    MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
   wire [ MBT_DET_FLOOR_W-1:0] mbt_reg_cfg_fit_det_floor;
+  wire                        mbt_reg_cfg_ecg_enable;
+  wire [ MBT_ECG_MCODE_W-1:0] mbt_reg_cfg_ecg_mcode;
+  wire [   MBT_ECG_TOL_W-1:0] mbt_reg_cfg_ecg_tol;
+  wire [  MBT_ECG_TIME_W-1:0] mbt_reg_cfg_ecg_refract;
+  wire [  MBT_ECG_TIME_W-1:0] mbt_reg_cfg_ecg_loss;
 
   // configuration, shadow set
   wire [        MBT_MA_W-1:0] mbt_reg_shd_ma_ref;
@@ -108,12 +118,18 @@ module mbt_top #(
   wire [        MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   wire [  MBT_RB_COUNT_W-1:0] mbt_reg_shd_rb_count;
   wire [       MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
+  wire                        mbt_reg_shd_ecg_gate;
+  wire [     MBT_PHASE_W-1:0] mbt_reg_shd_ecg_start;
+  wire [     MBT_PHASE_W-1:0] mbt_reg_shd_ecg_end;
+  wire [     MBT_PHASE_W-1:0] mbt_reg_shd_ecg_ramp;
+  wire [       MBT_Q15_W-1:0] mbt_reg_shd_ecg_floor;
 
   // configuration, derived constants
   wire [        MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
   wire [MBT_HEAT_RECIP_W-1:0] mbt_reg_drv_heat_recip;
   wire [      MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
   wire [    MBT_WINDOW_W-1:0] mbt_reg_drv_window;
+  wire [ MBT_ECG_SLOPE_W-1:0] mbt_reg_drv_ecg_slope;
 
   // control
   wire                        mbt_reg_enable;
@@ -186,6 +202,18 @@ module mbt_top #(
   wire                        mbt_glk_ack_unknown;
   wire                        mbt_glk_rb_mismatch;
 
+  // ECG weight, state and facts
+  wire [       MBT_Q15_W-1:0] mbt_ecg_weight;
+  wire [    MBT_ECG_ST_W-1:0] mbt_ecg_state;
+  wire                        mbt_ecg_set_valid;
+  wire [ MBT_ECG_COUNT_W-1:0] mbt_ecg_hist_count;
+  wire [  MBT_ECG_TIME_W-1:0] mbt_ecg_last_rr;
+  wire [  MBT_ECG_TIME_W-1:0] mbt_ecg_mean;
+  wire [  MBT_ECG_TIME_W-1:0] mbt_ecg_r_count;
+  wire                        mbt_ecg_r_accepted;
+  wire                        mbt_ecg_edge_ignored;
+  wire                        mbt_ecg_suspend;
+
   // limiter and checker loop
   wire                        mbt_chk_fin_valid;
   wire [        MBT_MA_W-1:0] mbt_chk_fin_ma;
@@ -214,6 +242,9 @@ module mbt_top #(
   wire [  MBT_EVT_CODE_W-1:0] mbt_glk_evt_code;
   wire [       MBT_SEQ_W-1:0] mbt_glk_evt_seq;
   wire [  MBT_EVT_DATA_W-1:0] mbt_glk_evt_data;
+  wire                        mbt_ecg_evt_valid;
+  wire [  MBT_EVT_CODE_W-1:0] mbt_ecg_evt_code;
+  wire [  MBT_EVT_DATA_W-1:0] mbt_ecg_evt_data;
 
   // ==========================================================================
   // Registers
@@ -223,7 +254,8 @@ module mbt_top #(
       .ZREF_ON          (ZREF_ON),
       .OPPOSITE_ON      (OPPOSITE_ON),
       .BEAM_HARDENING_ON(BEAM_HARDENING_ON),
-      .READBACK_ON      (READBACK_ON)
+      .READBACK_ON      (READBACK_ON),
+      .ECG_ON           (ECG_ON)
   ) u_reg (
       .clk                      (mbt_clk),
       .rst_n                    (mbt_rst_sync_n),
@@ -258,6 +290,11 @@ module mbt_top #(
       .mbt_reg_cfg_loop_latency (mbt_reg_cfg_loop_latency),
       .mbt_reg_cfg_view_period  (mbt_reg_cfg_view_period),
       .mbt_reg_cfg_fit_det_floor(mbt_reg_cfg_fit_det_floor),
+      .mbt_reg_cfg_ecg_enable   (mbt_reg_cfg_ecg_enable),
+      .mbt_reg_cfg_ecg_mcode    (mbt_reg_cfg_ecg_mcode),
+      .mbt_reg_cfg_ecg_tol      (mbt_reg_cfg_ecg_tol),
+      .mbt_reg_cfg_ecg_refract  (mbt_reg_cfg_ecg_refract),
+      .mbt_reg_cfg_ecg_loss     (mbt_reg_cfg_ecg_loss),
       .mbt_reg_shd_ma_ref       (mbt_reg_shd_ma_ref),
       .mbt_reg_shd_gamma        (mbt_reg_shd_gamma),
       .mbt_reg_shd_p_ref        (mbt_reg_shd_p_ref),
@@ -277,10 +314,16 @@ module mbt_top #(
       .mbt_reg_shd_rb_tol       (mbt_reg_shd_rb_tol),
       .mbt_reg_shd_rb_count     (mbt_reg_shd_rb_count),
       .mbt_reg_shd_opp_weight   (mbt_reg_shd_opp_weight),
+      .mbt_reg_shd_ecg_gate     (mbt_reg_shd_ecg_gate),
+      .mbt_reg_shd_ecg_start    (mbt_reg_shd_ecg_start),
+      .mbt_reg_shd_ecg_end      (mbt_reg_shd_ecg_end),
+      .mbt_reg_shd_ecg_ramp     (mbt_reg_shd_ecg_ramp),
+      .mbt_reg_shd_ecg_floor    (mbt_reg_shd_ecg_floor),
       .mbt_reg_drv_pcap_ma      (mbt_reg_drv_pcap_ma),
       .mbt_reg_drv_heat_recip   (mbt_reg_drv_heat_recip),
       .mbt_reg_drv_nom_incr     (mbt_reg_drv_nom_incr),
       .mbt_reg_drv_window       (mbt_reg_drv_window),
+      .mbt_reg_drv_ecg_slope    (mbt_reg_drv_ecg_slope),
       .mbt_reg_enable           (mbt_reg_enable),
       .mbt_reg_cfg_load         (mbt_reg_cfg_load),
       .mbt_reg_commit_armed     (mbt_reg_commit_armed),
@@ -328,7 +371,19 @@ module mbt_top #(
       .mbt_glk_evt_valid        (mbt_glk_evt_valid),
       .mbt_glk_evt_code         (mbt_glk_evt_code),
       .mbt_glk_evt_seq          (mbt_glk_evt_seq),
-      .mbt_glk_evt_data         (mbt_glk_evt_data)
+      .mbt_glk_evt_data         (mbt_glk_evt_data),
+      .mbt_ecg_state            (mbt_ecg_state),
+      .mbt_ecg_set_valid        (mbt_ecg_set_valid),
+      .mbt_ecg_hist_count       (mbt_ecg_hist_count),
+      .mbt_ecg_last_rr          (mbt_ecg_last_rr),
+      .mbt_ecg_mean             (mbt_ecg_mean),
+      .mbt_ecg_r_count          (mbt_ecg_r_count),
+      .mbt_ecg_r_accepted       (mbt_ecg_r_accepted),
+      .mbt_ecg_edge_ignored     (mbt_ecg_edge_ignored),
+      .mbt_ecg_suspend          (mbt_ecg_suspend),
+      .mbt_ecg_evt_valid        (mbt_ecg_evt_valid),
+      .mbt_ecg_evt_code         (mbt_ecg_evt_code),
+      .mbt_ecg_evt_data         (mbt_ecg_evt_data)
   );
 
   // ==========================================================================
@@ -469,6 +524,82 @@ module mbt_top #(
       .mbt_fit_rec              (mbt_fit_rec)
   );
 
+  generate
+    if (ECG_ON != 0) begin : g_ecg
+      // Phase and weight of every record, read by the testbench only
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                   mbt_ecg_rec_valid;
+      wire [MBT_PHASE_W-1:0] mbt_ecg_rec_phase;
+      wire [  MBT_Q15_W-1:0] mbt_ecg_rec_weight;
+      wire                   mbt_ecg_rec_gated;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      mbt_ecg u_ecg (
+          .clk                    (mbt_clk),
+          .rst_n                  (mbt_rst_sync_n),
+          .mbt_ecg_trigger        (mbt_ecg_trigger),
+          .mbt_reg_cfg_ecg_enable (mbt_reg_cfg_ecg_enable),
+          .mbt_reg_cfg_ecg_mcode  (mbt_reg_cfg_ecg_mcode),
+          .mbt_reg_cfg_ecg_tol    (mbt_reg_cfg_ecg_tol),
+          .mbt_reg_cfg_ecg_refract(mbt_reg_cfg_ecg_refract),
+          .mbt_reg_cfg_ecg_loss   (mbt_reg_cfg_ecg_loss),
+          .mbt_reg_cfg_lookahead  (mbt_reg_cfg_lookahead),
+          .mbt_reg_cfg_view_period(mbt_reg_cfg_view_period),
+          .mbt_reg_cfg_load       (mbt_reg_cfg_load),
+          .mbt_reg_shd_ecg_gate   (mbt_reg_shd_ecg_gate),
+          .mbt_reg_shd_ecg_start  (mbt_reg_shd_ecg_start),
+          .mbt_reg_shd_ecg_end    (mbt_reg_shd_ecg_end),
+          .mbt_reg_shd_ecg_ramp   (mbt_reg_shd_ecg_ramp),
+          .mbt_reg_shd_ecg_floor  (mbt_reg_shd_ecg_floor),
+          .mbt_reg_drv_ecg_slope  (mbt_reg_drv_ecg_slope),
+          .mbt_ang_rec_valid      (mbt_ang_rec_valid),
+          .mbt_ang_rec            (mbt_ang_rec),
+          .mbt_fit_rec_valid      (mbt_fit_rec_valid),
+          .mbt_ecg_weight         (mbt_ecg_weight),
+          .mbt_ecg_rec_valid      (mbt_ecg_rec_valid),
+          .mbt_ecg_rec_phase      (mbt_ecg_rec_phase),
+          .mbt_ecg_rec_weight     (mbt_ecg_rec_weight),
+          .mbt_ecg_rec_gated      (mbt_ecg_rec_gated),
+          .mbt_ecg_state          (mbt_ecg_state),
+          .mbt_ecg_set_valid      (mbt_ecg_set_valid),
+          .mbt_ecg_hist_count     (mbt_ecg_hist_count),
+          .mbt_ecg_last_rr        (mbt_ecg_last_rr),
+          .mbt_ecg_mean           (mbt_ecg_mean),
+          .mbt_ecg_r_count        (mbt_ecg_r_count),
+          .mbt_ecg_r_accepted     (mbt_ecg_r_accepted),
+          .mbt_ecg_edge_ignored   (mbt_ecg_edge_ignored),
+          .mbt_ecg_suspend        (mbt_ecg_suspend),
+          .mbt_ecg_evt_valid      (mbt_ecg_evt_valid),
+          .mbt_ecg_evt_code       (mbt_ecg_evt_code),
+          .mbt_ecg_evt_data       (mbt_ecg_evt_data)
+      );
+    end else begin : g_no_ecg
+      // The ECG registers read as zero in this build and are not used.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire mbt_ecg_cfg_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign mbt_ecg_cfg_unused = mbt_reg_cfg_ecg_enable ^ (^mbt_reg_cfg_ecg_mcode) ^
+          (^mbt_reg_cfg_ecg_tol) ^ (^mbt_reg_cfg_ecg_refract) ^ (^mbt_reg_cfg_ecg_loss) ^
+          mbt_reg_shd_ecg_gate ^ (^mbt_reg_shd_ecg_start) ^ (^mbt_reg_shd_ecg_end) ^
+          (^mbt_reg_shd_ecg_ramp) ^ (^mbt_reg_shd_ecg_floor) ^ (^mbt_reg_drv_ecg_slope);
+
+      assign mbt_ecg_weight = MBT_Q15_ONE;
+      assign mbt_ecg_state = MBT_ECG_ST_ACQUIRE;
+      assign mbt_ecg_set_valid = 1'b0;
+      assign mbt_ecg_hist_count = {MBT_ECG_COUNT_W{1'b0}};
+      assign mbt_ecg_last_rr = {MBT_ECG_TIME_W{1'b0}};
+      assign mbt_ecg_mean = {MBT_ECG_TIME_W{1'b0}};
+      assign mbt_ecg_r_count = {MBT_ECG_TIME_W{1'b0}};
+      assign mbt_ecg_r_accepted = 1'b0;
+      assign mbt_ecg_edge_ignored = 1'b0;
+      assign mbt_ecg_suspend = 1'b0;
+      assign mbt_ecg_evt_valid = 1'b0;
+      assign mbt_ecg_evt_code = MBT_EVT_NONE;
+      assign mbt_ecg_evt_data = {MBT_EVT_DATA_W{1'b0}};
+    end
+  endgenerate
+
   mbt_mod #(
       .ORGAN_WINDOW_ON(ORGAN_WINDOW_ON)
   ) u_mod (
@@ -484,7 +615,7 @@ module mbt_top #(
       .mbt_reg_shd_organ_floor(mbt_reg_shd_organ_floor),
       .mbt_fit_rec_valid      (mbt_fit_rec_valid),
       .mbt_fit_rec            (mbt_fit_rec),
-      .mbt_ecg_weight         (MBT_Q15_ONE),
+      .mbt_ecg_weight         (mbt_ecg_weight),
       .mbt_mod_rec_valid      (mbt_mod_rec_valid),
       .mbt_mod_rec            (mbt_mod_rec)
   );

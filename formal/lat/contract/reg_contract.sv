@@ -7,7 +7,8 @@ module mbt_reg #(
     parameter ZREF_ON = 1,
     parameter OPPOSITE_ON = 1,
     parameter BEAM_HARDENING_ON = 1,
-    parameter READBACK_ON = 1
+    parameter READBACK_ON = 1,
+    parameter ECG_ON = 1
 ) (
     clk,
     rst_n,
@@ -42,6 +43,11 @@ module mbt_reg #(
     mbt_reg_cfg_loop_latency,
     mbt_reg_cfg_view_period,
     mbt_reg_cfg_fit_det_floor,
+    mbt_reg_cfg_ecg_enable,
+    mbt_reg_cfg_ecg_mcode,
+    mbt_reg_cfg_ecg_tol,
+    mbt_reg_cfg_ecg_refract,
+    mbt_reg_cfg_ecg_loss,
     mbt_reg_shd_ma_ref,
     mbt_reg_shd_gamma,
     mbt_reg_shd_p_ref,
@@ -61,10 +67,16 @@ module mbt_reg #(
     mbt_reg_shd_rb_tol,
     mbt_reg_shd_rb_count,
     mbt_reg_shd_opp_weight,
+    mbt_reg_shd_ecg_gate,
+    mbt_reg_shd_ecg_start,
+    mbt_reg_shd_ecg_end,
+    mbt_reg_shd_ecg_ramp,
+    mbt_reg_shd_ecg_floor,
     mbt_reg_drv_pcap_ma,
     mbt_reg_drv_heat_recip,
     mbt_reg_drv_nom_incr,
     mbt_reg_drv_window,
+    mbt_reg_drv_ecg_slope,
     mbt_reg_enable,
     mbt_reg_cfg_load,
     mbt_reg_commit_armed,
@@ -112,11 +124,24 @@ module mbt_reg #(
     mbt_glk_evt_valid,
     mbt_glk_evt_code,
     mbt_glk_evt_seq,
-    mbt_glk_evt_data
+    mbt_glk_evt_data,
+    mbt_ecg_state,
+    mbt_ecg_set_valid,
+    mbt_ecg_hist_count,
+    mbt_ecg_last_rr,
+    mbt_ecg_mean,
+    mbt_ecg_r_count,
+    mbt_ecg_r_accepted,
+    mbt_ecg_edge_ignored,
+    mbt_ecg_suspend,
+    mbt_ecg_evt_valid,
+    mbt_ecg_evt_code,
+    mbt_ecg_evt_data
 );
 
   `include "mbt_defs.vh"
   `include "mbt_reg_defs.vh"
+  `include "mbt_ecg_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -151,6 +176,11 @@ module mbt_reg #(
   output wire [MBT_LOOP_LAT_W-1:0] mbt_reg_cfg_loop_latency;
   output wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
   output wire [31:0] mbt_reg_cfg_fit_det_floor;
+  output wire mbt_reg_cfg_ecg_enable;
+  output wire [MBT_ECG_MCODE_W-1:0] mbt_reg_cfg_ecg_mcode;
+  output wire [MBT_ECG_TOL_W-1:0] mbt_reg_cfg_ecg_tol;
+  output wire [MBT_ECG_TIME_W-1:0] mbt_reg_cfg_ecg_refract;
+  output wire [MBT_ECG_TIME_W-1:0] mbt_reg_cfg_ecg_loss;
   output wire [MBT_MA_W-1:0] mbt_reg_shd_ma_ref;
   output wire [MBT_Q15_W-1:0] mbt_reg_shd_gamma;
   output wire [MBT_P_W-1:0] mbt_reg_shd_p_ref;
@@ -170,10 +200,16 @@ module mbt_reg #(
   output wire [MBT_MA_W-1:0] mbt_reg_shd_rb_tol;
   output wire [7:0] mbt_reg_shd_rb_count;
   output wire [MBT_Q15_W-1:0] mbt_reg_shd_opp_weight;
+  output wire mbt_reg_shd_ecg_gate;
+  output wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_start;
+  output wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_end;
+  output wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_ramp;
+  output wire [MBT_Q15_W-1:0] mbt_reg_shd_ecg_floor;
   output wire [MBT_MA_W-1:0] mbt_reg_drv_pcap_ma;
   output wire [MBT_HEAT_RECIP_W-1:0] mbt_reg_drv_heat_recip;
   output wire [MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
   output wire [MBT_WINDOW_W-1:0] mbt_reg_drv_window;
+  output wire [MBT_ECG_SLOPE_W-1:0] mbt_reg_drv_ecg_slope;
   output wire mbt_reg_enable;
   output wire mbt_reg_cfg_load;
   output wire mbt_reg_commit_armed;
@@ -222,6 +258,18 @@ module mbt_reg #(
   input wire [MBT_EVT_CODE_W-1:0] mbt_glk_evt_code;
   input wire [MBT_SEQ_W-1:0] mbt_glk_evt_seq;
   input wire [MBT_EVT_DATA_W-1:0] mbt_glk_evt_data;
+  input wire [MBT_ECG_ST_W-1:0] mbt_ecg_state;
+  input wire mbt_ecg_set_valid;
+  input wire [MBT_ECG_COUNT_W-1:0] mbt_ecg_hist_count;
+  input wire [MBT_ECG_TIME_W-1:0] mbt_ecg_last_rr;
+  input wire [MBT_ECG_TIME_W-1:0] mbt_ecg_mean;
+  input wire [MBT_ECG_TIME_W-1:0] mbt_ecg_r_count;
+  input wire mbt_ecg_r_accepted;
+  input wire mbt_ecg_edge_ignored;
+  input wire mbt_ecg_suspend;
+  input wire mbt_ecg_evt_valid;
+  input wire [MBT_EVT_CODE_W-1:0] mbt_ecg_evt_code;
+  input wire [MBT_EVT_DATA_W-1:0] mbt_ecg_evt_data;
 
   // Every output is free. The conditions that the unit proofs place on
   // configuration are assumed where each unit is modelled.
