@@ -25,7 +25,8 @@ endif
 # ----------------------------------------------------------------------------
 RTL_F       := rtl/mbt_default.f
 TOP         := mbt_top
-MIN_PARAMS  := ORGAN_WINDOW_ON=0 ZREF_ON=0 OPPOSITE_ON=0 BEAM_HARDENING_ON=0 READBACK_ON=0
+MIN_PARAMS  := ORGAN_WINDOW_ON=0 ZREF_ON=0 OPPOSITE_ON=0 BEAM_HARDENING_ON=0 READBACK_ON=0 \
+               ECG_ON=0
 VL_MIN      := $(addprefix -G,$(MIN_PARAMS))
 
 # Simulation flags shared by every Verilator testbench. Testbench code is not

@@ -102,7 +102,7 @@ by default ``short``) on the netlist of ``make synth``. It runs outside CI.
 
 ``make synth``, ``make gl-reset`` and ``make gl-top`` take the make variable
 ``BUILD_VARIANT``. It is ``default`` unless set, and ``minimum`` selects the
-minimum build, with all five build parameters at 0 as ``MIN_PARAMS`` in the
+minimum build, with all six build parameters at 0 as ``MIN_PARAMS`` in the
 root Makefile sets them for ``make lint`` and ``make test``. The parameters
 reach the slang front end of synthesis as ``VERILOG_TOP_PARAMS``, which
 ``config.mk`` forms from ``MBT_PARAMS``, and the testbench of ``make gl-top``
@@ -135,7 +135,12 @@ Parameter              Block           Unit         Left out with the block
 ``OPPOSITE_ON``        ``g_opposite``  ``mbt_fit``  ``mbt_fit_opp``
 ``BEAM_HARDENING_ON``  ``g_horner``    ``mbt_log``  the Horner stages of ``mbt_log_bhc``
 ``READBACK_ON``        ``g_rbmon``     ``mbt_glk``  ``mbt_glk_rbmon`` and one RAM macro
+``ECG_ON``             ``g_ecg``       ``mbt_top``  ``mbt_ecg`` and its trigger synchronizer
 =====================  ==============  ===========  ====================================
+
+The block ``g_ecg`` lies at the top level, where its names in the netlist
+begin with the block name itself, so the count takes a name that starts
+with the block name as well as one that holds it after a dot.
 
 3 Constraints
 =============
@@ -366,10 +371,12 @@ mbt_reg                                mbt_reg            40,558  5,012
 4.2 Minimum build
 -----------------
 
-``make synth BUILD_VARIANT=minimum`` synthesizes ``mbt_top`` with all five
-build parameters at 0 (section 2.1). The following table compares it with
-the default build. Both were measured by ``make synth`` on the present
-design, and the default row repeats section 4. Flops counts the flip-flop
+``make synth BUILD_VARIANT=minimum`` synthesizes ``mbt_top`` with all build
+parameters at 0 (section 2.1). The following table compares it with the
+default build. Both were measured by ``make synth`` on the design before ECG
+gating was added, when the minimum build had five parameters at 0, and the
+default row repeats section 4. Neither build has been synthesized with
+``ECG_ON``. Flops counts the flip-flop
 cells of each netlist.
 
 =======  ======================================  =======  ======  ======  ========  ======

@@ -74,13 +74,15 @@ endef
 # ----------------------------------------------------------------------------
 # Each build parameter leaves out one generate block, and the flops of a
 # block keep its name in the flat netlist. The default build must name
-# every block and the minimum build none. $(1) run folder
-SYN_FEATURE_BLOCKS := g_window g_zref g_opposite g_horner g_rbmon
+# every block and the minimum build none. A block of mbt_top itself (g_ecg)
+# begins its escaped names, so a name may also start with the block.
+# $(1) run folder
+SYN_FEATURE_BLOCKS := g_window g_zref g_opposite g_horner g_rbmon g_ecg
 
 define syn_features
 	@for block in $(SYN_FEATURE_BLOCKS); do \
 	  printf '%-11s %s\n' $$block \
-	    "$$(grep -c -F ".$$block." $(SYN_BUILD)/$(1)/results/asap7/mbt_top/base/1_2_yosys.v)"; \
+	    "$$(grep -c -F -e ".$$block." -e "\\$$block." $(SYN_BUILD)/$(1)/results/asap7/mbt_top/base/1_2_yosys.v)"; \
 	done > $(SYN_BUILD)/$(1)/features.txt
 	@cat $(SYN_BUILD)/$(1)/features.txt
 	@while read block lines; do \
