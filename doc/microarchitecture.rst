@@ -12,7 +12,8 @@ Maybole-ATCM microarchitecture
 The block runs on one clock. The external reset is released through
 ``mbt_rst_sync`` and every unit receives the synchronized ``rst_n``. Control
 registers are reset asynchronously. RAM contents and data held in FIFOs are
-not reset.
+not reset. The one asynchronous input, ``mbt_ecg_trigger``, enters the ECG
+gating unit through the two-flop synchronizer wrapper ``mbt_sync``.
 
 The sample path (``mbt_ing``, ``mbt_log``, ``mbt_red``) carries one sample per
 cycle. The view path carries one view record per accepted view. Records leave
@@ -20,6 +21,15 @@ ingest with the last beat of the packet. Angle (``mbt_ang``) and the z
 reference (``mbt_zrf``) work on that record while log and reduce still process
 the samples, and ``mbt_view_join`` pairs each record with its metric. Fit,
 modulation, limiter, checker and link then follow in series.
+
+The ECG gating unit (``mbt_ecg``, present with ``ECG_ON``) sits beside the
+view path. It samples angle's output record, forms the cardiac phase and the
+ECG weight of the target view, and pushes the weight into a queue of
+``MBT_ECG_QUEUE_DEPTH`` entries. The weight is not a field of the record. It
+joins the record at the input of modulation, where fit's output valid pops
+the queue and modulation samples its head in the same cycle. Records leave
+angle and fit in the same order, so the head always belongs to the record
+that fit emits. Without the unit the weight is the constant 0x8000 (1.0).
 
 The following table lists the units, the latency that each may use from the
 budget of the last sample beat to the first byte of the frame, and the fixed
@@ -36,6 +46,9 @@ ingest         ``mbt_ing``         8       6, sample beat to log input when   ``
 log            ``mbt_log``         16      12                                 ``lat:unit_latency:log``
 reduce         ``mbt_red``         16      6 after CLOSE                      ``lat:unit_latency:red``
 angle          ``mbt_ang``         --      10, parallel to log and reduce     ``lat:unit_latency:ang``
+ECG gating     ``mbt_ecg``         --      8 from angle's record to the       none
+                                           weight queue, parallel to z
+                                           reference, join and fit
 z reference    ``mbt_zrf``         --      17, parallel to log and reduce,    ``lat:unit_latency:zrf``,
                                            1 without the z reference          ``lat:unit_latency:zrf_min``
 join           ``mbt_view_join``   --      2 after the later of record and    ``lat:join_latency:pair``
@@ -78,6 +91,13 @@ of its proved latency, and ``bound_min`` proves 101 cycles for the minimum
 build, against the bound of 192. The top-level tests measure the largest
 latency seen over every test (``make test``, test ``top_latency``).
 
+The ECG weight adds nothing to this figure. The record of view k leaves
+angle in t+12, its weight enters the queue ``MBT_ECG_LAT`` (8) cycles later
+in t+20, and fit pops it in t+56, so the weight waits 36 cycles for its
+record. The top proof replaces ``mbt_ecg`` by a model with free outputs,
+because the weight changes only MAREQ and never a valid. No ``make formal``
+run proves the ECG figure of 8 cycles.
+
 Angle runs on the record that ingest emits with the last beat, not on the
 header words as they arrive. The CRC verdict that decides whether the header
 can be trusted is known only then. Angle and z reference take 27 cycles,
@@ -89,7 +109,7 @@ design figures the record arrives at the join 4 cycles after the metric.
 
 Each module sits in its own file under ``rtl/<unit>/``. Modules used by more
 than one unit sit in ``rtl/common/``: the RAM wrapper, the reset
-synchronizer, the FIFO, the record join, the CRC-32 step, and the multiply of
+synchronizer, the trigger synchronizer, the FIFO, the record join, the CRC-32 step, and the multiply of
 a view count and of the lookahead by a step modulo 2^32 (``mbt_step_mul``),
 of which angle and z reference each have their own instance. Limiter and
 checker share no arithmetic module, because the checker must recompute the

@@ -19,8 +19,11 @@ follow, each figure with the make target that measured it.
 
 ```
  DAS preview ─► ing ─► log ─► red ───────────► join ─► fit ─► mod ─► lim ─► chk ─► glk ─► command bytes
-                 │                              ▲                     ▲ │     ▲      ▲
-                 └─ record ─► ang ─► zrf ───────┘                     └─┴─────┘      │
+                 │                              ▲       │      ▲      ▲ │     ▲      ▲
+                 └─ record ─► ang ─► zrf ───────┘       │      │      └─┴─────┘      │
+                               │                        ▼ pop  │ weight              │
+                               └─────────────────────► ecg ────┘                     │
+ ecg_trigger ───────────────────────────────────────────┘                            │
  readback / ack ─────────────────────────────────────────────────────────────────────┘
  APB4 ◄──► reg ─► configuration, gain and z tables, events, statistics, irq      safe_state ◄── chk
 ```
@@ -33,11 +36,12 @@ follow, each figure with the make target that measured it.
 | ang | angle unwrap, rotation boundary, mean increment, predicted angle, sin 2θ and cos 2θ |
 | zrf | couch prediction and interpolated scout z profile |
 | fit | sliding harmonic fit over half a rotation with exact running sums, solve on four shared multipliers, opposite view corrected by its odd part, blend |
-| mod | exponential modulation law, z factor, organ-dose window |
+| mod | exponential modulation law, z factor, organ-dose window, ECG weight |
 | lim | slew, min, max, power, anode heat and one-rotation budget in a fixed priority, bound code of the deciding limit |
 | chk | diverse recomputation of every cap with its own heat arithmetic, watchdogs, safe-state machine |
 | glk | frame build with CRC-32, ack deadline with one resend, readback monitor |
 | reg | APB4 map, validation and commit at a rotation boundary, event FIFO, per-rotation statistics, interrupt |
+| ecg | R-wave trigger, R-R interval history and mean, arrhythmia and loss detection, cardiac phase of the target view, ECG weight |
 
 ## Repository
 
