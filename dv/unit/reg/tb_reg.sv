@@ -84,6 +84,21 @@ module tb_reg;
   localparam logic [15:0] A_DRV_RECIP_HI = 16'h0308;
   localparam logic [15:0] A_DRV_NOM_INCR = 16'h030C;
   localparam logic [15:0] A_DRV_WINDOW = 16'h0310;
+  localparam logic [15:0] A_ECG_STATUS = 16'h0030;
+  localparam logic [15:0] A_ECG_LAST_RR = 16'h0034;
+  localparam logic [15:0] A_ECG_MEAN = 16'h0038;
+  localparam logic [15:0] A_ECG_R_COUNT = 16'h003C;
+  localparam logic [15:0] A_ECG_CTRL = 16'h0180;
+  localparam logic [15:0] A_ECG_TOL = 16'h0184;
+  localparam logic [15:0] A_ECG_REFRACT = 16'h0188;
+  localparam logic [15:0] A_ECG_LOSS = 16'h018C;
+  localparam logic [15:0] A_ECG_GATE = 16'h0250;
+  localparam logic [15:0] A_ECG_WINDOW = 16'h0254;
+  localparam logic [15:0] A_ECG_RAMP = 16'h0258;
+  localparam logic [15:0] A_ECG_FLOOR = 16'h025C;
+  localparam logic [15:0] A_DRV_ECG_SLOPE = 16'h0314;
+  localparam logic [15:0] A_STAT_ECG_BEATS = 16'h0448;
+  localparam logic [15:0] A_STAT_ECG_GATE = 16'h044C;
 
   localparam logic [31:0] CMD_ENABLE = 32'h01;
   localparam logic [31:0] CMD_DISABLE = 32'h02;
@@ -112,6 +127,9 @@ module tb_reg;
   localparam int R_STATIC_RANGE = 10;
   localparam int R_HEAT_BELOW = 11;
   localparam int R_NOT_DRAINED = 12;
+  localparam int R_ECG_FLOOR = 13;
+  localparam int R_ECG_WINDOW = 14;
+  localparam int R_ECG_RAMP = 15;
 
   localparam logic [7:0] EV_APB_REF = 8'h0A;
   localparam logic [7:0] EV_COMMIT_REF = 8'h09;
@@ -124,6 +142,8 @@ module tb_reg;
   localparam int REF_STATIC = 3;
   localparam int REF_SHADOW = 4;
   localparam int REF_COMMAND = 5;
+  localparam int REF_ECG_LOCKED = 6;
+  localparam int REF_ECG_INVALID = 7;
 
   localparam int INT_EVT_PENDING = 0;
   localparam int INT_EVT_OVERFLOW = 1;
@@ -774,6 +794,16 @@ module tb_reg;
     logic [31:0] heat_limit;
     logic [31:0] budget;
     logic [15:0] fallback;
+    bit          ecg_en;
+    logic [1:0]  ecg_mcode;
+    logic [16:0] ecg_tol;
+    logic [31:0] ecg_refract;
+    logic [31:0] ecg_loss;
+    bit          ecg_gate;
+    logic [15:0] ecg_start;
+    logic [15:0] ecg_stop;
+    logic [15:0] ecg_ramp;
+    logic [15:0] ecg_floor;
   } set_t;
 
   set_t m;
@@ -863,6 +893,11 @@ module tb_reg;
       r[R_HEAT_BELOW] = present > longint'(m.heat_limit);
     end
     r[R_NOT_DRAINED]  = !commit && not_drained;
+    if (ECG != 0 && m.ecg_en && m.ecg_gate) begin
+      r[R_ECG_FLOOR]  = m.ecg_floor > 16'h8000;
+      r[R_ECG_WINDOW] = m.ecg_start == m.ecg_stop;
+      r[R_ECG_RAMP]   = 2 * int'(m.ecg_ramp) > 65536 - int'(16'(m.ecg_stop - m.ecg_start));
+    end
     return r;
   endfunction
 
@@ -890,6 +925,20 @@ module tb_reg;
 
   function automatic logic [31:0] model_incr();
     return 32'((64'd1 << 32) / longint'(m.nviews));
+  endfunction
+
+  // ECG ramp slope, registers 11.6.2, zero for a floor at or above 1.0
+  function automatic logic [31:0] model_slope();
+    longint unsigned k;
+    if (ECG == 0 || m.ecg_ramp == 0 || m.ecg_floor >= 16'h8000) return 32'h0;
+    k = ((64'd32768 - longint'(m.ecg_floor)) << 16) / longint'(m.ecg_ramp);
+    return 32'(k);
+  endfunction
+
+  // the static values that let the ECG enable go on, section 10.11.12
+  function automatic bit ecg_statics_valid(input logic [16:0] tol, input logic [31:0] refract,
+                                           input logic [31:0] loss);
+    return (tol != 0) && (tol < 17'h10000) && (refract >= 64) && (refract < loss);
   endfunction
 
   function automatic logic [11:0] model_window();
@@ -950,6 +999,16 @@ module tb_reg;
     m.heat_limit = 32'h4000_0000;
     m.budget = 5000000;
     m.fallback = 1600;
+    m.ecg_en = 1'b0;
+    m.ecg_mcode = 2'd0;
+    m.ecg_tol = 17'd0;
+    m.ecg_refract = 32'd0;
+    m.ecg_loss = 32'd0;
+    m.ecg_gate = 1'b0;
+    m.ecg_start = 16'd0;
+    m.ecg_stop = 16'd0;
+    m.ecg_ramp = 16'd0;
+    m.ecg_floor = 16'd0;
   endfunction
 
   // wait for the end of a validation
@@ -992,6 +1051,8 @@ module tb_reg;
       check(drv_heat_recip == model_recip(), {what, ": heat recip"});
       check(drv_nom_incr == model_incr(), {what, ": nominal increment"});
       check(drv_window == model_window(), {what, ": window"});
+      check(drv_ecg_slope == model_slope(), $sformatf(
+            "%s: ECG slope %08h, expected %08h", what, drv_ecg_slope, model_slope()));
       model_enabled();
     end else begin
       expect_event(EV_ENABLE_REF, {16'h0, exp}, {what, ": refusal event"});
@@ -1013,6 +1074,8 @@ module tb_reg;
     if (passed) begin
       check(drv_pcap_ma == model_pcap_ma(), {what, ": pcap_ma"});
       check(drv_heat_recip == model_recip(), {what, ": heat recip"});
+      check(drv_ecg_slope == model_slope(), $sformatf(
+            "%s: ECG slope %08h, expected %08h", what, drv_ecg_slope, model_slope()));
     end else begin
       expect_event(EV_COMMIT_REF, {16'h0, exp}, {what, ": refusal event"});
     end
@@ -2842,7 +2905,7 @@ module tb_reg;
   // Statistics
   // ==========================================================================
   localparam logic [15:0] A_STAT_BASE = 16'h0400;
-  localparam int STAT_WORDS = 18;
+  localparam int STAT_WORDS = 20;
   localparam logic [7:0] EV_ROT_CLOSE = 8'h10;
   localparam logic [7:0] EV_RUNT = 8'h03;
   localparam int INT_ROT_CLOSE = 6;
@@ -2861,6 +2924,7 @@ module tb_reg;
   localparam int FLG_ROT_START = 8;
   localparam int FLG_OPP_USED = 10;
   localparam int FLG_FIT_USED = 11;
+  localparam int FLG_ECG_REDUCED = 15;
 
   // 16-bit counters, in the order of the snapshot words
   typedef enum int {
@@ -2884,6 +2948,10 @@ module tb_reg;
     N_BOUND_HEAT,
     N_BOUND_BUDGET,
     N_BOUND_FLOOR,
+    N_ECG_R_WAVES,
+    N_ECG_IGNORED,
+    N_ECG_SUSPENDS,
+    N_ECG_REDUCED,
     N_COUNTERS
   } counter_t;
 
@@ -2987,6 +3055,8 @@ module tb_reg;
       15: return s_snap.heat_chk[31:0];
       16: return pair(s_snap.metric_max, 0);
       17: return s_snap.metric_sum[31:0];
+      18: return pair(s_snap.count[N_ECG_R_WAVES], s_snap.count[N_ECG_IGNORED]);
+      19: return pair(s_snap.count[N_ECG_SUSPENDS], s_snap.count[N_ECG_REDUCED]);
       default: return 32'h0;
     endcase
   endfunction
@@ -3025,6 +3095,7 @@ module tb_reg;
       3'd5: count_up(N_BOUND_FLOOR);
       default: ;
     endcase
+    if (ECG != 0 && flags[FLG_ECG_REDUCED]) count_up(N_ECG_REDUCED);
     if (mafin < s_live.ma_min) s_live.ma_min = mafin;
     if (mafin > s_live.ma_max) s_live.ma_max = mafin;
     s_live.ma_sum = add32(s_live.ma_sum, mafin);
@@ -3138,6 +3209,9 @@ module tb_reg;
       if (ack_unknown) count_up(N_ACKS_UNKNOWN);
       if (rb_mismatch && RB != 0) count_up(N_RB_MISMATCH);
       if (chk_safe && !s_safe_before) count_up(N_SAFE_ENTRIES);
+      if (ECG != 0 && ecg_r_accepted) count_up(N_ECG_R_WAVES);
+      if (ECG != 0 && ecg_edge_ignored) count_up(N_ECG_IGNORED);
+      if (ECG != 0 && ecg_suspend) count_up(N_ECG_SUSPENDS);
       s_safe_before = chk_safe;
 
       // record reaching the link in this cycle
@@ -3160,18 +3234,27 @@ module tb_reg;
   // Statistics stimulus
   // --------------------------------------------------------------------------
   bit facts_on;
+  bit ecg_facts_on;
+  bit ecg_flags_on;
+  bit ecg_force;
   int fact_rate;
 
   initial begin : fact_driver
-    facts_on  = 1'b0;
-    fact_rate = 8;
+    facts_on     = 1'b0;
+    ecg_facts_on = 1'b0;
+    ecg_flags_on = 1'b0;
+    ecg_force    = 1'b0;
+    fact_rate    = 8;
     forever begin
       @(negedge clk);
+      ecg_r_accepted   = ecg_force || (ecg_facts_on && ($urandom_range(fact_rate - 1) == 0));
+      ecg_edge_ignored = ecg_force || (ecg_facts_on && ($urandom_range(2 * fact_rate - 1) == 0));
+      ecg_suspend      = ecg_force || (ecg_facts_on && ($urandom_range(2 * fact_rate - 1) == 0));
       frame_new    = facts_on && ($urandom_range(fact_rate - 1) == 0);
       frame_resend = facts_on && !frame_new && ($urandom_range(4 * fact_rate - 1) == 0);
       ack_late     = facts_on && ($urandom_range(4 * fact_rate - 1) == 0);
       ack_unknown  = facts_on && ($urandom_range(4 * fact_rate - 1) == 0);
-      rb_mismatch  = facts_on && ($urandom_range(2 * fact_rate - 1) == 0);
+      rb_mismatch  = facts_on && RB != 0 && ($urandom_range(2 * fact_rate - 1) == 0);
       if (facts_on && $urandom_range(63) == 0) chk_safe = !chk_safe;
       if (facts_on && $urandom_range(255) == 0) begin
         src_valid[0] = 1'b1;
@@ -3194,6 +3277,7 @@ module tb_reg;
   task automatic send_record(input bit rot_start, input logic [15:0] ma, input int gap);
     logic [15:0] flags;
     flags = 16'($urandom()) & 16'h7CDB;
+    if (ecg_flags_on) flags[FLG_ECG_REDUCED] = 1'($urandom_range(1));
     flags[FLG_ROT_START] = rot_start;
     if ($urandom_range(7) == 0) flags[14:12] = 3'd6 + 3'($urandom_range(1));
     @(negedge clk);
@@ -4370,6 +4454,708 @@ module tb_reg;
   endtask
 
   // ==========================================================================
+  // Test: ECG registers, lock and enable check
+  // ==========================================================================
+  typedef struct {
+    logic [16:0] tol;
+    logic [31:0] refract;
+    logic [31:0] loss;
+    string       what;
+  } ecg_limits_t;
+
+  // the ECG enable is off when this is called
+  task automatic ecg_limits(input logic [16:0] tol, input logic [31:0] refract,
+                            input logic [31:0] loss);
+    wr(A_ECG_TOL, 32'(tol));
+    wr(A_ECG_REFRACT, refract);
+    wr(A_ECG_LOSS, loss);
+    m.ecg_tol     = tol;
+    m.ecg_refract = refract;
+    m.ecg_loss    = loss;
+  endtask
+
+  task automatic ecg_switch_on(input logic [1:0] mcode, input string what);
+    logic [31:0] r;
+    wr(A_ECG_CTRL, {26'd0, mcode, 4'h1});
+    m.ecg_en    = 1'b1;
+    m.ecg_mcode = mcode;
+    check(cfg_ecg_enable && cfg_ecg_mcode == mcode, {what, ": ECG enable on"});
+    rd(A_ECG_CTRL, r);
+    check(r == {26'd0, mcode, 4'h1}, $sformatf("%s: ECG_CTRL reads %08h", what, r));
+  endtask
+
+  task automatic ecg_switch_off(input logic [1:0] mcode);
+    wr(A_ECG_CTRL, {26'd0, mcode, 4'h0});
+    m.ecg_en    = 1'b0;
+    m.ecg_mcode = mcode;
+    check(!cfg_ecg_enable && cfg_ecg_mcode == mcode, "ECG enable off");
+  endtask
+
+  task automatic ecg_shadow();
+    wr(A_ECG_GATE, 32'(m.ecg_gate));
+    wr(A_ECG_WINDOW, {m.ecg_stop, m.ecg_start});
+    wr(A_ECG_RAMP, 32'(m.ecg_ramp));
+    wr(A_ECG_FLOOR, 32'(m.ecg_floor));
+  endtask
+
+  // every register of the feature, with its writable bits
+  rw_t ecg_rw_list[$];
+  logic [15:0] ecg_ro_list[] = '{
+      A_ECG_STATUS, A_ECG_LAST_RR, A_ECG_MEAN, A_ECG_R_COUNT, A_DRV_ECG_SLOPE
+  };
+
+  function automatic void build_ecg_list();
+    ecg_rw_list = {};
+    ecg_rw_list.push_back('{A_ECG_TOL, 32'h1_FFFF, ECG != 0, 1});
+    ecg_rw_list.push_back('{A_ECG_REFRACT, 32'hFFFF_FFFF, ECG != 0, 1});
+    ecg_rw_list.push_back('{A_ECG_LOSS, 32'hFFFF_FFFF, ECG != 0, 1});
+    ecg_rw_list.push_back('{A_ECG_GATE, 32'h1, ECG != 0, 0});
+    ecg_rw_list.push_back('{A_ECG_WINDOW, 32'hFFFF_FFFF, ECG != 0, 0});
+    ecg_rw_list.push_back('{A_ECG_RAMP, 32'hFFFF, ECG != 0, 0});
+    ecg_rw_list.push_back('{A_ECG_FLOOR, 32'hFFFF, ECG != 0, 0});
+  endfunction
+
+  task automatic ecg_drive_status();
+    ecg_state      = 2'($urandom_range(2));
+    ecg_set_valid  = 1'($urandom());
+    ecg_hist_count = 4'($urandom_range(8));
+    ecg_last_rr    = $urandom();
+    ecg_mean       = $urandom();
+    ecg_r_count    = $urandom();
+  endtask
+
+  task automatic ecg_check_status(input string what);
+    logic [31:0] r, exp;
+    exp = (ECG != 0) ? {24'd0, ecg_hist_count, ecg_set_valid, cfg_ecg_enable, ecg_state} : 32'h0;
+    rd(A_ECG_STATUS, r);
+    check(r == exp, $sformatf("%s: ECG_STATUS %08h, expected %08h", what, r, exp));
+    rd(A_ECG_LAST_RR, r);
+    check(r == ((ECG != 0) ? ecg_last_rr : 32'h0), {what, ": ECG_LAST_RR"});
+    rd(A_ECG_MEAN, r);
+    check(r == ((ECG != 0) ? ecg_mean : 32'h0), {what, ": ECG_MEAN"});
+    rd(A_ECG_R_COUNT, r);
+    check(r == ((ECG != 0) ? ecg_r_count : 32'h0), {what, ": ECG_R_COUNT"});
+  endtask
+
+  // Without ECG_ON every register reads zero and every write, locked or
+  // not, is ignored without PSLVERR.
+  task automatic ecg_apb_min();
+    logic [31:0] r;
+    bit err, passed;
+    int ws;
+    logic [15:0] every[$];
+    foreach (ecg_rw_list[i]) every.push_back(ecg_rw_list[i].a);
+    foreach (ecg_ro_list[i]) every.push_back(ecg_ro_list[i]);
+    every.push_back(A_ECG_CTRL);
+    ecg_drive_status();
+    ecg_check_status("left out");
+    ecg_limits(17'h2666, 32'd1000, 32'd100000);
+    foreach (every[i]) begin
+      apb(1'b1, every[i], 32'hFFFF_FFFF, 4'hF, r, err, ws);
+      check(!err, $sformatf("left out 0x%04h: write refused", every[i]));
+      apb(1'b1, every[i], 32'h0000_0031, 4'h3, r, err, ws);
+      check(!err, $sformatf("left out 0x%04h: partial strobe refused", every[i]));
+      rd(every[i], r);
+      check(r == 32'h0, $sformatf("left out 0x%04h reads %08h", every[i], r));
+    end
+    check(cfg_ecg_enable == 0 && cfg_ecg_mcode == 0 && cfg_ecg_tol == 0 &&
+          cfg_ecg_refract == 0 && cfg_ecg_loss == 0, "left out: static outputs zero");
+    check(shd_ecg_gate == 0 && shd_ecg_start == 0 && shd_ecg_end == 0 && shd_ecg_ramp == 0 &&
+          shd_ecg_floor == 0 && drv_ecg_slope == 0, "left out: shadow outputs zero");
+    expect_refused(1'b1, A_STAT_ECG_BEATS, 1, 4'hF, REF_READ_ONLY, "left out: STAT_ECG_BEATS write");
+    expect_refused(1'b1, A_STAT_ECG_GATE, 1, 4'hF, REF_READ_ONLY, "left out: STAT_ECG_GATE write");
+    rd(A_STAT_ECG_BEATS, r);
+    check(r == 0, "left out: STAT_ECG_BEATS");
+
+    // an ECG_CTRL write while the block is enabled is ignored too
+    baseline();
+    load_set();
+    do_enable("left out, enable", passed);
+    check(passed, "left out: enable passed");
+    apb(1'b1, A_ECG_CTRL, 32'h1, 4'hF, r, err, ws);
+    check(!err && !cfg_ecg_enable, "left out: ECG_CTRL while enabled");
+    apb(1'b1, A_ECG_WINDOW, 32'h1234_1234, 4'hF, r, err, ws);
+    check(!err, "left out: ECG_WINDOW while enabled");
+    disable_block();
+  endtask
+
+  task automatic test_ecg_apb();
+    logic [31:0] r, v, exp;
+    bit err, passed, ok;
+    int ws, n_on, n_off;
+    ecg_limits_t bad[$];
+    ecg_limits_t good[$];
+
+    build_ecg_list();
+    baseline();
+
+    // reset values
+    foreach (ecg_rw_list[i]) begin
+      rd(ecg_rw_list[i].a, r);
+      check(r == 32'h0, $sformatf("reset value of 0x%04h is %08h", ecg_rw_list[i].a, r));
+    end
+    rd(A_ECG_CTRL, r);
+    check(r == 32'h0, "reset value of ECG_CTRL");
+    foreach (ecg_ro_list[i]) begin
+      rd(ecg_ro_list[i], r);
+      check(r == 32'h0, $sformatf("reset value of 0x%04h is %08h", ecg_ro_list[i], r));
+    end
+    if (ECG == 0) begin
+      ecg_apb_min();
+      return;
+    end
+
+    // status registers show the unit's outputs
+    for (int k = 0; k < 16; k++) begin
+      ecg_drive_status();
+      ecg_check_status($sformatf("status %0d", k));
+    end
+    foreach (ecg_ro_list[i]) begin
+      expect_refused(1'b1, ecg_ro_list[i], 32'hFFFF_FFFF, 4'hF, REF_READ_ONLY, $sformatf(
+                     "read-only 0x%04h", ecg_ro_list[i]));
+    end
+    expect_refused(1'b1, A_STAT_ECG_BEATS, 1, 4'hF, REF_READ_ONLY, "STAT_ECG_BEATS write");
+    expect_refused(1'b1, A_STAT_ECG_GATE, 1, 4'hF, REF_READ_ONLY, "STAT_ECG_GATE write");
+
+    // write and read back with the ECG enable off
+    foreach (ecg_rw_list[i]) begin
+      v = $urandom();
+      wr(ecg_rw_list[i].a, v);
+      rd(ecg_rw_list[i].a, r);
+      exp = v & ecg_rw_list[i].mask;
+      check(r == exp, $sformatf("readback 0x%04h: %08h, expected %08h", ecg_rw_list[i].a, r, exp));
+    end
+    wr(A_ECG_WINDOW, 32'hA5A5_5A5A);
+    check(shd_ecg_start == 16'h5A5A && shd_ecg_end == 16'hA5A5, "window outputs");
+    wr(A_ECG_FLOOR, 32'h0001_4000);
+    wr(A_ECG_RAMP, 32'h0002_0800);
+    wr(A_ECG_GATE, 32'hFFFF_FFFF);
+    check(shd_ecg_floor == 16'h4000 && shd_ecg_ramp == 16'h0800 && shd_ecg_gate, "shadow outputs");
+    wr(A_ECG_GATE, 32'h0);
+    m.ecg_gate  = 1'b0;
+    m.ecg_start = 16'h5A5A;
+    m.ecg_stop  = 16'hA5A5;
+    m.ecg_ramp  = 16'h0800;
+    m.ecg_floor = 16'h4000;
+    wr(A_ECG_TOL, 32'hFFFF_FFFF);
+    check(cfg_ecg_tol == 17'h1_FFFF, "tol output");
+    ecg_switch_off(2'd3);
+    rd(A_ECG_CTRL, r);
+    check(r == 32'h30, $sformatf("ECG_CTRL with the enable off reads %08h", r));
+    wr(A_ECG_CTRL, 32'hFFFF_FFCE);
+    rd(A_ECG_CTRL, r);
+    check(r == 32'h0 && !cfg_ecg_enable, "ECG_CTRL keeps bits 5:4 and 0 only");
+
+    // every kind of invalid static value refuses the ECG enable
+    bad.push_back('{17'h0_0000, 32'd1000, 32'd100000, "tol 0"});
+    bad.push_back('{17'h1_0000, 32'd1000, 32'd100000, "tol 1.0"});
+    bad.push_back('{17'h1_0001, 32'd1000, 32'd100000, "tol above 1.0"});
+    bad.push_back('{17'h1_FFFF, 32'd1000, 32'd100000, "tol largest"});
+    bad.push_back('{17'h0_2666, 32'd0, 32'd100000, "refractory time 0"});
+    bad.push_back('{17'h0_2666, 32'd63, 32'd100000, "refractory time 63"});
+    bad.push_back('{17'h0_2666, 32'd100000, 32'd100000, "refractory time equal to loss"});
+    bad.push_back('{17'h0_2666, 32'd100001, 32'd100000, "refractory time above loss"});
+    bad.push_back('{17'h0_2666, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "both largest"});
+    bad.push_back('{17'h0_2666, 32'd64, 32'd0, "loss 0"});
+    bad.push_back('{17'h0_0000, 32'd0, 32'd0, "reset values"});
+    foreach (bad[i]) begin
+      ecg_limits(bad[i].tol, bad[i].refract, bad[i].loss);
+      check(!ecg_statics_valid(bad[i].tol, bad[i].refract, bad[i].loss), {bad[i].what,
+                                                                          ": case is valid"});
+      expect_refused(1'b1, A_ECG_CTRL, 32'h21, 4'hF, REF_ECG_INVALID, {"ECG enable, ", bad[i].what});
+      check(!cfg_ecg_enable && cfg_ecg_mcode == 2'd0, {bad[i].what, ": ECG_CTRL changed"});
+    end
+
+    // valid values are taken, and nothing they depend on can change
+    good.push_back('{17'h0_2666, 32'd20000, 32'd1000000, "typical"});
+    good.push_back('{17'h0_0001, 32'd64, 32'd65, "smallest"});
+    good.push_back('{17'h0_FFFF, 32'hFFFF_FFFE, 32'hFFFF_FFFF, "largest"});
+    foreach (good[i]) begin
+      ecg_limits(good[i].tol, good[i].refract, good[i].loss);
+      check(ecg_statics_valid(good[i].tol, good[i].refract, good[i].loss), {good[i].what,
+                                                                            ": case is invalid"});
+      ecg_switch_on(2'(i + 1), {"ECG enable, ", good[i].what});
+      check(cfg_ecg_tol == good[i].tol && cfg_ecg_refract == good[i].refract &&
+            cfg_ecg_loss == good[i].loss, {good[i].what, ": static outputs"});
+      ecg_check_status({good[i].what, ": status with the ECG enable"});
+      expect_refused(1'b1, A_ECG_TOL, 32'h2000, 4'hF, REF_ECG_LOCKED, "tol while on");
+      expect_refused(1'b1, A_ECG_REFRACT, 32'd500, 4'hF, REF_ECG_LOCKED, "refractory time while on");
+      expect_refused(1'b1, A_ECG_LOSS, 32'd5000000, 4'hF, REF_ECG_LOCKED, "loss while on");
+      expect_refused(1'b1, A_ECG_CTRL, {26'd0, 2'(i + 1), 4'h1}, 4'hF, REF_ECG_LOCKED,
+                     "ECG enable again while on");
+      expect_refused(1'b1, A_ECG_CTRL, 32'h1, 4'hF, REF_ECG_LOCKED, "new MCODE while on");
+      check(cfg_ecg_enable && cfg_ecg_mcode == 2'(i + 1) && cfg_ecg_tol == good[i].tol &&
+            cfg_ecg_refract == good[i].refract && cfg_ecg_loss == good[i].loss, {
+            good[i].what, ": locked values changed"});
+      expect_refused(1'b1, A_ECG_TOL, 32'h2000, 4'h7, REF_STROBE, "strobe before the ECG lock");
+      ecg_switch_off(2'(i));
+    end
+
+    // random values against the rule
+    n_on  = 0;
+    n_off = 0;
+    for (int k = 0; k < 200; k++) begin
+      logic [16:0] tol;
+      logic [31:0] refract, loss;
+      case ($urandom_range(3))
+        0: tol = 17'($urandom());
+        1: tol = 17'h1_0000 + 17'($urandom_range(2)) - 17'd1;
+        2: tol = 17'($urandom_range(1));
+        default: tol = 17'($urandom_range(17'hFFFF));
+      endcase
+      refract = ($urandom_range(1) == 0) ? 32'($urandom_range(128)) : $urandom();
+      case ($urandom_range(2))
+        0: loss = refract + 32'($urandom_range(2)) - 32'd1;
+        1: loss = $urandom();
+        default: loss = refract + 32'($urandom_range(1 << 20));
+      endcase
+      ecg_limits(tol, refract, loss);
+      ok = ecg_statics_valid(tol, refract, loss);
+      if (ok) begin
+        ecg_switch_on(2'($urandom()), $sformatf("random %0d", k));
+        ecg_switch_off(2'd0);
+        n_on++;
+      end else begin
+        expect_refused(1'b1, A_ECG_CTRL, 32'h1, 4'hF, REF_ECG_INVALID, $sformatf(
+                       "random %0d: tol %05h, refractory %08h, loss %08h", k, tol, refract, loss));
+        n_off++;
+      end
+    end
+    check(n_on > 40 && n_off > 40, $sformatf("random cases: %0d valid, %0d invalid", n_on, n_off));
+
+    // strobe and static lock come before the ECG rules
+    ecg_limits(17'h0, 32'd0, 32'd0);
+    expect_refused(1'b1, A_ECG_CTRL, 32'h1, 4'h1, REF_STROBE, "strobe before the ECG check");
+    ing_busy = 1'b1;
+    expect_refused(1'b1, A_ECG_CTRL, 32'h1, 4'hF, REF_STATIC, "not drained before the ECG check");
+    expect_refused(1'b1, A_ECG_TOL, 32'h1, 4'hF, REF_STATIC, "tol while not drained");
+    ing_busy = 1'b0;
+    load_set();
+    do_enable("ECG off, enable", passed);
+    check(passed, "enable with the ECG enable off and invalid ECG values");
+    expect_refused(1'b1, A_ECG_CTRL, 32'h1, 4'hF, REF_STATIC, "ECG enable while enabled");
+    expect_refused(1'b1, A_ECG_CTRL, 32'h0, 4'hF, REF_STATIC, "ECG_CTRL clear while enabled");
+    expect_refused(1'b1, A_ECG_LOSS, 32'd9, 4'hF, REF_STATIC, "loss while enabled");
+    disable_block();
+    ecg_limits(17'h0_2666, 32'd20000, 32'd1000000);
+    ecg_switch_on(2'd2, "ECG enable before the scan");
+    do_enable("ECG on, enable", passed);
+    check(passed, "enable with the ECG enable on");
+    expect_refused(1'b1, A_ECG_TOL, 32'h1, 4'hF, REF_STATIC, "tol while enabled, ECG on");
+    expect_refused(1'b1, A_ECG_CTRL, 32'h1, 4'hF, REF_STATIC, "ECG enable while enabled, ECG on");
+    expect_refused(1'b1, A_ECG_CTRL, 32'h0, 4'hF, REF_STATIC, "ECG off while enabled");
+    check(cfg_ecg_enable, "ECG enable kept while enabled");
+
+    // shadow registers follow the shadow rules
+    wr(A_ECG_FLOOR, 32'h2000);
+    m.ecg_floor = 16'h2000;
+    do_commit("ECG commit", passed);
+    check(passed, "commit with the ECG shadow registers");
+    expect_refused(1'b1, A_ECG_WINDOW, 32'h1, 4'hF, REF_SHADOW, "window while armed");
+    expect_refused(1'b1, A_ECG_GATE, 32'h1, 4'hF, REF_SHADOW, "gate while armed");
+    rd(A_DRV_ECG_SLOPE, r);
+    check(r == drv_ecg_slope && r == model_slope(), "DRV_ECG_SLOPE reads the derived slope");
+    wr(A_CMD, CMD_CANCEL);
+    wr(A_ECG_RAMP, 32'h0100);
+    disable_block();
+    ecg_switch_off(2'd0);
+    check(!cfg_ecg_enable, "ECG enable off after the scan");
+    drain_events();
+  endtask
+
+  // ==========================================================================
+  // Test: ECG window validation and ramp slope
+  // ==========================================================================
+  typedef struct {
+    bit          gate;
+    logic [15:0] start;
+    logic [15:0] stop;
+    logic [15:0] ramp;
+    logic [15:0] floor;
+    logic [15:0] reasons;
+    string       what;
+  } window_t;
+
+  function automatic void ecg_set_window(input window_t w);
+    m.ecg_gate  = w.gate;
+    m.ecg_start = w.start;
+    m.ecg_stop  = w.stop;
+    m.ecg_ramp  = w.ramp;
+    m.ecg_floor = w.floor;
+  endfunction
+
+  // one window at enable and at commit, against the expected reasons
+  task automatic window_case(input window_t w, input bit ecg_on);
+    logic [15:0] exp, want;
+    bit passed;
+    ecg_set_window(w);
+    ecg_shadow();
+    want = (ECG != 0 && ecg_on) ? w.reasons : 16'h0;
+    exp  = model_reasons(1'b0, 1'b0, heat_now());
+    check(exp == want, $sformatf("%s: model gives %04h, case expects %04h", w.what, exp, want));
+    do_enable({w.what, ", enable"}, passed);
+    check(passed == (want == 16'h0), {w.what, ": enable outcome"});
+    if (passed) disable_block();
+
+    // commit from a scan enabled on a good window
+    m.ecg_gate  = 1'b1;
+    m.ecg_start = 16'h6000;
+    m.ecg_stop  = 16'hA000;
+    m.ecg_ramp  = 16'h0800;
+    m.ecg_floor = 16'h2000;
+    ecg_shadow();
+    do_enable({w.what, ", enable before the commit"}, passed);
+    check(passed, {w.what, ": enable before the commit"});
+    ecg_set_window(w);
+    ecg_shadow();
+    do_commit({w.what, ", commit"}, passed);
+    check(passed == (want == 16'h0), {w.what, ": commit outcome"});
+    if (passed) wr(A_CMD, CMD_CANCEL);
+    disable_block();
+  endtask
+
+  task automatic test_ecg_valid();
+    logic [31:0] r;
+    bit passed;
+    window_t cases[$];
+    int n_pass;
+
+    baseline();
+    m.ecg_tol     = 17'h0_2666;
+    m.ecg_refract = 32'd20000;
+    m.ecg_loss    = 32'd1000000;
+    load_set();
+    wr(A_INT_ENABLE, 32'h3F);
+    ecg_limits(m.ecg_tol, m.ecg_refract, m.ecg_loss);
+    if (ECG != 0) ecg_switch_on(2'd3, "ECG enable for the window checks");
+
+    // Window from 0x1000 to 0x9000 leaves 0x8000 outside, so two ramps of
+    // 0x4000 fit and 0x4001 do not. From 0xF000 to 0x1000 it wraps and
+    // leaves 0xE000 outside.
+    cases.push_back('{1, 16'h1000, 16'h9000, 16'h0000, 16'h8001, 16'h2000, "floor above 1.0"});
+    cases.push_back('{1, 16'h1000, 16'h9000, 16'h0000, 16'hFFFF, 16'h2000, "floor largest"});
+    cases.push_back('{1, 16'h1000, 16'h9000, 16'h0000, 16'h8000, 16'h0000, "floor 1.0"});
+    cases.push_back('{1, 16'h5000, 16'h5000, 16'h0000, 16'h4000, 16'h4000, "start equal to end"});
+    cases.push_back('{1, 16'h0000, 16'h0000, 16'h0000, 16'h4000, 16'h4000, "start and end 0"});
+    cases.push_back('{1, 16'h1000, 16'h9000, 16'h4001, 16'h4000, 16'h8000, "ramps one too wide"});
+    cases.push_back('{1, 16'h1000, 16'h9000, 16'h4000, 16'h4000, 16'h0000, "ramps fit exactly"});
+    cases.push_back('{1, 16'hF000, 16'h1000, 16'h7001, 16'h0000, 16'h8000, "wrapping, ramps too wide"});
+    cases.push_back('{1, 16'hF000, 16'h1000, 16'h7000, 16'h0000, 16'h0000, "wrapping, ramps fit"});
+    cases.push_back('{1, 16'h0001, 16'h0000, 16'h0000, 16'h1000, 16'h0000, "whole cycle but one"});
+    cases.push_back('{1, 16'h0001, 16'h0000, 16'h0001, 16'h1000, 16'h8000, "whole cycle, ramp 1"});
+    cases.push_back('{1, 16'h7777, 16'h7777, 16'h8001, 16'h9000, 16'hE000, "all three"});
+    foreach (cases[i]) window_case(cases[i], 1'b1);
+
+    // gating off passes whatever the window holds
+    foreach (cases[i]) begin
+      window_t w;
+      w         = cases[i];
+      w.gate    = 1'b0;
+      w.reasons = 16'h0;
+      w.what    = {"gating off, ", cases[i].what};
+      window_case(w, 1'b1);
+    end
+
+    // the ECG enable off passes whatever the window holds
+    if (ECG != 0) ecg_switch_off(2'd3);
+    foreach (cases[i]) begin
+      window_t w;
+      w      = cases[i];
+      w.what = {"ECG enable off, ", cases[i].what};
+      window_case(w, 1'b0);
+    end
+    if (ECG != 0) ecg_switch_on(2'd1, "ECG enable for the slope");
+
+    // the slope of random sets against the formula
+    n_pass = 0;
+    for (int k = 0; k < 160; k++) begin
+      window_t w;
+      w.gate  = 1'($urandom());
+      w.start = 16'($urandom());
+      w.stop  = w.start + 16'($urandom_range(1, 16'hFFFF));
+      case ($urandom_range(3))
+        0: w.ramp = 16'($urandom_range(3));
+        1: w.ramp = 16'($urandom());
+        default: w.ramp = 16'($urandom_range((65536 - int'(16'(w.stop - w.start))) / 2));
+      endcase
+      case ($urandom_range(3))
+        0: w.floor = 16'($urandom_range(16'h7FFD, 16'h8002));
+        1: w.floor = 16'($urandom_range(2));
+        2: w.floor = 16'($urandom());
+        default: w.floor = 16'($urandom_range(16'h8000));
+      endcase
+      ecg_set_window(w);
+      ecg_shadow();
+      if ($urandom_range(1) == 0) begin
+        do_enable($sformatf("slope %0d, enable", k), passed);
+        if (passed) disable_block();
+      end else begin
+        m.ecg_gate = 1'b0;
+        wr(A_ECG_GATE, 32'h0);
+        do_enable($sformatf("slope %0d, enable before the commit", k), passed);
+        check(passed, "enable before a slope commit");
+        m.ecg_gate = w.gate;
+        wr(A_ECG_GATE, 32'(w.gate));
+        do_commit($sformatf("slope %0d, commit", k), passed);
+        if (passed) wr(A_CMD, CMD_CANCEL);
+        disable_block();
+      end
+      if (passed) begin
+        n_pass++;
+        rd(A_DRV_ECG_SLOPE, r);
+        check(r == model_slope(), $sformatf("slope %0d: DRV_ECG_SLOPE %08h, expected %08h", k, r,
+                                            model_slope()));
+      end
+    end
+    check(n_pass > 60, $sformatf("%0d random sets passed", n_pass));
+    if (ECG != 0) ecg_switch_off(2'd0);
+    drain_events();
+  endtask
+
+  // ==========================================================================
+  // Test: ECG events
+  // ==========================================================================
+  ev_t ecg_sent[$];
+  ev_t ecg_moved[$];
+  int  ecgm_wait;
+  int  ecgm_wait_max;
+  int  ecgm_drops;
+
+  // Every event that leaves the ECG queue must be the oldest one sent
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_evt.mbt_reg_ecg_slot_take) begin
+        ecg_moved.push_back('{dut.u_evt.mbt_reg_ecg_slot[7:0], dut.u_evt.mbt_reg_ecg_slot[23:8],
+                              dut.u_evt.mbt_reg_ecg_slot[55:24]});
+      end
+      if (dut.u_evt.mbt_reg_ecg_slot_valid && !dut.u_evt.mbt_reg_ecg_slot_take) begin
+        ecgm_wait++;
+        if (ecgm_wait > ecgm_wait_max) ecgm_wait_max = ecgm_wait;
+      end else begin
+        ecgm_wait = 0;
+      end
+      if (dut.u_evt.mbt_reg_ecg_slot_drop) ecgm_drops++;
+    end
+  end
+
+  // one ECG event in the next cycle, with a new ingest sequence number
+  task automatic ecg_event();
+    logic [7:0] code;
+    @(negedge clk);
+    code          = 8'h11 + 8'($urandom_range(2));
+    ing_seq_next  = ing_seq_next + 16'd1;
+    glk_seq_next  = ing_seq_next;
+    ecg_evt_valid = 1'b1;
+    ecg_evt_code  = code;
+    ecg_evt_data  = $urandom();
+    if (ECG != 0) ecg_sent.push_back('{code, ing_seq_next, ecg_evt_data});
+    @(negedge clk);
+    ecg_evt_valid = 1'b0;
+  endtask
+
+  // Two ECG events in consecutive cycles and the next pair 64 cycles after
+  // the first, the most the unit raises
+  task automatic ecg_pair();
+    logic [7:0] code;
+    @(negedge clk);
+    code          = 8'h11 + 8'($urandom_range(2));
+    ing_seq_next  = ing_seq_next + 16'd1;
+    glk_seq_next  = ing_seq_next;
+    ecg_evt_valid = 1'b1;
+    ecg_evt_code  = code;
+    ecg_evt_data  = $urandom();
+    if (ECG != 0) ecg_sent.push_back('{code, ing_seq_next, ecg_evt_data});
+    @(negedge clk);
+    ecg_evt_code = 8'h13;
+    ecg_evt_data = $urandom();
+    if (ECG != 0) ecg_sent.push_back('{8'h13, ing_seq_next, ecg_evt_data});
+    @(negedge clk);
+    ecg_evt_valid = 1'b0;
+    repeat (61) @(negedge clk);
+  endtask
+
+  task automatic check_ecg_moved(input string what);
+    check(ecg_moved.size() == ecg_sent.size(), $sformatf(
+          "%s: %0d ECG events moved, %0d sent", what, ecg_moved.size(), ecg_sent.size()));
+    while (ecg_moved.size() != 0 && ecg_sent.size() != 0) begin
+      check(ecg_moved[0] == ecg_sent[0], $sformatf("%s: ECG event %02h %04h %08h, expected %02h %04h %08h",
+            what, ecg_moved[0].code, ecg_moved[0].seq, ecg_moved[0].data, ecg_sent[0].code,
+            ecg_sent[0].seq, ecg_sent[0].data));
+      void'(ecg_moved.pop_front());
+      void'(ecg_sent.pop_front());
+    end
+    ecg_moved.delete();
+    ecg_sent.delete();
+  endtask
+
+  task automatic test_ecg_events();
+    logic [31:0] r;
+    bit err, v, flooding;
+    int ws, ws_max, n_ecg;
+    logic [7:0] c;
+    logic [15:0] sq;
+    logic [31:0] d;
+    ev_t popped[$];
+
+    ecgm_wait     = 0;
+    ecgm_wait_max = 0;
+    ecgm_drops    = 0;
+
+    // alone: each event reaches the FIFO in order with its data and the
+    // sequence number of the cycle it arrived in
+    for (int k = 0; k < 6; k++) ecg_pair();
+    for (int k = 0; k < 4; k++) begin
+      ecg_event();
+      repeat (32 + $urandom_range(40)) @(negedge clk);
+    end
+    idle(8);
+    rd(A_EVT_STATUS, r);
+    check(r[5:0] == 6'(ecg_sent.size()), $sformatf("%0d events in the FIFO, %0d sent", r[5:0],
+                                                  ecg_sent.size()));
+    v = 1'b1;
+    n_ecg = 0;
+    while (v) begin
+      pop(v, c, sq, d);
+      if (v) begin
+        check(ecg_sent.size() > n_ecg && c == ecg_sent[n_ecg].code && sq == ecg_sent[n_ecg].seq &&
+              d == ecg_sent[n_ecg].data, $sformatf("ECG event %0d in the FIFO: %02h %04h %08h", n_ecg,
+                                                    c, sq, d));
+        n_ecg++;
+      end
+    end
+    check(n_ecg == ecg_sent.size(), $sformatf("%0d ECG events popped, %0d sent", n_ecg,
+                                              ecg_sent.size()));
+    check_ecg_moved("alone");
+    rd(A_EVT_DROPS, r);
+    check(r == 0, "no drop");
+
+    // with ingest, checker and link raising an event in every cycle and
+    // refused accesses back to back, ECG pairs at the largest rate still
+    // leave their queue, in order and within the own place's bound
+    pushed   = 0;
+    ws_max   = 0;
+    flooding = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < 12; k++) ecg_pair();
+        flooding = 1'b0;
+      end
+      begin
+        while (flooding) begin
+          @(negedge clk);
+          for (int i = 0; i < 4; i++) begin
+            src_valid[i] = (i != 1);
+            src_code[i]  = 8'h10 * 8'(i + 1) + 8'h01;
+            src_seq[i]   = 16'(pushed);
+            src_data[i]  = $urandom();
+          end
+          pushed++;
+        end
+        @(negedge clk);
+        src_valid = 4'h0;
+      end
+      begin
+        while (flooding) begin
+          apb(1'b1, A_FEATURE, 32'h0, 4'hF, r, err, ws);
+          check(err, "flood: FEATURE write accepted");
+          if (ws > ws_max) ws_max = ws;
+        end
+      end
+    join
+    idle(40);
+    check_ecg_moved("flood");
+    check(ecgm_drops == 0, "flood: ECG event dropped before the FIFO");
+    check(ecgm_wait_max <= 24, $sformatf("flood: an ECG event waited %0d cycles", ecgm_wait_max));
+    check(ws_max <= 24, $sformatf("flood: a refused access took %0d wait states", ws_max));
+    $display("ECG flood: longest ECG wait %0d cycles, refused access at most %0d wait states",
+             ecgm_wait_max, ws_max);
+    wr(A_INT_STATUS, 32'h2);
+    drain_events();
+
+    if (ECG == 0) begin
+      rd(A_EVT_STATUS, r);
+      check(r[5:0] == 0, "left out: no ECG event in the FIFO");
+    end
+  endtask
+
+  // ==========================================================================
+  // Test: ECG statistics
+  // ==========================================================================
+  task automatic test_ecg_stats();
+    bit passed;
+    int closes;
+
+    check_snapshot("after reset");
+    baseline();
+    load_set();
+    do_enable("ECG stats enable", passed);
+    check(passed, "ECG stats enable passed");
+
+    // R waves, ignored edges, suspends and reduced records in every rotation
+    facts_on     = 1'b1;
+    ecg_facts_on = 1'b1;
+    ecg_flags_on = 1'b1;
+    send_rotation(6, 1'b0);
+    send_rotation(8, 1'b1);
+    check_snapshot("ECG head rotation");
+    check_close_events("ECG head rotation");
+    for (int k = 0; k < 8; k++) begin
+      send_rotation(3 + $urandom_range(10), 1'b1);
+      check_snapshot($sformatf("ECG rotation %0d", k));
+      check_close_events($sformatf("ECG rotation %0d", k));
+    end
+
+    // a fact in the cycle of a close counts in the new rotation
+    for (int k = 0; k < 6; k++) begin
+      fork
+        send_record(1'b1, 16'($urandom()), 4);
+        begin
+          ecg_facts_on = 1'b0;
+          repeat (k) @(posedge clk);
+          ecg_force = 1'b1;
+          @(posedge clk);
+          ecg_force    = 1'b0;
+          ecg_facts_on = 1'b1;
+        end
+      join
+      send_rotation(2, 1'b0);
+    end
+    check_snapshot("ECG facts at a close");
+    check_close_events("ECG facts at a close");
+
+    // R waves go on while the block is disabled, and the enable clears them
+    send_rotation(5, 1'b1);
+    disable_block();
+    idle(300);
+    check_snapshot("ECG partial rotation");
+    check_close_events("ECG partial rotation");
+    do_enable("ECG stats enable again", passed);
+    check(passed, "ECG stats enable again passed");
+    send_rotation(4, 1'b0);
+    send_rotation(4, 1'b1);
+    check_snapshot("ECG after the enable clear");
+    check_close_events("ECG after the enable clear");
+
+    // saturation of every ECG counter
+    facts_on     = 1'b0;
+    ecg_facts_on = 1'b0;
+    send_record(1'b1, 16'h0100, 0);
+    closes = s_closes;
+    @(posedge clk);
+    ecg_force = 1'b1;
+    repeat (65600) @(posedge clk);
+    ecg_force = 1'b0;
+    @(negedge clk);
+    for (int i = 0; i < 3; i++) send_record(1'b0, 16'h0100, 0);
+    send_record(1'b1, 16'h0100, 0);
+    check(s_closes == closes + 1, "saturated ECG rotation closed");
+    check_snapshot("saturated ECG counters");
+    check_close_events("ECG saturation");
+    ecg_flags_on = 1'b0;
+    idle(8);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -4404,6 +5190,10 @@ module tb_reg;
       "drain": test_drain();
       "commit_margin": test_commit_margin();
       "event_flood": test_event_flood();
+      "ecg_apb": test_ecg_apb();
+      "ecg_valid": test_ecg_valid();
+      "ecg_events": test_ecg_events();
+      "ecg_stats": test_ecg_stats();
       default: begin
         $display("FAIL unknown test %s", test_name);
         errors++;
