@@ -107,6 +107,7 @@ module evt_queue_formal (
   // ECG rate over the last ECG_WINDOW cycles
   reg [ECG_WINDOW-2:0] ecg_history;
   reg [2:0] ecg_recent;
+  integer j;
 
   always @(posedge clk) begin
     ecg_history <= {ecg_history[ECG_WINDOW-3:0], ecg_valid};
@@ -114,8 +115,8 @@ module evt_queue_formal (
 
   always @(*) begin
     ecg_recent = {2'd0, ecg_valid};
-    for (h = 0; h < ECG_WINDOW - 1; h = h + 1) begin
-      if (ecg_history[h] && ecg_recent != 3'd7) ecg_recent = ecg_recent + 3'd1;
+    for (j = 0; j < ECG_WINDOW - 1; j = j + 1) begin
+      if (ecg_history[j] && ecg_recent != 3'd7) ecg_recent = ecg_recent + 3'd1;
     end
   end
 

@@ -678,7 +678,7 @@ module mbt_reg (
     ORGAN_EN
   };
 
-  // The ECG status inputs are read only here
+  // ECG status and control words
   wire [MBT_WORD_W-1:0] mbt_reg_ecg_status_word = {
     {(MBT_WORD_W - MBT_ECGS_COUNT_LSB - MBT_ECG_COUNT_W) {1'b0}},
     mbt_ecg_hist_count,
