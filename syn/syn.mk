@@ -9,7 +9,7 @@ SYN_CORES   ?= 2
 PYTHON      ?= python3
 SYN_CONFIG  := $(abspath syn/config.mk)
 SYN_UNITS   := mbt_ing mbt_log mbt_red mbt_ang mbt_zrf mbt_fit mbt_mod \
-               mbt_lim mbt_chk mbt_glk mbt_reg
+               mbt_lim mbt_chk mbt_glk mbt_reg mbt_ecg
 # A unit past the memory of one layout run here is laid out in its parts
 SYN_PARTS   := mbt_fit_sums mbt_fit_solve mbt_fit_opp
 PNR_UNITS   ?= $(filter-out mbt_fit,$(SYN_UNITS)) $(SYN_PARTS)
@@ -74,13 +74,15 @@ endef
 # ----------------------------------------------------------------------------
 # Each build parameter leaves out one generate block, and the flops of a
 # block keep its name in the flat netlist. The default build must name
-# every block and the minimum build none. $(1) run folder
-SYN_FEATURE_BLOCKS := g_window g_zref g_opposite g_horner g_rbmon
+# every block and the minimum build none. A block of mbt_top itself (g_ecg)
+# begins its escaped names, so a name may also start with the block.
+# $(1) run folder
+SYN_FEATURE_BLOCKS := g_window g_zref g_opposite g_horner g_rbmon g_ecg
 
 define syn_features
 	@for block in $(SYN_FEATURE_BLOCKS); do \
 	  printf '%-11s %s\n' $$block \
-	    "$$(grep -c -F ".$$block." $(SYN_BUILD)/$(1)/results/asap7/mbt_top/base/1_2_yosys.v)"; \
+	    "$$(grep -c -F -e ".$$block." -e "\\$$block." $(SYN_BUILD)/$(1)/results/asap7/mbt_top/base/1_2_yosys.v)"; \
 	done > $(SYN_BUILD)/$(1)/features.txt
 	@cat $(SYN_BUILD)/$(1)/features.txt
 	@while read block lines; do \
