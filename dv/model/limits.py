@@ -12,6 +12,8 @@ block is disabled depends on the number of cycles and is applied by the
 caller through ``cool``.
 """
 
+from regs import ecg_window_reasons
+
 M32 = (1 << 32) - 1
 
 FAIL_MIN = 1 << 0
@@ -185,6 +187,9 @@ REF_BUDGET_LOWERED = 1 << 9
 REF_STATIC_RANGE = 1 << 10
 REF_HEAT_BELOW = 1 << 11
 REF_NOT_DRAINED = 1 << 12
+REF_ECG_FLOOR = 1 << 13
+REF_ECG_WINDOW = 1 << 14
+REF_ECG_RAMP = 1 << 15
 
 # Records ahead of the marked one whose heat the margin covers
 HEAT_RECORDS = 3
@@ -268,4 +273,12 @@ def validate(regs, present_heat, enable=True, hist_kept=False, hist_budget=0,
         bits |= REF_HEAT_BELOW
     if enable and not drained:
         bits |= REF_NOT_DRAINED
+
+    # ECG window, only with the ECG enable on; a build without the unit
+    # reads its registers as zero
+    if regs.get("ECG_CTRL", 0) & 1:
+        window = regs.get("ECG_WINDOW", 0)
+        bits |= ecg_window_reasons(regs.get("ECG_GATE", 0), window & 0xFFFF, window >> 16,
+                                   regs.get("ECG_RAMP", 0) & 0xFFFF,
+                                   regs.get("ECG_FLOOR", 0) & 0xFFFF)
     return bits

@@ -28,8 +28,8 @@ from limits import (HEAT_RECORDS, REF_HEAT_BELOW, Active, History, Static, bound
 from modulation import Modulation
 from regs import FEATURE_OF
 from safe_timing import ENTRY_TO_LEAVE, LOOP_TO_LEAVE, SETPOINT_TO_LEAVE, Loads, Timeline
-from packets import (FLG_COMMIT, FLG_CAP_CUT, FLG_CRC_BAD, FLG_FIT_USED, FLG_FRAME_ERR,
-                     FLG_OPP_USED, FLG_PRED_ONLY, FLG_REF_ONLY, FLG_ROT_START, FLG_SAFE,
+from packets import (FLG_COMMIT, FLG_CAP_CUT, FLG_CRC_BAD, FLG_ECG_REDUCED, FLG_FIT_USED,
+                     FLG_FRAME_ERR, FLG_OPP_USED, FLG_PRED_ONLY, FLG_REF_ONLY, FLG_ROT_START, FLG_SAFE,
                      FLG_SAFE_REDUCED, encode_frame)
 from sample_path import (CRC_FAIL, FRAME_ERR, GOOD, RUNT, SamplePath, header_fields, judge)
 from stats import Statistics
@@ -45,7 +45,8 @@ EVT_COMMIT_REF = 0x09
 VAL_COMMIT = 1 << 16
 VAL_ENDED = 1 << 17
 
-BUILD_PARAMS = ["ORGAN_WINDOW_ON", "ZREF_ON", "OPPOSITE_ON", "BEAM_HARDENING_ON", "READBACK_ON"]
+BUILD_PARAMS = ["ORGAN_WINDOW_ON", "ZREF_ON", "OPPOSITE_ON", "BEAM_HARDENING_ON", "READBACK_ON",
+                "ECG_ON"]
 DEFAULT_BUILD = {p: 1 for p in BUILD_PARAMS}
 MINIMUM_BUILD = {p: 0 for p in BUILD_PARAMS}
 
@@ -69,6 +70,8 @@ def default_registers():
         "SLEW_UP": 0xFFFF, "SLEW_DOWN": 0xFFFF, "POWER_CAP": 0xFFFFFFFF,
         "HEAT_LIMIT": 0xFFFFFFFF, "BUDGET": 0xFFFFFFFF, "FALLBACK": 1600,
         "RB_TOL": 0xFFFF, "RB_COUNT": 0, "OPP_WEIGHT": 0,
+        "ECG_CTRL": 0, "ECG_TOL": 0, "ECG_REFRACT": 0, "ECG_LOSS": 0,
+        "ECG_GATE": 0, "ECG_WINDOW": 0, "ECG_RAMP": 0, "ECG_FLOOR": 0,
     }
 
 
@@ -76,11 +79,12 @@ STATIC_NAMES = ["GEOMETRY", "NVIEWS", "LOOKAHEAD", "SCAN_MODE", "KV_SEL",
                 "KV0", "KV0_LIMITS", "KV1", "KV1_LIMITS", "KV2", "KV2_LIMITS",
                 "KV3", "KV3_LIMITS", "BHC_C1", "BHC_C2", "BHC_C3",
                 "HEAT_KCOOL", "HEAT_KHEAT", "HEAT_SHIFT", "HEAT_INIT",
-                "ACK_DEADLINE", "LOOP_LATENCY", "VIEW_PERIOD", "FIT_DET_FLOOR"]
+                "ACK_DEADLINE", "LOOP_LATENCY", "VIEW_PERIOD", "FIT_DET_FLOOR",
+                "ECG_CTRL", "ECG_TOL", "ECG_REFRACT", "ECG_LOSS"]
 SHADOW_NAMES = ["MA_REF", "GAMMA", "P_REF", "BLEND", "ORGAN_START", "ORGAN_WIDTH",
                 "ORGAN_RAMP", "ORGAN_FLOOR", "Z_ORIGIN", "Z_SCALE", "SLEW_UP", "SLEW_DOWN",
                 "POWER_CAP", "HEAT_LIMIT", "BUDGET", "FALLBACK", "RB_TOL", "RB_COUNT",
-                "OPP_WEIGHT"]
+                "OPP_WEIGHT", "ECG_GATE", "ECG_WINDOW", "ECG_RAMP", "ECG_FLOOR"]
 FIELD_MASKS = {
     "GEOMETRY": 0x000F07FF, "NVIEWS": 0x1FFF, "LOOKAHEAD": 0x1FF, "SCAN_MODE": 0x3,
     "KV_SEL": 0x3, "KV0": 0xFF, "KV1": 0xFF, "KV2": 0xFF, "KV3": 0xFF,
@@ -90,6 +94,8 @@ FIELD_MASKS = {
     "BLEND": 0xFFFF, "ORGAN_START": 0xFFFFF, "ORGAN_WIDTH": 0xFFFFF, "ORGAN_RAMP": 0xFFFFF,
     "ORGAN_FLOOR": 0xFFFF, "SLEW_UP": 0xFFFF, "SLEW_DOWN": 0xFFFF, "FALLBACK": 0xFFFF,
     "RB_TOL": 0xFFFF, "RB_COUNT": 0xFF, "OPP_WEIGHT": 0xFFFF,
+    "ECG_CTRL": 0x31, "ECG_TOL": 0x1FFFF, "ECG_GATE": 0x1, "ECG_RAMP": 0xFFFF,
+    "ECG_FLOOR": 0xFFFF,
 }
 def visible(build, regs):
     """Register values as the block holds them: fields masked and the
@@ -327,12 +333,13 @@ class Block:
     # ------------------------------------------------------------------
     # Views
     # ------------------------------------------------------------------
-    def packet(self, beats, at=None):
+    def packet(self, beats, at=None, weight=None):
         """Frame of one packet that starts while ``enabled`` is as given,
         or None for a skipped packet or a runt. With a timeline, ``at``
         gives the cycles of the record: ``ing`` where it leaves ingest and
         ``leave`` where it leaves the checker, and the frame comes back
-        without the link's safe reduction."""
+        without the link's safe reduction. ``weight`` is the ECG weight of
+        the record in Q1.15, 1.0 when not given."""
         timed = self.timeline is not None and at is not None
         self.stats.packet(len(beats), self.enabled)
         if not self.enabled:
@@ -395,7 +402,13 @@ class Block:
             flags |= FLG_OPP_USED
         if not fit_ok and not opp_ok:
             flags |= FLG_REF_ONLY
-        mareq = self.mod.record(ppred, zfac, ang["pangle"])
+        if weight is None or not self.build["ECG_ON"]:
+            weight = 1 << 15
+        if not 0 <= weight <= 1 << 15:
+            raise ValueError("ECG weight 0x%x of seq %d above 1.0" % (weight, seq))
+        if weight < 1 << 15:
+            flags |= FLG_ECG_REDUCED
+        mareq = self.mod.record(ppred, zfac, ang["pangle"], weight)
 
         st, act, hist = self.static, self.active, self.hist
         if timed:
@@ -440,6 +453,8 @@ class Block:
         if self.safe and not timed:
             final = min(final, act.fallback)
         frame = Frame(seq, flags, ang["target"], final, ang["view"], metric, ppred, mareq)
+        frame.code = code
+        frame.weight = weight
         if timed:
             frame.leave = leave
         return frame

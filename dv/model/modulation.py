@@ -1,10 +1,10 @@
 # ============================================================================
 # modulation.py : exp2, organ-dose window and setpoint, bit-exact
 # ============================================================================
-"""Modulation unit: mA = mA_ref * ZFAC * 2^x * w(PANGLE) with
-x = gamma (p_pred - p_ref) log2 e, in the integer steps of the modulation
-section of the specification. ``exp2_mantissa`` is also checked against
-float64 by the self-test."""
+"""Modulation unit: mA = mA_ref * ZFAC * 2^x * w(PANGLE) * e with
+x = gamma (p_pred - p_ref) log2 e and the ECG weight e, in the integer steps
+of the modulation section of the specification. ``exp2_mantissa`` is also
+checked against float64 by the self-test."""
 
 LOG2E_Q17 = 189097
 C1 = 90852
@@ -57,9 +57,9 @@ class Modulation:
         self.wr = shadow.get("ORGAN_RAMP", 0) & 0xFFFFF
         self.wf = min(shadow.get("ORGAN_FLOOR", 0) & 0xFFFF, 0x8000)
 
-    def record(self, ppred, zfac, pangle):
+    def record(self, ppred, zfac, pangle, weight=1 << 15):
         i, f = exponent(ppred, self.p_ref, self.gamma)
-        m = exp2_mantissa(f)
+        m = (exp2_mantissa(f) * weight) >> 15
         w = window(pangle, self.ws, self.ww, self.wr, self.wf) if self.window_on else 1 << 15
         q1 = self.ma_ref * zfac
         q2 = (m * w + (1 << 12)) >> 13

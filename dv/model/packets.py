@@ -36,10 +36,11 @@ FLG_ROT_START = 1 << 8
 FLG_COMMIT = 1 << 9
 FLG_OPP_USED = 1 << 10
 FLG_FIT_USED = 1 << 11
+FLG_ECG_REDUCED = 1 << 15
 
 FLAG_NAMES = ["pred_only", "ref_only", "safe", "cap_cut", "safe_reduced",
               "resend", "crc_bad", "frame_err", "rot_start", "commit",
-              "opp_used", "fit_used"]
+              "opp_used", "fit_used", "", "", "", "ecg_reduced"]
 
 
 def words_to_bytes(words):
@@ -101,7 +102,7 @@ def decode_frame(data):
 
 
 def flag_text(flags):
-    return ",".join(n for i, n in enumerate(FLAG_NAMES) if flags >> i & 1) or "-"
+    return ",".join(n for i, n in enumerate(FLAG_NAMES) if n and flags >> i & 1) or "-"
 
 
 def crc32_bitwise(data, crc=0):

@@ -22,9 +22,9 @@ import opposite as opp_corr                                         # noqa: E402
 from heat_check import Heat, decide                                # noqa: E402
 from limits import (Active, History, Static, check, heat_margin, limit, safe_setpoint,
                     validate)                                      # noqa: E402
-from model import Block, DEFAULT_BUILD, default_registers          # noqa: E402
-from modulation import exp2_mantissa, exponent                     # noqa: E402
-from packets import (FLG_COMMIT, build_view, check_view, crc32_bitwise, decode_frame,
+from model import Block, DEFAULT_BUILD, MINIMUM_BUILD, default_registers, visible  # noqa: E402
+from modulation import Modulation, exp2_mantissa, exponent, window  # noqa: E402
+from packets import (FLG_COMMIT, FLG_ECG_REDUCED, build_view, check_view, crc32_bitwise, decode_frame,
                      encode_frame)                                 # noqa: E402
 from phantom import Ellipse, Scanner                               # noqa: E402
 from sample_path import (LN_TABLE, beam_hardening, correct, ingest_samples, line_integral,
@@ -541,10 +541,87 @@ def test_opposite():
     report("correction only with every entry valid and written since the load", ok)
 
 
+# ----------------------------------------------------------------------------
+# ECG weight and registers
+# ----------------------------------------------------------------------------
+def test_ecg():
+    rng = random.Random(7)
+    mod = Modulation(True)
+    mod.load({"MA_REF": 3200, "GAMMA": 0x6000, "P_REF": 0x3000, "ORGAN_START": 0x10000,
+              "ORGAN_WIDTH": 0x40000, "ORGAN_RAMP": 0x8000, "ORGAN_FLOOR": 0x4000})
+    ok = True
+    for _ in range(2000):
+        ppred, zfac, pangle = rng.randrange(0x8000), rng.randrange(0x10000), rng.randrange(1 << 20)
+        weight = rng.choice([0, 1, 0x4000, 0x7FFF, 0x8000, rng.randrange(0x8001)])
+        i, f = exponent(ppred, mod.p_ref, mod.gamma)
+        m = exp2_mantissa(f) * weight // (1 << 15)
+        w = window(pangle, mod.ws, mod.ww, mod.wr, mod.wf)
+        q3 = mod.ma_ref * zfac * ((m * w + (1 << 12)) >> 13)
+        h = 31 - i
+        want = min((q3 + (1 << (h - 1))) >> h, 0xFFFF)
+        ok &= mod.record(ppred, zfac, pangle, weight) == want
+        ok &= mod.record(ppred, zfac, pangle, 1 << 15) == mod.record(ppred, zfac, pangle)
+    report("modulation with the ECG weight, M_e = floor(M e / 2^15)", ok)
+
+    # ECG_REDUCED below 1.0, frames of weight 1.0 unchanged, no weight without the unit
+    sc = Scanner(nch=16, nviews=1200, seed=2)
+    e = Ellipse(170.0, 100.0)
+    flags_ok = True
+    for build in (DEFAULT_BUILD, MINIMUM_BUILD):
+        blocks = [Block(build), Block(build), Block(build)]
+        for block in blocks:
+            for name, value in default_registers().items():
+                block.write(name, value)
+            block.enable()
+            block.safe_clear()
+        for v in range(20):
+            i0, raw = sc.counts(e, v)
+            beats = build_view(v, sc.angle_of(v), 0, i0, raw)
+            plain = blocks[0].packet(beats)
+            full = blocks[1].packet(beats, weight=1 << 15)
+            low = blocks[2].packet(beats, weight=0x2000 + 0x100 * v)
+            flags_ok &= plain.data() == full.data() and not plain.flags & FLG_ECG_REDUCED
+            if build["ECG_ON"]:
+                flags_ok &= bool(low.flags & FLG_ECG_REDUCED) and low.setpoint < plain.setpoint
+            else:
+                flags_ok &= low.data() == plain.data()
+    report("ECG_REDUCED flag and weight 1.0 frames equal to release 1.0 frames", flags_ok)
+
+    # register checks of the ECG enable and the window
+    ok = (R.ecg_enable_refused(0, 64, 65) and R.ecg_enable_refused(0x10000, 64, 65)
+          and R.ecg_enable_refused(1, 63, 1000) and R.ecg_enable_refused(1, 1000, 1000)
+          and not R.ecg_enable_refused(0xFFFF, 64, 65) and not R.ecg_enable_refused(1, 64, 65))
+    report("ECG enable check, refusal code 7", ok)
+    cases = [((1, 0x1000, 0x2000, 0, 0x8000), 0),
+             ((1, 0x1000, 0x2000, 0, 0x8001), R.REF_ECG_FLOOR),
+             ((1, 0x1000, 0x1000, 0, 0), R.REF_ECG_WINDOW),
+             ((1, 0x1000, 0x1000, 1, 0), R.REF_ECG_WINDOW),
+             ((1, 0x1000, 0x9000, 0x4000, 0), 0),
+             ((1, 0x1000, 0x9000, 0x4001, 0), R.REF_ECG_RAMP),
+             ((1, 0xF000, 0x1000, 0x7000, 0), 0),
+             ((1, 0xF000, 0x1000, 0x7001, 0), R.REF_ECG_RAMP),
+             ((0, 0x1000, 0x1000, 0xFFFF, 0xFFFF), 0)]
+    wrong = [args for args, want in cases if R.ecg_window_reasons(*args) != want]
+    report("ECG window reasons 13 to 15", not wrong, str(wrong) if wrong else "")
+    regs = dict(default_registers(), ECG_WINDOW=0x10001000, ECG_GATE=1, ECG_FLOOR=0x9000)
+    ok = validate(regs, 0) == 0
+    regs["ECG_CTRL"] = 1
+    ok &= validate(regs, 0) == R.REF_ECG_FLOOR | R.REF_ECG_WINDOW
+    ok &= validate(visible(MINIMUM_BUILD, regs), 0) == 0
+    report("ECG window checked only with the ECG enable and gating on, not in the minimum build", ok)
+    worst = 0.0
+    for floor in (0, 0x2000, 0x7FFF, 0x8000):
+        for ramp in (1, 2, 0x123, 0x4000, 0xFFFF):
+            k = R.ecg_slope(floor, ramp)
+            worst = max(worst, abs(k * ramp / 2 ** 16 - ((1 << 15) - floor)))
+    report("ramp slope K against float64", worst <= 1.0 and R.ecg_slope(0x1000, 0) == 0,
+           "worst %.3f LSB of e over the ramp" % worst)
+
+
 def main():
     for test in (test_crc, test_log, test_exp, test_angle, test_fit, test_sample_path,
                  test_limits, test_phantom, test_block, test_heat_check, test_limit_in_force,
-                 test_opposite):
+                 test_opposite, test_ecg):
         test()
     failed = results.count(False)
     if failed:
