@@ -1502,7 +1502,7 @@ def case_apb_map(t):
     t.write("FEATURE", 0, err=1)
     t.write("STATUS", 0, err=1)
     t.read(0x1000, 0, err=1)
-    t.read(0x0448, 0, err=1)
+    t.read(0x0450, 0, err=1)
     t.read(0x0FFC, 0, err=1)
     t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000003", 1, -1)   # two commands
     t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000008", 1, -1)   # cancel, nothing armed

@@ -11,7 +11,8 @@ rotation, and an enable clears the live set. The model keeps the order of
 these boundaries, but not their cycles.
 
 The per-cycle facts (runts, new frames, resends, late and unknown acks,
-readback mismatches and safe entries) depend on the cycle in which they
+readback mismatches, safe entries and the R waves, ignored edges and
+suspensions of the ECG unit) depend on the cycle in which they
 occur relative to a close. The testbench writes a trace of port events with
 cycle stamps (``stats_trace.txt``): every frame with the cycles of its first
 byte offered and transferred and of its last byte, every readback word,
@@ -30,6 +31,9 @@ interval for every boundary:
 * an enable clears the live set, with the facts of its own cycle, at the
   end of cycle 151 after the decision cycle of its ``CMD`` write
   (``MBT_REG_VAL_LAT``);
+* the ECG facts occur in the cycle of the unit's pulse, which the ECG check
+  places from the trigger pulses at the pin and the unit model
+  (``ecg_check.py``);
 * late and unknown acks occur 2 cycles after their readback word, a runt
   in the cycle after its TLAST, and a mismatch 4 to 6 cycles after its
   word, depending on whether its history read waits for a frame's write,
@@ -54,8 +58,8 @@ interval may return either.
 
 import os
 
-from packets import (FLG_CAP_CUT, FLG_CRC_BAD, FLG_FIT_USED, FLG_FRAME_ERR, FLG_OPP_USED,
-                     FLG_PRED_ONLY, FLG_REF_ONLY, FLG_RESEND, FLG_ROT_START, MIN_BEATS,
+from packets import (FLG_CAP_CUT, FLG_CRC_BAD, FLG_ECG_REDUCED, FLG_FIT_USED, FLG_FRAME_ERR,
+                     FLG_OPP_USED,                     FLG_PRED_ONLY, FLG_REF_ONLY, FLG_RESEND, FLG_ROT_START, MIN_BEATS,
                      decode_frame)
 from limits import BOUND_BUDGET, BOUND_FLOOR, BOUND_HEAT, BOUND_MAX, BOUND_POWER
 
@@ -71,22 +75,26 @@ HISTORY_DEPTH = 1024
 RECORD_FIELDS = ["VIEWS", "CRC_BAD", "FRAME_ERR", "PRED_ONLY", "REF_ONLY", "OPP_USED",
                  "FIT_USED", "CAP_CUTS", "BOUND_MAX", "BOUND_POWER", "BOUND_HEAT",
                  "BOUND_BUDGET", "BOUND_FLOOR", "MA_MIN", "MA_MAX", "MA_SUM", "METRIC_MAX",
-                 "METRIC_SUM", "HEAT_LIM", "HEAT_CHK"]
+                 "METRIC_SUM", "HEAT_LIM", "HEAT_CHK", "ECG_REDUCED"]
 CYCLE_FIELDS = ["RUNTS", "FRAMES_NEW", "RESENDS", "ACKS_LATE", "ACKS_UNKNOWN", "RB_MISMATCH",
-                "SAFE_ENTRIES"]
+                "SAFE_ENTRIES", "ECG_BEATS", "ECG_IGNORED", "ECG_SUSPENDS"]
+
+# ECG pulses of the unit model, by the statistics field they count in
+ECG_PULSE_FIELDS = {"r_accepted": "ECG_BEATS", "edge_ignored": "ECG_IGNORED",
+                    "suspend": "ECG_SUSPENDS"}
 SUMS = {"MA_SUM", "METRIC_SUM"}
 MAXIMA = {"MA_MAX", "METRIC_MAX", "HEAT_LIM", "HEAT_CHK"}
 
 FLAG_FIELDS = [("CRC_BAD", FLG_CRC_BAD), ("FRAME_ERR", FLG_FRAME_ERR),
                ("PRED_ONLY", FLG_PRED_ONLY), ("REF_ONLY", FLG_REF_ONLY),
                ("OPP_USED", FLG_OPP_USED), ("FIT_USED", FLG_FIT_USED),
-               ("CAP_CUTS", FLG_CAP_CUT)]
+               ("CAP_CUTS", FLG_CAP_CUT), ("ECG_REDUCED", FLG_ECG_REDUCED)]
 BOUND_FIELDS = {BOUND_MAX: "BOUND_MAX", BOUND_POWER: "BOUND_POWER", BOUND_HEAT: "BOUND_HEAT",
                 BOUND_BUDGET: "BOUND_BUDGET", BOUND_FLOOR: "BOUND_FLOOR"}
 
 # Snapshot registers: address, name, field of bits 15:0 or 31:0, field of 31:16
 STAT_BASE = 0x0400
-STAT_LAST = 0x0444
+STAT_LAST = 0x044C
 STAT_WINDOW_END = 0x04FF
 REGISTERS = [
     (0x0400, "STAT_ROTATIONS", "ROTATIONS", None),
@@ -107,6 +115,8 @@ REGISTERS = [
     (0x043C, "STAT_HEAT_CHK", "HEAT_CHK", None),
     (0x0440, "STAT_METRIC_MAX", "METRIC_MAX", None),
     (0x0444, "STAT_METRIC_SUM", "METRIC_SUM", None),
+    (0x0448, "STAT_ECG_BEATS", "ECG_BEATS", "ECG_IGNORED"),
+    (0x044C, "STAT_ECG_GATE", "ECG_SUSPENDS", "ECG_REDUCED"),
 ]
 REGISTER_AT = {addr: (name, low, high) for addr, name, low, high in REGISTERS}
 CMD_ADDR = 0x0004
@@ -249,9 +259,10 @@ def read_trace(path):
 class Epoch:
     """Trace of one reset epoch matched with the model's epoch."""
 
-    def __init__(self, index, model, lines, fail):
+    def __init__(self, index, model, lines, fail, ecg_facts=()):
         self.index = index
         self.model = model
+        self.ecg_facts = list(ecg_facts)
         self.fail = fail
         self.frames = []
         self.acks = []
@@ -377,6 +388,8 @@ class Epoch:
             if runt:
                 out.append(("RUNTS", at + 1, at + 1, "runt of %d beats" % beats))
         out.extend(self.ack_facts())
+        for at, kind in self.ecg_facts:
+            out.append((ECG_PULSE_FIELDS[kind], at, at, "ECG %s" % kind))
         return out
 
     def ack_facts(self):
@@ -633,8 +646,9 @@ def check(folder, config):
         return fail.items
     total_reads = 0
     probes = 0
+    ecg_facts = setup.get("ecg_facts", {})
     for index, (lines, m) in enumerate(zip(traced, model)):
-        ep = Epoch(index, m, lines, fail)
+        ep = Epoch(index, m, lines, fail, ecg_facts.get(str(index), ()))
         if ep.expect(setup.get("exact", True), setup.get("weak_fields", ())) is None:
             continue
         total_reads += ep.check_reads()
@@ -674,7 +688,7 @@ def check(folder, config):
                     fail("epoch %d: no straddled sequence was followed by a consistent one" % index)
         for field, fa, text, where, targets in ep.attributed:
             if field in ("RESENDS", "ACKS_LATE", "ACKS_UNKNOWN", "RB_MISMATCH", "SAFE_ENTRIES",
-                         "RUNTS"):
+                         "RUNTS", "ECG_IGNORED", "ECG_SUSPENDS"):
                 print("  %s at cycle %d (%s): %s" % (field, fa, text, where))
     if total_reads == 0:
         fail("no statistics register was read")

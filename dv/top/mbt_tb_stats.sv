@@ -9,7 +9,7 @@ package mbt_tb_stats_pkg;
 
   localparam logic [15:0] STAT_ROTATIONS = 16'h0400;
   localparam logic [15:0] STAT_FIRST     = 16'h0404;
-  localparam logic [15:0] STAT_LAST      = 16'h0444;
+  localparam logic [15:0] STAT_LAST      = 16'h044C;
   localparam int          SET_TRIES      = 4;
 
   // --------------------------------------------------------------------------
@@ -223,7 +223,7 @@ module tb_stats_monitor (
   localparam int RUNT_BEATS = 21;
   localparam int READY_GRACE = 2;
   localparam int FLG_ROT_START = 8;
-  localparam int SET_READS = 17;
+  localparam int SET_READS = 19;
 
   string case_dir;
   logic [7:0] bytes[FRAME_BYTES];
