@@ -25,7 +25,10 @@ number the view is expected to take (-1 when it takes none) and ``mark`` a
 testbench mark set on the packet's last beat (-1 for none). A packet placed
 against two earlier marks carries them as two more fields, ``cal_last
 cal_first``, and the DAS then waits ``idle`` plus the cycles from the first
-mark to the second (``idle`` may then be negative).
+mark to the second (``idle`` may then be negative). A packet placed in a
+given cycle carries two fields more, ``at_mark at_offset``, after the
+calibration fields (-1 -1 when unused), and its first beat is offered in
+cycle ``at_mark + at_offset``.
 
 ``expected.txt`` starts with ``P fallback deadline`` and lists one frame a
 line as ``F <32 hex digits> <mode>``, mode X for a byte-exact comparison and
@@ -41,7 +44,7 @@ class Packet:
     """One packet as the DAS will send it."""
 
     def __init__(self, words, ctrl="N", arg=0, idle=0, bubble=0, seq=-1, mark=-1,
-                 calibration=None):
+                 calibration=None, at=None):
         self.words = list(words)
         self.ctrl = ctrl
         self.arg = arg
@@ -50,6 +53,7 @@ class Packet:
         self.seq = seq
         self.mark = mark
         self.calibration = calibration
+        self.at = at
 
     def sent_beats(self):
         """The beats that reach the port, as the DAS applies ``ctrl``."""
@@ -76,8 +80,10 @@ def write_views(path, packets):
     with open(path, "w") as f:
         for p in packets:
             line = "V %s %d %d %d %d %d" % (p.ctrl, p.arg, p.idle, p.bubble, p.seq, p.mark)
-            if p.calibration is not None:
-                line += " %d %d" % p.calibration
+            if p.calibration is not None or p.at is not None:
+                line += " %d %d" % (p.calibration or (-1, -1))
+            if p.at is not None:
+                line += " %d %d" % p.at
             f.write(line + "\n")
             f.write("".join("%08x\n" % (w & MASK32) for w in p.words))
             f.write("E\n")

@@ -45,3 +45,9 @@ interface mbt_apb_if (
   logic        pready;
   logic        pslverr;
 endinterface
+
+interface mbt_ecg_if (
+    input logic clk
+);
+  logic trigger;
+endinterface

@@ -9,6 +9,7 @@ package mbt_tb_pkg;
   localparam int FLG_RESEND = 5;
   localparam int LATENCY_BOUND = 192;
   localparam int MAX_MARKS = 64;
+  localparam int ECG_MIN_WIDTH = 3;
 
   // --------------------------------------------------------------------------
   // Shared state
@@ -19,14 +20,23 @@ package mbt_tb_pkg;
     static longint marks[MAX_MARKS];
     static longint safe_rises[$];
     static longint safe_falls[$];
+    static int ecg_fd = 0;
 
     static function void fail(string msg);
       errors++;
       if (errors <= 40) $display("FAIL cycle %0d: %s", cycle, msg);
     endfunction
 
+    // Marks go to the ECG trace, where the ECG check finds its time origin
     static function void set_mark(int id, longint at);
       if (id >= 0 && id < MAX_MARKS) marks[id] = at;
+      ecg_put($sformatf("K %0d %0d", id, at));
+    endfunction
+
+    static function void ecg_put(string text);
+      if (ecg_fd == 0) return;
+      $fdisplay(ecg_fd, "%s", text);
+      $fflush(ecg_fd);
     endfunction
   endclass
 
@@ -65,6 +75,8 @@ package mbt_tb_pkg;
     int          mark;          // mark set when this beat transfers, -1 none
     int          seq;           // sequence whose last sample this is, -1 none
     bit          halt;          // stop playing after this beat
+    int          at_mark;       // first beat placed in cycle mark + offset, -1 none
+    int          at_offset;
   } das_beat_t;
 
   class das_agent;
@@ -83,16 +95,17 @@ package mbt_tb_pkg;
       return int'(lfsr[15:0] % 100);
     endfunction
 
-    // Packet line: V ctrl arg idle bubble_pct seq mark [cal_last cal_first],
-    // then words, then E. ctrl N normal, C corrupt CRC, T cut to arg beats,
-    // L lengthen by arg beats, H halt after arg beats without TLAST, B step
-    // angle back by arg. With the two calibration marks the idle cycles are
-    // idle + (cycle of cal_first - cycle of cal_last).
+    // Packet line: V ctrl arg idle bubble_pct seq mark [cal_last cal_first
+    // [at_mark at_offset]], then words, then E. ctrl N normal, C corrupt CRC,
+    // T cut to arg beats, L lengthen by arg beats, H halt after arg beats
+    // without TLAST, B step angle back by arg. With the two calibration marks
+    // the idle cycles are idle + (cycle of cal_first - cycle of cal_last).
+    // With at_mark the first beat is offered in cycle at_mark + at_offset.
     function void load(string path);
       int fd, n, words_done;
       string line, kind;
       string ctrl;
-      int arg, idle, pct, seq, mark, cal_last, cal_first;
+      int arg, idle, pct, seq, mark, cal_last, cal_first, at_mark, at_offset;
       logic [31:0] words[$];
       logic [31:0] w;
       fd = $fopen(path, "r");
@@ -103,15 +116,19 @@ package mbt_tb_pkg;
       while ($fgets(line, fd)) begin
         if (line.len() == 0 || line[0] == "#") continue;
         if (line[0] == "V") begin
-          n = $sscanf(line, "V %s %d %d %d %d %d %d %d", ctrl, arg, idle, pct, seq, mark, cal_last,
-                      cal_first);
-          if (n != 8) begin
+          n = $sscanf(line, "V %s %d %d %d %d %d %d %d %d %d", ctrl, arg, idle, pct, seq, mark,
+                      cal_last, cal_first, at_mark, at_offset);
+          if (n < 8) begin
             cal_last  = -1;
             cal_first = -1;
           end
+          if (n < 10) begin
+            at_mark   = -1;
+            at_offset = 0;
+          end
           words.delete();
         end else if (line[0] == "E") begin
-          emit(ctrl, arg, idle, pct, seq, mark, cal_last, cal_first, words);
+          emit(ctrl, arg, idle, pct, seq, mark, cal_last, cal_first, at_mark, at_offset, words);
         end else begin
           n = $sscanf(line, "%h", w);
           words.push_back(w);
@@ -121,7 +138,7 @@ package mbt_tb_pkg;
     endfunction
 
     function void emit(string ctrl, int arg, int idle, int pct, int seq, int mark, int cal_last,
-                       int cal_first, logic [31:0] words[$]);
+                       int cal_first, int at_mark, int at_offset, logic [31:0] words[$]);
       int count = words.size();
       int last_sample = count - 2;
       das_beat_t beat;
@@ -141,6 +158,8 @@ package mbt_tb_pkg;
         beat.bubbles = (i == 0) ? idle : 0;
         beat.cal_last = (i == 0) ? cal_last : -1;
         beat.cal_first = (i == 0) ? cal_first : -1;
+        beat.at_mark = (i == 0) ? at_mark : -1;
+        beat.at_offset = at_offset;
         if (i > 0 && pct > 0 && random_pct() < pct) beat.bubbles = 1;
         beat.mark = (i == count - 1) ? mark : -1;
         beat.seq = (i == last_sample && (ctrl == "N" || ctrl == "C" || ctrl == "B")) ? seq : -1;
@@ -182,6 +201,19 @@ package mbt_tb_pkg;
         if (beats[0].bubbles > 0) begin
           beats[0].bubbles--;
           continue;
+        end
+
+        // Placed packet, driven at the edge before its cycle
+        if (beats[0].at_mark >= 0) begin
+          longint at;
+          if (tb_state::marks[beats[0].at_mark] < 0) continue;
+          at = tb_state::marks[beats[0].at_mark] + beats[0].at_offset;
+          if (tb_state::cycle < at - 1) continue;
+          if (tb_state::cycle > at - 1)
+            tb_state::fail($sformatf("packet placed at mark %0d + %0d is %0d cycles late",
+                                     beats[0].at_mark, beats[0].at_offset,
+                                     tb_state::cycle + 1 - at));
+          beats[0].at_mark = -1;
         end
         vif.tvalid <= 1;
         vif.tdata <= beats[0].data;
@@ -369,6 +401,104 @@ package mbt_tb_pkg;
       ack.zero = 0;
       extra.push_back(ack);
     endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // ECG trigger
+  // --------------------------------------------------------------------------
+  // Pulses are driven synchronously, high in cycles first to last, so the
+  // pin is high in cycle c when it is sampled high at the edge ending c.
+  // A rhythm puts COUNT beats PERIOD cycles apart and applies the events
+  // given before it: premature and late move one beat by ARG cycles, missed
+  // drops a beat, extra adds a pulse ARG cycles after a beat (width ARG2 when
+  // given), and rate sets the interval ending at that beat and every later
+  // one to ARG.
+  class ecg_agent;
+    virtual mbt_ecg_if vif;
+    longint first_high[$];
+    longint last_high[$];
+    int event_beat[$];
+    string event_kind[$];
+    int event_arg[$];
+    int event_width[$];
+
+    function new(virtual mbt_ecg_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void add_pulse(longint first, int width);
+      int i = 0;
+      if (width < ECG_MIN_WIDTH)
+        tb_state::fail($sformatf("trigger pulse at %0d of %0d cycles", first, width));
+      if (first <= tb_state::cycle + 1)
+        tb_state::fail($sformatf("trigger pulse for cycle %0d asked in cycle %0d", first,
+                                 tb_state::cycle));
+      while (i < first_high.size() && first_high[i] < first) i++;
+      if (i > 0 && last_high[i-1] + ECG_MIN_WIDTH >= first)
+        tb_state::fail($sformatf("trigger pulse at %0d low for less than %0d cycles", first,
+                                 ECG_MIN_WIDTH));
+      if (i < first_high.size() && first + width - 1 + ECG_MIN_WIDTH >= first_high[i])
+        tb_state::fail($sformatf("trigger pulse at %0d low for less than %0d cycles",
+                                 first_high[i], ECG_MIN_WIDTH));
+      first_high.insert(i, first);
+      last_high.insert(i, first + width - 1);
+    endfunction
+
+    function void add_event(int beat, string kind, int arg, int width);
+      event_beat.push_back(beat);
+      event_kind.push_back(kind);
+      event_arg.push_back(arg);
+      event_width.push_back(width);
+    endfunction
+
+    function void rhythm(longint start, int period, int width, int count);
+      longint nominal[$];
+      longint at;
+      bit skip[int];
+      int interval = period;
+      longint t = start;
+      for (int beat = 0; beat < count; beat++) begin
+        foreach (event_beat[e])
+          if (event_beat[e] == beat && event_kind[e] == "rate") interval = event_arg[e];
+        if (beat > 0) t += interval;
+        nominal.push_back(t);
+      end
+      foreach (nominal[beat]) begin
+        at = nominal[beat];
+        foreach (event_beat[e]) begin
+          if (event_beat[e] != beat) continue;
+          case (event_kind[e])
+            "premature": at -= event_arg[e];
+            "late": at += event_arg[e];
+            "missed": skip[beat] = 1;
+            "extra", "rate": ;
+            default: tb_state::fail($sformatf("unknown rhythm event %s", event_kind[e]));
+          endcase
+        end
+        if (!skip.exists(beat)) add_pulse(at, width);
+        foreach (event_beat[e])
+          if (event_beat[e] == beat && event_kind[e] == "extra")
+            add_pulse(nominal[beat] + event_arg[e], event_width[e] > 0 ? event_width[e] : width);
+      end
+      event_beat.delete();
+      event_kind.delete();
+      event_arg.delete();
+      event_width.delete();
+    endfunction
+
+    task automatic run();
+      longint next;
+      vif.trigger <= 0;
+      forever begin
+        @(posedge vif.clk);
+        next = tb_state::cycle + 1;
+        while (last_high.size() > 0 && last_high[0] < next) begin
+          void'(first_high.pop_front());
+          void'(last_high.pop_front());
+        end
+        vif.trigger <= first_high.size() > 0 && first_high[0] <= next;
+      end
+    endtask
   endclass
 
   // --------------------------------------------------------------------------

@@ -7,7 +7,8 @@ module tb_top #(
     parameter ZREF_ON           = 1,
     parameter OPPOSITE_ON       = 1,
     parameter BEAM_HARDENING_ON = 1,
-    parameter READBACK_ON       = 1
+    parameter READBACK_ON       = 1,
+    parameter ECG_ON            = 1
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -37,6 +38,7 @@ module tb_top #(
   mbt_rb_if     rb_bus (clk);
   mbt_cmd_if    cmd_bus (clk);
   mbt_apb_if    apb_bus (clk);
+  mbt_ecg_if    ecg_bus (clk);
 
   // --------------------------------------------------------------------------
   // Design
@@ -46,34 +48,36 @@ module tb_top #(
       .ZREF_ON          (ZREF_ON),
       .OPPOSITE_ON      (OPPOSITE_ON),
       .BEAM_HARDENING_ON(BEAM_HARDENING_ON),
-      .READBACK_ON      (READBACK_ON)
+      .READBACK_ON      (READBACK_ON),
+      .ECG_ON           (ECG_ON)
   ) dut (
-      .mbt_clk       (clk),
-      .mbt_rst_n     (rst_n),
-      .mbt_das_tvalid(das_bus.tvalid),
-      .mbt_das_tready(das_bus.tready),
-      .mbt_das_tdata (das_bus.tdata),
-      .mbt_das_tlast (das_bus.tlast),
-      .mbt_rb_tvalid (rb_bus.tvalid),
-      .mbt_rb_tready (rb_bus.tready),
-      .mbt_rb_tdata  (rb_bus.tdata),
-      .mbt_rb_tuser  (rb_bus.tuser),
-      .mbt_psel      (apb_bus.psel),
-      .mbt_penable   (apb_bus.penable),
-      .mbt_pwrite    (apb_bus.pwrite),
-      .mbt_paddr     (apb_bus.paddr),
-      .mbt_pwdata    (apb_bus.pwdata),
-      .mbt_pstrb     (apb_bus.pstrb),
-      .mbt_pprot     (apb_bus.pprot),
-      .mbt_prdata    (apb_bus.prdata),
-      .mbt_pready    (apb_bus.pready),
-      .mbt_pslverr   (apb_bus.pslverr),
-      .mbt_cmd_tvalid(cmd_bus.tvalid),
-      .mbt_cmd_tready(cmd_bus.tready),
-      .mbt_cmd_tdata (cmd_bus.tdata),
-      .mbt_cmd_tlast (cmd_bus.tlast),
-      .mbt_irq       (cmd_bus.irq),
-      .mbt_safe_state(cmd_bus.safe)
+      .mbt_clk        (clk),
+      .mbt_rst_n      (rst_n),
+      .mbt_das_tvalid (das_bus.tvalid),
+      .mbt_das_tready (das_bus.tready),
+      .mbt_das_tdata  (das_bus.tdata),
+      .mbt_das_tlast  (das_bus.tlast),
+      .mbt_rb_tvalid  (rb_bus.tvalid),
+      .mbt_rb_tready  (rb_bus.tready),
+      .mbt_rb_tdata   (rb_bus.tdata),
+      .mbt_rb_tuser   (rb_bus.tuser),
+      .mbt_psel       (apb_bus.psel),
+      .mbt_penable    (apb_bus.penable),
+      .mbt_pwrite     (apb_bus.pwrite),
+      .mbt_paddr      (apb_bus.paddr),
+      .mbt_pwdata     (apb_bus.pwdata),
+      .mbt_pstrb      (apb_bus.pstrb),
+      .mbt_pprot      (apb_bus.pprot),
+      .mbt_prdata     (apb_bus.prdata),
+      .mbt_pready     (apb_bus.pready),
+      .mbt_pslverr    (apb_bus.pslverr),
+      .mbt_cmd_tvalid (cmd_bus.tvalid),
+      .mbt_cmd_tready (cmd_bus.tready),
+      .mbt_cmd_tdata  (cmd_bus.tdata),
+      .mbt_cmd_tlast  (cmd_bus.tlast),
+      .mbt_irq        (cmd_bus.irq),
+      .mbt_safe_state (cmd_bus.safe),
+      .mbt_ecg_trigger(ecg_bus.trigger)
   );
 
   tb_stats_monitor stats_monitor (
@@ -184,11 +188,31 @@ module tb_top #(
   always @(posedge rst_n) trace_put($sformatf("X %0d", tb_state::cycle));
 
   // --------------------------------------------------------------------------
+  // ECG trace
+  // --------------------------------------------------------------------------
+  // Trigger pulses at the pin, the TLAST beat of every packet, marks and
+  // reset releases, for the ECG check after the run.
+  logic trigger_q = 1'b0;
+  longint trigger_rise = 0;
+
+  always @(posedge clk) begin
+    if (ecg_bus.trigger === 1'b1 && trigger_q !== 1'b1) trigger_rise = tb_state::cycle;
+    if (ecg_bus.trigger !== 1'b1 && trigger_q === 1'b1)
+      tb_state::ecg_put($sformatf("P %0d %0d", trigger_rise, tb_state::cycle - 1));
+    trigger_q <= ecg_bus.trigger;
+    if (rst_n && das_bus.tvalid && das_bus.tready && das_bus.tlast)
+      tb_state::ecg_put($sformatf("L %0d", tb_state::cycle));
+  end
+
+  always @(posedge rst_n) tb_state::ecg_put($sformatf("X %0d", tb_state::cycle));
+
+  // --------------------------------------------------------------------------
   // Agents
   // --------------------------------------------------------------------------
   das_agent das;
   gen_agent gen;
   apb_agent apb;
+  ecg_agent ecg;
   scoreboard board;
   stats_reader stats;
   string case_dir;
@@ -425,12 +449,16 @@ module tb_top #(
           tb_state::fail($sformatf("write %04h <= %08h: PSLVERR %0d, expected %0d", addr, wdata, err,
                                    want_err));
       end else if (cmd == "apb_write_at") begin
-        // the access starts in the cycle mark + offset, its setup phase follows
-        n = $sscanf(line, "%s %d %d %h %h %d", cmd, a, b, addr, wdata, c);
+        // the access starts in the cycle mark + offset, its setup phase
+        // follows and it is decided in mark + offset + 2
+        want_err = 0;
+        n = $sscanf(line, "%s %d %d %h %h %d %d", cmd, a, b, addr, wdata, c, want_err);
         wait_mark_offset(a, b, "write");
         if (n > 5 && c >= 0) tb_state::set_mark(c, tb_state::cycle);
         apb.access(1, addr, wdata, rdata, err);
-        if (err) tb_state::fail($sformatf("write %04h <= %08h refused", addr, wdata));
+        if (err != want_err[0])
+          tb_state::fail($sformatf("write %04h <= %08h at mark %0d + %0d: PSLVERR %0d, expected %0d",
+                                   addr, wdata, a, b, err, want_err));
       end else if (cmd == "gen_hold_at") begin
         n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
         gen.hold_mark.push_back(a);
@@ -533,6 +561,23 @@ module tb_top #(
         clear_storm(a, b, c, d);
       end else if (cmd == "evt_quiet") begin
         quiet_check();
+      end else if (cmd == "ecg_pulse") begin
+        n = $sscanf(line, "%s %d %d %d", cmd, a, b, c);
+        while (tb_state::marks[a] < 0) @(posedge clk);
+        ecg.add_pulse(tb_state::marks[a] + b, c);
+      end else if (cmd == "ecg_event") begin
+        d = 0;
+        n = $sscanf(line, "%s %d %s %d %d", cmd, a, text, b, d);
+        ecg.add_event(a, text, b, d);
+      end else if (cmd == "ecg_rhythm") begin
+        n = $sscanf(line, "%s %d %d %d %d %d", cmd, a, b, c, d, want_err);
+        while (tb_state::marks[a] < 0) @(posedge clk);
+        ecg.rhythm(tb_state::marks[a] + b, c, d, want_err);
+      end else if (cmd == "wait_at") begin
+        n = $sscanf(line, "%s %d %d", cmd, a, b);
+        wait_mark_offset(a, b, "wait");
+      end else if (cmd == "evt_drain") begin
+        drain_events();
       end else if (cmd == "mark") begin
         n = $sscanf(line, "%s %d", cmd, a);
         tb_state::set_mark(a, tb_state::cycle);
@@ -552,14 +597,16 @@ module tb_top #(
   initial begin
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
     trace_fd = $fopen({case_dir, "/apb_trace.txt"}, "w");
+    tb_state::ecg_fd = $fopen({case_dir, "/ecg_trace.txt"}, "w");
     for (int i = 0; i < MAX_MARKS; i++) tb_state::marks[i] = -1;
     das = new(das_bus);
     gen = new(cmd_bus, rb_bus, {case_dir, "/generator.txt"});
     apb = new(apb_bus);
+    ecg = new(ecg_bus);
     board = new(cmd_bus, das, gen, {case_dir, "/frames.txt"});
     stats = new(apb, gen);
-    $display("build ORGAN_WINDOW_ON=%0d ZREF_ON=%0d OPPOSITE_ON=%0d BEAM_HARDENING_ON=%0d READBACK_ON=%0d",
-             ORGAN_WINDOW_ON, ZREF_ON, OPPOSITE_ON, BEAM_HARDENING_ON, READBACK_ON);
+    $display("build ORGAN_WINDOW_ON=%0d ZREF_ON=%0d OPPOSITE_ON=%0d BEAM_HARDENING_ON=%0d READBACK_ON=%0d ECG_ON=%0d",
+             ORGAN_WINDOW_ON, ZREF_ON, OPPOSITE_ON, BEAM_HARDENING_ON, READBACK_ON, ECG_ON);
     apb.idle();
 
     // Reset is asserted from the start. Flops whose reset input starts low
@@ -575,6 +622,7 @@ module tb_top #(
     fork
       das.run();
       gen.run();
+      ecg.run();
       board.run();
       stats.poll();
     join_none
@@ -584,6 +632,8 @@ module tb_top #(
     $fclose(gen.fd);
     $fclose(trace_fd);
     trace_fd = 0;
+    $fclose(tb_state::ecg_fd);
+    tb_state::ecg_fd = 0;
     if (tb_state::errors != 0) begin
       $display("FAIL %0d errors", tb_state::errors);
       $fatal(1, "test failed");
