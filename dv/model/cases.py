@@ -1617,6 +1617,10 @@ from event_cases import EVENT_CASES  # noqa: E402
 
 CASES.update(EVENT_CASES)
 
+from ecg_cases import ECG_CASES  # noqa: E402
+
+CASES.update(ECG_CASES)
+
 
 def main():
     if len(sys.argv) != 4 or sys.argv[1] not in CASES or sys.argv[2] not in ("default", "minimum"):

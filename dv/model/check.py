@@ -14,6 +14,7 @@ import math
 import os
 import sys
 
+import ecg_check
 import event_log
 import heat_check
 import stats
@@ -233,6 +234,8 @@ def main():
         check_cap_fault(config, new)
     if "episodes" in config:
         check_episodes(config, folder, new)
+    if "ecg" in config:
+        ecg_check.check(folder, config, fail)
     if "stats" in config:
         for text in stats.check(folder, config):
             failures.append(text)
