@@ -183,12 +183,9 @@ def ecg_window_reasons(gate, start, end, ramp, floor):
 
 
 def ecg_slope(floor, ramp):
-    """DRV_ECG_SLOPE, K = floor((2^15 - F) * 2^16 / W), 0 for W = 0. The
-    specification gives no K for a floor above 1.0 in a set with gating
-    off, so such a set is not modelled."""
-    if floor > 0x8000:
-        raise ValueError("K of a floor above 1.0 is not specified")
-    if ramp == 0:
+    """DRV_ECG_SLOPE, K = floor((2^15 - F) * 2^16 / W), 0 for W = 0 and for
+    a floor of 1.0 or more."""
+    if ramp == 0 or floor >= 0x8000:
         return 0
     return (((1 << 15) - floor) << 16) // ramp
 

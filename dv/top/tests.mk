@@ -14,6 +14,7 @@ TOP_BUILDS   := default minimum
 TOP_CASES    += dr11_opposite opposite_random1 opposite_random2 opposite_limits
 TOP_CASES    += halt_disable drain_heat commit_heat commit_heat_pass commit_heat_late commit_heat_keep
 TOP_CASES    += safe_dr17 safe_dr17_ready_low safe_queue_gap safe_storm
+TOP_CASES    += ecg_inert ecg_window ecg_reset
 TOP_TESTS    := $(foreach c,$(TOP_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 
 # These run their check failures on the limiter fault copy, below.
@@ -21,9 +22,11 @@ TOP_SAFE_CASES := safe_offsets safe_offsets_ready_low safe_random1 safe_random2
 TOP_TESTS      += $(foreach c,$(TOP_SAFE_CASES),$(foreach b,$(TOP_BUILDS),top_$(c)_$(b)))
 TOP_TESTS      += $(foreach b,$(TOP_BUILDS),top_safe_dr18_$(b))
 
-# The minimum build has no opposite view, so these cases run in the default
-# build only.
+# The minimum build has no opposite view and no ECG unit, so these cases run
+# in the default build only.
 TOP_DEFAULT_CASES := prediction_long
+TOP_DEFAULT_CASES += ecg_rhythm_40 ecg_rhythm_75 ecg_rhythm_120 ecg_rhythm_180 ecg_dr20 \
+                     ecg_loss ecg_dr21 ecg_commit ecg_dr22 ecg_trigger_high ecg_safe ecg_stats
 TOP_TESTS         += $(foreach c,$(TOP_DEFAULT_CASES),top_$(c)_default)
 TOP_DIR      := $(BUILD)/top
 TOP_TB       := dv/top/mbt_tb_if.sv dv/top/mbt_tb_pkg.sv dv/top/mbt_tb_stats.sv dv/top/tb_top.sv
@@ -50,9 +53,12 @@ $(TOP_DIR)/default/Vtb_top: $(TOP_TB) $(TOP_CHECKERS) $(TOP_RTL)
 	    -Mdir $(TOP_DIR)/default > $(TOP_DIR)/default/build.log 2>&1 || \
 	    (tail -40 $(TOP_DIR)/default/build.log; false)
 
+# The minimum build leaves out the ECG unit as well
+TOP_VL_MIN   := $(VL_MIN) $(if $(findstring ECG_ON,$(VL_MIN)),,-GECG_ON=0)
+
 $(TOP_DIR)/minimum/Vtb_top: $(TOP_TB) $(TOP_CHECKERS) $(TOP_RTL)
 	@mkdir -p $(TOP_DIR)/minimum
-	$(VERILATOR) $(VL_TOP) $(VL_MIN) -f $(RTL_F) $(TOP_CHECKERS) $(TOP_TB) --top-module tb_top \
+	$(VERILATOR) $(VL_TOP) $(TOP_VL_MIN) -f $(RTL_F) $(TOP_CHECKERS) $(TOP_TB) --top-module tb_top \
 	    -Mdir $(TOP_DIR)/minimum > $(TOP_DIR)/minimum/build.log 2>&1 || \
 	    (tail -40 $(TOP_DIR)/minimum/build.log; false)
 
@@ -125,7 +131,7 @@ $(TOP_FAULT_DIR)/default/Vtb_top: $(TOP_TB) $(TOP_FAULT_CHECKERS) $(TOP_RTL) $(T
 
 $(TOP_FAULT_DIR)/minimum/Vtb_top: $(TOP_TB) $(TOP_FAULT_CHECKERS) $(TOP_RTL) $(TOP_FAULT_LIM) $(TOP_FAULT_F)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_TOP) $(VL_MIN) -f $(TOP_FAULT_F) $(TOP_FAULT_CHECKERS) $(TOP_TB) \
+	$(VERILATOR) $(VL_TOP) $(TOP_VL_MIN) -f $(TOP_FAULT_F) $(TOP_FAULT_CHECKERS) $(TOP_TB) \
 	    --top-module tb_top -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; false)
 
 define TOP_FAULT_RULE
