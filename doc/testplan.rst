@@ -36,7 +36,8 @@ Target              Content
 Test names are the make targets without the ``test-`` prefix. A top-level
 case runs in both builds as ``top_<case>_default`` and
 ``top_<case>_minimum``, except ``prediction_long``, which needs the opposite
-view and runs in the default build only. Below, ``top_<case>`` stands for both unless a build is
+view, and the ECG cases of section 3.6 that need the ECG unit, which run in
+the default build only. Below, ``top_<case>`` stands for both unless a build is
 named. Every top-level test also checks the port rules that the testbench
 asserts (stream inputs ready from the second cycle after reset, quiet ports
 and safe state in reset, command bytes held while stalled), the frame CRC
@@ -1039,6 +1040,118 @@ arbiter that serves the unit queues ahead of the own events, where the
 first access that waits for its refusal slot never completes. The own slots
 are watched from inside the unit, and each may hold an event for at most 19
 cycles, the bound that ``reg:evt_queue:drops`` proves.
+
+3.6 ECG gating
+--------------
+
+The weight of a record depends on the cycle of its packet's last beat and on
+the cycles of the R waves, so every ECG case places its stimulus in cycles
+counted from one mark per reset epoch: every packet starts in a given cycle,
+views ``VIEW_PERIOD`` cycles apart, every trigger pulse is high in given
+cycles, and the ECG enable, the block enable, the safe-state clear and the
+disable are decided in given cycles. The expected frames are formed before
+the run from that schedule with the model of the ECG unit
+(``dv/model/ecg.py``), whose weights enter the model of the whole block, so
+the limiter history carries every reduced view. After the run
+``dv/model/ecg_check.py`` checks that the schedule was kept at the ports and
+compares every read of the four ECG status registers with the unit model in
+its decision cycle, every ECG event popped from the log with the model's
+events (code, data and sequence number), every APB refusal of the schedule
+with its code, and the ``ECG_REDUCED`` flag of every frame, including the
+frames sent in safe state. Where the specification leaves the cycle of a set
+switch open (up to ``MBT_ECG_SET_LAT`` cycles after the interval that
+completed the history), the model gives both outcomes of the records
+sampled in that span, and their frames must equal one of them.
+
+Heart rates are scaled to simulation time through the rotation time. A
+rhythm of B beats per minute at N views per rotation and a rotation time of
+0.28 s has N · 60 / (0.28 · B) views per beat, and a beat lasts that many view
+periods. The cases use 16 channels and one row group, views 24 cycles apart
+and ``VIEW_PERIOD`` = 24, so a beat at 40 bpm and 4,800 views per rotation is
+25,714 views or 617,136 cycles, and one at 180 bpm and 600 views 714 views or
+17,136 cycles. The ECG enable is set before the scan and the history is
+learned while the block is disabled, so each scan starts gated.
+
+The regular-rhythm cases measure the target of the requirements. For every
+record in GATING, the true phase of its target view is measured from the R
+waves as they arrive at the pin (detection three cycles after the pin
+rises): the elapsed time from the last R wave to the record's sample cycle
+plus d · ``VIEW_PERIOD``, over the interval to the next R wave. Every view
+whose true phase lies inside the window by more than 2^-12 must leave
+modulation with e = 1.0, read from the frame as ``ECG_REDUCED`` clear. The
+check prints the share, fails below 100 %, and lists the in-window views
+whose setpoint stayed below the request because of the slew.
+
+The following table lists the cases. They run in the default build, and
+``ecg_inert``, ``ecg_window`` and ``ecg_reset`` also in the minimum build,
+where there is no ECG unit.
+
+==============================  ==============================================================
+Test                            Stimulus and check
+==============================  ==============================================================
+``top_ecg_rhythm_40``           40 bpm, 4,800 views, d = 8, window 0.55 to 0.80 inside the
+                                cycle, ramp 0.04, floor 0.25, M = 1, 1.3 beats, target
+``top_ecg_rhythm_75``           75 bpm, 600 views, a scan at d = 1 and one at d = 256 with
+                                the ECG enable kept on, window 0.85 to 0.15 through the R
+                                wave, M = 4, two beats each, target
+``top_ecg_rhythm_120``          120 bpm, 4,800 views, scans at d = 256 and d = 8, window
+                                0.92 to 0.08 through the R wave, floor 0.375, M = 2, target
+``top_ecg_rhythm_180``          180 bpm, 600 views, scans at d = 8 and d = 256 (the
+                                lookahead crosses the R wave), window 0.30 to 0.55, M = 8,
+                                three beats each, target
+``top_ecg_dr20``                DR-20 at 120 bpm, M = 4, tol 0.15, during one scan: a
+                                premature beat with its compensatory pause, an interpolated
+                                beat, a glitch past the refractory time, a missed R wave,
+                                each back to GATING within two beats with the mean unchanged
+                                (status reads, the case asserts it on the model too), a
+                                glitch within the refractory time ignored and counted, and
+                                a change of rate that clears the history and is learned again
+``top_ecg_loss``                an early R wave detected in the sample cycle of a record,
+                                which keeps its gated weight while the next record gets
+                                e = 1.0, a late crossing, then tol 0.5 and a loss timeout of
+                                1.3 beats decided in the cycle before a sample cycle, so
+                                that record gets e = 1.0, and the return of the rhythm
+``top_ecg_dr21``                DR-21: the ECG enable refused with code 7 for tol 0, tol 1.0,
+                                a refractory time of 63, one not below the loss timeout, the
+                                static values and the enable refused with code 6 while the
+                                ECG enable is on and with code 3 while the block is enabled,
+                                gating learned before the scan, and a scan gated from its
+                                first view
+``top_ecg_window``              each invalid window (floor above 1.0, start equal to end,
+                                ramps too wide, also through the R wave, all three together)
+                                refused at enable and at commit with its reasons, nothing
+                                refused with gating off or the ECG enable off, the ramp
+                                slope of passing sets, both builds
+``top_ecg_commit``              gating on at 120 bpm, commits at rotation boundaries that
+                                move the window, switch gating off and switch it on with
+                                another ramp and floor
+``top_ecg_dr22``                DR-22: gating switched off by a commit while an up slew of
+                                1.5 mA per view binds, every frame against the model that
+                                carries the weight through the limiter history
+``top_ecg_trigger_high``        the trigger high when the ECG enable goes on, at the first
+                                enable and again after an enable off, is no R wave
+                                (``ECG_R_COUNT``, ``ECG_STATUS``)
+``top_ecg_reset``               reset in mid-scan with a trigger pulse high across it, a read
+                                of ``ECG_STATUS`` decided in the first cycle after reset,
+                                gating learned again, both builds
+``top_ecg_safe``                a missing view trips the watchdog during a gated scan, and
+                                every frame in safe state carries the fallback and the
+                                ``ECG_REDUCED`` flag of the model
+``top_ecg_stats``               statistics of a gated scan with a premature beat, glitches
+                                within and past the refractory time, every snapshot read and
+                                compared with ``ECG_R_WAVES``, ``ECG_IGNORED``,
+                                ``ECG_SUSPENDS`` and ``ECG_REDUCED`` placed from the unit
+                                model
+``top_ecg_inert``               trigger pulses during a scan with the ECG enable off (default
+                                build) or without the unit (minimum build): every weight 1.0,
+                                the ECG registers read back or read as zero, ``FEATURE``
+                                bit 5
+==============================  ==============================================================
+
+Every existing top-level test runs with the ECG enable off from reset, which
+is the other half of DR-22 and DR-19: its frames are those of release 1.0.
+``top_latency`` takes the largest latency over every top-level test, the
+gated scans included.
 
 4 Unit rules
 ============

@@ -136,6 +136,7 @@ class Ecg:
         self.enabled = False
         self.static = {"mcode": 0, "tol": 0, "refract": 0, "loss": 0}
         self.load_point = None
+        self.horizon = None
         self.build_on = bool(t.build["ECG_ON"])
         t.config["ecg"] = {"epochs": self.plans, "ecg_on": int(self.build_on)}
 
@@ -197,6 +198,7 @@ class Ecg:
                      "packets": [], "records": [], "scans": [], "refusals": [],
                      "lookahead": self.t.regs["LOOKAHEAD"], "view_period": self.view_period}
         self.plans.append(self.plan)
+        self.horizon = 0
         self.config_at(0)
 
     def config_at(self, c):
@@ -224,6 +226,9 @@ class Ecg:
         return [first + R.ECG_TRIG_LAT for first, _ in pulses]
 
     def add_pulses(self, pulses):
+        if pulses and min(p[0] for p in pulses) <= self.horizon:
+            raise ValueError("pulse at %d declared after the script waits for cycle %d" % (
+                min(p[0] for p in pulses), self.horizon))
         merged = sorted(self.plan["pulses"] + [list(p) for p in pulses])
         for (a0, a1), (b0, b1) in zip(merged, merged[1:]):
             if b0 - a1 <= 3:
@@ -233,6 +238,7 @@ class Ecg:
     def write_at(self, at, name, value, err=0):
         """A write decided in cycle ``at`` + 2 of the schedule."""
         addr = R.REGS[name] if isinstance(name, str) else name
+        self.horizon = max(self.horizon, at)
         self.t.case.cmd("apb_write_at", self.plan["mark"], at, "%04x" % addr,
                         "%08x" % value, -1, err)
         self.plan["writes"].append([at + WRITE_AT, addr, value, err])
@@ -339,6 +345,7 @@ class Ecg:
             raise ValueError("commit refused by the model, 0x%x" % reasons)
 
     def wait(self, at):
+        self.horizon = max(self.horizon, at)
         self.t.case.cmd("wait_at", self.plan["mark"], at)
 
     def read_status(self, at=None):
@@ -421,6 +428,7 @@ class Ecg:
             if frame is None:
                 continue
             index += 1
+            p.seq = frame.seq
             assert rec["seq"] == frame.seq
             rec.update(weight=frame.weight, mareq=frame.mareq, setpoint=frame.setpoint,
                        flags=frame.flags, frame=frame.data().hex(), others=others,
@@ -784,9 +792,9 @@ def rotation_commits(t, commits, slew_up=0xFFFF, ma_ref=3200, seed=76):
                                         window=(0.40, 0.70, 0.05, 0x2000), SLEW_UP=slew_up,
                                         MA_REF=ma_ref)
     first_r = 300
-    first = e.start_scan(first_r + 2 * rr + 300)
     rotations = max(commits) + 2
     e.rhythm(first_r, rr, 4 + (rotations * 600 * e.view_period) // rr)
+    first = e.start_scan(first_r + 2 * rr + 300)
     p = e.view_period
     view = 0
     last = first
@@ -857,12 +865,13 @@ def case_ecg_reset(t):
     again after the reset."""
     e, scan, rr, per_beat = gated_setup(t, 120, 600, mcode=1)
     first_r = 300
-    first = e.start_scan(first_r + 2 * rr + 300)
+    first = first_r + 2 * rr + 300 + ENABLE_TO_LOAD + 2 * WRITE_AT + 2
     count = per_beat
     cut = first + (count - 1) * e.view_period + 40
-    waves = e.rhythm(first_r, rr, 4)
+    e.rhythm(first_r, rr, 4)
     # the last pulse is high across the reset
     e.pulse(cut - 20, 60)
+    assert e.start_scan(first_r + 2 * rr + 300) == first
     last = e.play(scan.views(0, count), first, drop_last=8)
     e.read_status(last - 200)
     e.drain()
@@ -891,8 +900,8 @@ def case_ecg_safe(t):
     the model gives it."""
     e, scan, rr, per_beat = gated_setup(t, 120, 600, mcode=1, FALLBACK=1600)
     first_r = 300
-    first = e.start_scan(first_r + 2 * rr + 300)
     e.rhythm(first_r, rr, 5)
+    first = e.start_scan(first_r + 2 * rr + 300)
     count = 2 * per_beat
     gap = per_beat // 2
     slots = list(range(gap)) + list(range(gap + 2, count + 2))
@@ -912,10 +921,10 @@ def case_ecg_stats(t):
     t.config["stats"] = {"exact": True, "weak_fields": [], "all_sets": True, "expect": []}
     t.write("INT_ENABLE", 0x7E)
     first_r = 300
-    first = e.start_scan(first_r + 2 * rr + 300)
     events = [(3, "premature", rr // 3, 0), (5, "extra", REFRACT // 2, 4),
               (6, "extra", rr // 4, 0), (7, "extra", REFRACT // 4, 4)]
     e.rhythm(first_r, rr, 10, events=events)
+    first = e.start_scan(first_r + 2 * rr + 300)
     t.case.cmd("stat_poll", 64)
     count = 7 * per_beat
     last = e.play(scan.views(0, count), first)

@@ -20,7 +20,8 @@ the testbench this check
 
 ``ecg_trace.txt`` holds ``X cycle`` (reset released), ``K mark cycle``,
 ``P first last`` (trigger pin high in cycles first to last) and ``L cycle``
-(a TLAST beat taken on the preview port).
+(a TLAST beat taken on the preview port) and ``E cycle`` at the end of the
+run.
 """
 
 import os
@@ -38,6 +39,7 @@ EVENT_ENTRY = 3
 def read_trace(path, fail):
     epochs = []
     pulses = []
+    end = None
     for number, line in enumerate(open(path), 1):
         words = line.split()
         if not words:
@@ -52,6 +54,8 @@ def read_trace(path, fail):
             epochs.append({"start": values[0], "marks": {}, "lasts": []})
         elif kind == "P":
             pulses.append(tuple(values))
+        elif kind == "E":
+            end = values[0]
         elif kind in ("K", "L"):
             if not epochs:
                 continue
@@ -61,7 +65,10 @@ def read_trace(path, fail):
                 epochs[-1]["lasts"].append(values[0])
         else:
             fail("ecg_trace.txt line %d not understood: %s" % (number, line.strip()))
-    return epochs, pulses
+    if end is None:
+        fail("ecg_trace.txt without the end of the run")
+        end = 0
+    return epochs, pulses, end
 
 
 def status_value(name, status):
@@ -98,10 +105,11 @@ class PlanCheck:
     # ------------------------------------------------------------------
     # Schedule
     # ------------------------------------------------------------------
-    def schedule(self, pulses):
+    def schedule(self, pulses, run_end):
+        """Pulses that ended before the run did, packets and placed writes."""
         o = self.origin
         seen = [[a - o, b - o] for a, b in pulses if o <= a < self.end]
-        wanted = [p for p in self.plan["pulses"] if p[0] + o < self.end]
+        wanted = [p for p in self.plan["pulses"] if p[0] + o < self.end and p[1] + o < run_end]
         if seen != wanted:
             diff = [(s, w) for s, w in zip(seen, wanted) if s != w][:3]
             self.fail("plan %d: %d trigger pulses at the pin, %d planned, first differences %s" % (
@@ -276,7 +284,7 @@ def check(folder, config, fail):
         if not os.path.exists(p):
             fail("no %s" % os.path.basename(p))
             return
-    epochs, pulses = read_trace(path, fail)
+    epochs, pulses, run_end = read_trace(path, fail)
     apb_epochs = event_log.read_trace(apb_path, fail)
     frames = []
     frames_path = os.path.join(folder, "frames.txt")
@@ -298,7 +306,7 @@ def check(folder, config, fail):
         if not pc.locate(epochs, apb_epochs):
             continue
         by_seq = {f["seq"]: f for f in frames if pc.epoch["start"] <= f["cycle"] < pc.end}
-        npulses, npackets = pc.schedule(pulses)
+        npulses, npackets = pc.schedule(pulses, run_end)
         pc.model()
         reads, open_fields = pc.status_reads()
         events = pc.events()

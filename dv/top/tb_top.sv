@@ -632,6 +632,7 @@ module tb_top #(
     $fclose(gen.fd);
     $fclose(trace_fd);
     trace_fd = 0;
+    tb_state::ecg_put($sformatf("E %0d", tb_state::cycle));
     $fclose(tb_state::ecg_fd);
     tb_state::ecg_fd = 0;
     if (tb_state::errors != 0) begin
