@@ -1507,8 +1507,13 @@ def case_apb_map(t):
     t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000003", 1, -1)   # two commands
     t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000008", 1, -1)   # cancel, nothing armed
 
-    # left-out features read as zero and ignore writes without an error
+    # left-out features read as zero and ignore writes without an error; the
+    # read-only registers of a present feature refuse them and read zero here
     for name, feat in sorted(R.FEATURE_OF.items()):
+        if name in R.READ_ONLY:
+            t.write(name, 0x1234, err=1 if build[feat] else 0)
+            t.read(name, 0)
+            continue
         t.write(name, 0x1234)
         t.read(name, 0x1234 & FIELD_MASKS.get(name, 0xFFFFFFFF) if build[feat] else 0)
 

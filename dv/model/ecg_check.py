@@ -187,8 +187,9 @@ class PlanCheck:
                                                data, seq_lo if seq_lo == seq_hi else
                                                "%d..%d" % (seq_lo, seq_hi),
                                                lo if lo == hi else "%d..%d" % (lo, hi)))
+        placed = {addr for _, addr, _, _ in self.plan["writes"]}
         refused = [(e["data"] & 0xFFFF, (e["data"] >> 16) & 1, (e["data"] >> 17) & 7)
-                   for e in popped if e["code"] == R.EVT_APB_REF]
+                   for e in popped if e["code"] == R.EVT_APB_REF and e["data"] & 0xFFFF in placed]
         planned = [(addr, 1, code) for _, addr, code in self.plan["refusals"]]
         if refused != planned:
             self.fail("plan %d: APB refusals %s, schedule %s" % (self.number, refused, planned))

@@ -116,15 +116,19 @@ package mbt_tb_pkg;
       while ($fgets(line, fd)) begin
         if (line.len() == 0 || line[0] == "#") continue;
         if (line[0] == "V") begin
+          // Verilator's $sscanf does not count the fields it matched when
+          // the line ends early, so each length is tried on its own.
           n = $sscanf(line, "V %s %d %d %d %d %d %d %d %d %d", ctrl, arg, idle, pct, seq, mark,
                       cal_last, cal_first, at_mark, at_offset);
-          if (n < 8) begin
-            cal_last  = -1;
-            cal_first = -1;
-          end
-          if (n < 10) begin
+          if (n != 10) begin
             at_mark   = -1;
             at_offset = 0;
+            n = $sscanf(line, "V %s %d %d %d %d %d %d %d", ctrl, arg, idle, pct, seq, mark,
+                        cal_last, cal_first);
+          end
+          if (n != 8 && n != 10) begin
+            cal_last  = -1;
+            cal_first = -1;
           end
           words.delete();
         end else if (line[0] == "E") begin

@@ -451,8 +451,11 @@ module tb_top #(
       end else if (cmd == "apb_write_at") begin
         // the access starts in the cycle mark + offset, its setup phase
         // follows and it is decided in mark + offset + 2
-        want_err = 0;
         n = $sscanf(line, "%s %d %d %h %h %d %d", cmd, a, b, addr, wdata, c, want_err);
+        if (n != 7) begin
+          want_err = 0;
+          n = $sscanf(line, "%s %d %d %h %h %d", cmd, a, b, addr, wdata, c);
+        end
         wait_mark_offset(a, b, "write");
         if (n > 5 && c >= 0) tb_state::set_mark(c, tb_state::cycle);
         apb.access(1, addr, wdata, rdata, err);
