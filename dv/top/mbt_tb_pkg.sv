@@ -116,7 +116,7 @@ package mbt_tb_pkg;
       while ($fgets(line, fd)) begin
         if (line.len() == 0 || line[0] == "#") continue;
         if (line[0] == "V") begin
-          // Verilator's $sscanf does not count the fields it matched when
+          // The simulator's $sscanf does not count the fields it matched when
           // the line ends early, so each length is tried on its own.
           n = $sscanf(line, "V %s %d %d %d %d %d %d %d %d %d", ctrl, arg, idle, pct, seq, mark,
                       cal_last, cal_first, at_mark, at_offset);
