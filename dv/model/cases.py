@@ -1502,13 +1502,18 @@ def case_apb_map(t):
     t.write("FEATURE", 0, err=1)
     t.write("STATUS", 0, err=1)
     t.read(0x1000, 0, err=1)
-    t.read(0x0448, 0, err=1)
+    t.read(0x0450, 0, err=1)
     t.read(0x0FFC, 0, err=1)
     t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000003", 1, -1)   # two commands
     t.case.cmd("apb_write", "%04x" % R.REGS["CMD"], "00000008", 1, -1)   # cancel, nothing armed
 
-    # left-out features read as zero and ignore writes without an error
+    # left-out features read as zero and ignore writes without an error; the
+    # read-only registers of a present feature refuse them and read zero here
     for name, feat in sorted(R.FEATURE_OF.items()):
+        if name in R.READ_ONLY:
+            t.write(name, 0x1234, err=1 if build[feat] else 0)
+            t.read(name, 0)
+            continue
         t.write(name, 0x1234)
         t.read(name, 0x1234 & FIELD_MASKS.get(name, 0xFFFFFFFF) if build[feat] else 0)
 
@@ -1616,6 +1621,10 @@ CASES.update(SAFE_CASES)
 from event_cases import EVENT_CASES  # noqa: E402
 
 CASES.update(EVENT_CASES)
+
+from ecg_cases import ECG_CASES  # noqa: E402
+
+CASES.update(ECG_CASES)
 
 
 def main():
