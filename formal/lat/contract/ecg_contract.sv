@@ -60,9 +60,9 @@ module mbt_ecg (
   input wire [MBT_PERIOD_W-1:0] mbt_reg_cfg_view_period;
   input wire mbt_reg_cfg_load;
   input wire mbt_reg_shd_ecg_gate;
-  input wire [MBT_Q16_W-1:0] mbt_reg_shd_ecg_start;
-  input wire [MBT_Q16_W-1:0] mbt_reg_shd_ecg_end;
-  input wire [MBT_Q16_W-1:0] mbt_reg_shd_ecg_ramp;
+  input wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_start;
+  input wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_end;
+  input wire [MBT_PHASE_W-1:0] mbt_reg_shd_ecg_ramp;
   input wire [MBT_Q15_W-1:0] mbt_reg_shd_ecg_floor;
   input wire [MBT_ECG_SLOPE_W-1:0] mbt_reg_drv_ecg_slope;
   input wire mbt_ang_rec_valid;
@@ -70,7 +70,7 @@ module mbt_ecg (
   input wire mbt_fit_rec_valid;
   output wire [MBT_Q15_W-1:0] mbt_ecg_weight;
   output wire mbt_ecg_rec_valid;
-  output wire [MBT_Q16_W-1:0] mbt_ecg_rec_phase;
+  output wire [MBT_PHASE_W-1:0] mbt_ecg_rec_phase;
   output wire [MBT_Q15_W-1:0] mbt_ecg_rec_weight;
   output wire mbt_ecg_rec_gated;
   output wire [MBT_ECG_ST_W-1:0] mbt_ecg_state;
@@ -78,13 +78,13 @@ module mbt_ecg (
   output wire [MBT_ECG_COUNT_W-1:0] mbt_ecg_hist_count;
   output wire [MBT_ECG_TIME_W-1:0] mbt_ecg_last_rr;
   output wire [MBT_ECG_TIME_W-1:0] mbt_ecg_mean;
-  output wire [31:0] mbt_ecg_r_count;
+  output wire [MBT_ECG_TIME_W-1:0] mbt_ecg_r_count;
   output wire mbt_ecg_r_accepted;
   output wire mbt_ecg_edge_ignored;
   output wire mbt_ecg_suspend;
   output wire mbt_ecg_evt_valid;
-  output wire [7:0] mbt_ecg_evt_code;
-  output wire [31:0] mbt_ecg_evt_data;
+  output wire [MBT_EVT_CODE_W-1:0] mbt_ecg_evt_code;
+  output wire [MBT_EVT_DATA_W-1:0] mbt_ecg_evt_data;
 
   // ==========================================================================
   // Record to weight
