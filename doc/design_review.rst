@@ -486,3 +486,93 @@ the round robin that fills the event FIFO.
      - ``reg_event_flood``, ``reg:evt_queue:drops``, assertions
        ``a_apb_wait_bounded``, ``a_validation_bounded`` and
        ``a_done_event_kept``
+
+5 ECG gating
+============
+
+ECG-gated modulation was reviewed once before its RTL was written, against
+the requirements and the whole plan. The following table keeps the five
+faults that were shown with a failing case. Lesser points fixed in the
+plan at the same time are listed after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - Software of release 1.0 never writes the ECG registers, which reset
+       to 0. A validation that refused a tol of 0 and a refractory time of
+       0 at every enable refused every enable, and in the minimum build,
+       where the registers read as zero, it refused every enable for good.
+     - No scan starts
+     - The ECG enable check runs only with ``ECG_ON`` at 1 on a write that
+       sets the ECG enable, and the window checks only with the ECG enable
+       on and gating on in the set (section 10.11.12).
+     - every top-level test with the ECG enable off, both builds;
+       ``reg_ecg_valid``, ``top_ecg_inert``
+   * - DR-20
+     - Mean 1.000 s, tol 0.15, M = 8. A premature beat at 5.60 s and its
+       compensatory pause to 7.00 s made two arrhythmic intervals in a row,
+       which cleared the history, so gating came back only after eight
+       more beats, 9.4 s at full current. An interpolated beat or a
+       T-wave double trigger past the refractory time did the same.
+     - One extra beat ends gating for the scan
+     - In SUSPENDED the time since the last normal R wave decides: within
+       (1 ± tol) or (2 ± tol) of the mean returns to GATING with the mean
+       unchanged, below (1 − tol) is absorbed, anything else or passing
+       (2 + tol) clears the history (section 10.11.5).
+     - ``ecg_dr20``, ``ecg_states``, ``ecg_refract``, ``top_ecg_dr20``
+   * - DR-21
+     - tol was a shadow register, loaded only at enable or commit, while
+       the R-R machine runs with the block disabled. Before the first
+       enable tol was 0, both thresholds equalled the mean, every interval
+       was arrhythmic and the first gated scan started at full current.
+     - Gating not ready at scan start
+     - tol, M, the refractory time and the loss timeout are static and
+       locked while the ECG enable is on, and a write that sets the ECG
+       enable is refused with ``PSLVERR`` when any is invalid.
+     - ``reg_ecg_apb``, ``reg:ecg_enable:check``, ``reg:ecg_enable:state``,
+       ``top_ecg_dr21``
+   * - DR-22
+     - The plan said frames equal release 1.0 in any state other than
+       GATING. With a full current of 400 mA, a floor of 0.25 and an up
+       slew of 8 mA, an early R wave after a view at 100 mA gives e = 1.0,
+       but the limiter sends 108 mA where release 1.0 sends 400, and the
+       budget sum and the heat stay lower for a rotation and for minutes.
+     - False claim
+     - Only the output of modulation is identical with e = 1.0. Frames
+       equal those of release 1.0 while e has been 1.0 on every view since
+       reset, and the model carries e through the limiter history.
+     - every top-level test with the ECG enable off, both builds;
+       ``top_ecg_dr22``
+   * - DR-23
+     - Window start 0.700 and a reciprocal with a relative error of 2^-17
+       at E/mean = 1.7. A view 0.5 LSB inside the window was computed 1 LSB
+       outside it, and with the permitted phase error of 2^-12 about seven
+       views failed at every window edge in every beat.
+     - Target unmeetable at the window edges
+     - The target holds for views inside the window by more than 2^-12, and
+       the phase is compared with float64 on the circle.
+     - ``ecg_phase``, ``ecg_rate40`` to ``ecg_rate180``,
+       ``top_ecg_rhythm_40`` to ``top_ecg_rhythm_180``
+
+The lesser points are these. The first interval after a clear is not
+measured, because ACQUIRE counts from the first R wave after it. GATING is
+entered in the cycle in which the new set is ready. The edge detector's
+history runs whenever the unit is out of reset, so a trigger that is
+already high when the ECG enable goes on is no edge (``ecg_trigger_high``,
+``top_ecg_trigger_high``). The refractory time has a minimum of 64 cycles,
+which covers the set computation and bounds the event rate. The interval
+sum holds eight intervals at the largest loss timeout. The weight is
+clamped at 1.0, a ramp of 0 is a step, and a start equal to the end is
+refused. ECG facts are counted in the rotation open when they occur
+(``reg_ecg_stats``, ``top_ecg_stats``). The ``ECG_REDUCED`` flag keeps its
+value in safe state (``top_ecg_safe``). The trigger is the one asynchronous
+input, behind the synchronizer wrapper ``mbt_sync``. The ramp is a phase
+fraction, so a ramp sized at one heart rate spans fewer views at a faster
+one, and section 10.11.13 gives the sizing rule.
