@@ -329,6 +329,11 @@ readback and frame write on the history RAM      given in the link section
 commit and disable in one cycle                  given in the register section
 heat check failing while a commit is armed,      given in the register section
 with an attach, cancel or disable
+ECG event and events of other sources in one     the ECG queue waits in the own place of the
+cycle                                            round robin, none is dropped before the FIFO
+R wave and a timer crossing in one cycle         the R-wave rules decide (section 10.11.5)
+commit record and ``mbt_reg_cfg_load`` at the    the record takes the copies of its sample
+ECG unit                                         cycle, the commit's own copies if it carries it
 ===============================================  ==============================================
 
 10 Units

@@ -250,7 +250,8 @@ phase just before the start (S − 1). The weight is
 * e = F outside, when c > W (also for W = 0, a step);
 
 and e is then clamped to at most 2^15. The register unit prepares
-K = floor((2^15 − F) · 2^16 / W) at validation, and K = 0 when W = 0. Over W
+K = floor((2^15 − F) · 2^16 / W) at validation, and K = 0 when W = 0 or
+F >= 2^15 (a floor above 1.0 passes validation only with gating off). Over W
 phase steps before the start e therefore rises linearly from the floor to
 1.0, and over W steps after the end it falls back.
 
