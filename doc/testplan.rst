@@ -2370,7 +2370,7 @@ the widest, gating off, floor above 1.0 clamped
 10.11.6: weight queue eight deep, head 0x8000 when    ``ecg_queue``, every ``ecg_*`` test
 empty
 10.11.7: copies from commit records and loads, loads  ``ecg_commit``
-1 to 15 cycles after a record's sample cycle
+0 to 15 cycles after a record's sample cycle
 10.11.8: reaction bound                               ``ecg_reaction``
 10.11.11: events with their data, pulses              every ``ecg_*`` test
 10.11.15: the enable going off, a record and a        ``ecg_enable``

@@ -100,14 +100,12 @@ class EcgWindow:
 
     def __post_init__(self):
         if self.slope is None:
-            self.slope = ecg_slope(self.floor, self.ramp) if self.floor <= ONE else 0
+            self.slope = ecg_slope(self.floor, self.ramp)
 
 
 def ecg_slope(floor, ramp):
-    """K = floor((2^15 - F) * 2^16 / W), 0 for W = 0."""
-    if floor > ONE:
-        raise ValueError("K is prepared only for a floor of at most 1.0")
-    if ramp == 0:
+    """K = floor((2^15 - F) * 2^16 / W), 0 for W = 0 or F >= 2^15."""
+    if ramp == 0 or floor >= ONE:
         return 0
     return ((ONE - floor) << 16) // ramp
 
@@ -337,8 +335,8 @@ class EcgModel:
                 raise ValueError("load in cycle %d during reset" % c)
         load_cycles = {c for c, _ in loads}
         for s, win in records:
-            if s in load_cycles:
-                raise EcgUndetermined("record and cfg_load in one cycle (%d)" % s)
+            if s in load_cycles and win is not None:
+                raise EcgUndetermined("commit record and cfg_load in one cycle (%d): copies after it" % s)
 
         # inputs by cycle
         inputs = {}

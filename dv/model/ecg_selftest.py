@@ -112,7 +112,8 @@ def test_weight():
     report("ramp 0 is a step", e[0x3FFF] == 0x1000 and e[0x4000] == ONE and e[0x7FFF] == ONE
            and e[0x8000] == 0x1000)
     report("slope K", ecg_slope(0x2000, 0x1000) == ((ONE - 0x2000) << 16) // 0x1000
-           and ecg_slope(0x2000, 0) == 0)
+           and ecg_slope(0x2000, 0) == 0 and ecg_slope(ONE, 0x1000) == 0
+           and ecg_slope(0x9000, 0x1000) == 0)
 
 
 def test_registers():

@@ -125,11 +125,14 @@ class Case:
     # ------------------------------------------------------------------------
     def record_list(self):
         """Forced records first, then the filler records that keep the
-        spacing of 16 cycles, outside reset and the cycles of a cfg_load."""
-        banned = set(c for c, _ in self.loads)
+        spacing of 16 cycles, outside reset. A commit record never meets a
+        cfg_load, because the copies after that cycle are not specified."""
+        loads = set(c for c, _ in self.loads)
+        banned = set()
         for c0, c1 in self.resets:
             banned.update(range(c0, c1 + 1))
-        chosen = dict((s, w) for s, w in self.forced.items() if s not in banned)
+        chosen = dict((s, w) for s, w in self.forced.items()
+                      if s not in banned and not (w is not None and s in loads))
         taken = sorted(chosen)
         for s in self.fill:
             if s in banned:
@@ -610,14 +613,15 @@ def case_commit(case):
         else:
             case.shadow_noise(c)
         c += rng.randrange(200, 1500)
-    # a load or a commit 1 to 16 cycles after a record's sample cycle
+    # a load or a commit 0 to 16 cycles after a record's sample cycle
     c = r[-1] + 100
     more = case.rhythm(c, period, 5)
-    for k in range(1, 17):
+    for k in range(17):
         x = c + 400 + 300 * k
         case.record(x)
         if k < 16:
             case.load(x + k, random_window(rng))
+            case.load(x + k + 100, random_window(rng))
         else:
             case.record(x + k, random_window(rng))
     r.extend(more)
