@@ -11,7 +11,7 @@ COV_SUMMARY  := $(BUILD)/summary.txt
 COV_MERGED   := $(BUILD)/cov/merged.dat
 
 # Tests that run no simulator and so write no coverage data
-COV_NOSIM    := top_model_selftest top_stats_selftest top_latency
+COV_NOSIM    := top_model_selftest top_stats_selftest top_latency ecg_model_selftest
 COV_TESTS    := $(filter-out $(COV_NOSIM),$(TESTS))
 
 .PHONY: coverage

@@ -216,7 +216,9 @@ def cover_counts(points):
     counts = {}
     for fields, count in points:
         if fields["t"] == "user":
-            module = fields.get("page", "").rpartition("/")[2]
+            # Verilator names a copy of a module with other parameter values
+            # with a suffix such as __C18
+            module = re.sub(r"__[A-Z][0-9]+$", "", fields.get("page", "").rpartition("/")[2])
             label = f"{module}.{fields.get('o', '')}"
         elif fields["t"] == "covergroup":
             label = fields.get("h", "")
