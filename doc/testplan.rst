@@ -1607,10 +1607,12 @@ drops equal to a model of the round robin, the        ``a_source_rate_lim``,
 kept events in order, ``EVT_DROPS`` and the           ``a_source_rate_chk``
 overflow flag
 11.8: ingest and link in every cycle with refused     ``reg_event_flood``,
-accesses, a commit done, closes and refused           ``reg:evt_queue:drops`` (proof),
-validations, every own event moved within 19          assertions ``a_apb_wait_bounded``,
-cycles, at most 19 wait states, validation on         ``a_validation_bounded``,
-time, every event popped or counted                   ``a_done_event_kept``
+accesses, a commit done, closes and refused           ``reg:evt_queue:drops`` and
+validations, every own event moved within 24          ``reg:evt_queue:drops_min``
+cycles (19 in the minimum build), at most 24 wait     (proofs), assertions
+states (19), validation on time, every event popped   ``a_apb_wait_bounded``,
+or counted                                            ``a_validation_bounded``,
+                                                      ``a_done_event_kept``
 11.8: limiter queue at four events in 21 cycles       ``reg:evt_queue:drops`` (proof)
 with the own place in the round robin
 11.9: interrupt causes                                ``reg_events``

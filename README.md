@@ -10,9 +10,13 @@ diverse checker recomputes those limits before a frame leaves the block.
 The block is hand-written Verilog-2005 (top module `mbt_top`, one 333 MHz
 clock) with a SystemVerilog testbench and a Python reference model.
 
-This is release 1.0. `FEATURE` bits 31:16 read 0x0100 (major 1, minor 0),
-and `sw/mbt_regs.h` gives `MBT_RELEASE_MAJOR` and `MBT_RELEASE_MINOR`. The
-release holds every feature below. Its measured results and known issues
+This is release 1.0 with ECG-gated cardiac modulation added. `FEATURE`
+bits 31:16 read 0x0100 (major 1, minor 0), and `sw/mbt_regs.h` gives
+`MBT_RELEASE_MAJOR` and `MBT_RELEASE_MINOR`. ECG gating runs end to end and
+is tested at the top level, but its closure (layouts, gate-level run on its
+netlist, release 1.1) is not complete, and the release field stays at 1.0
+until it is. With the ECG enable off, which is its state after reset, the
+block behaves as release 1.0. The measured results and known issues
 follow, each figure with the make target that measured it.
 
 ## Block diagram
@@ -77,8 +81,16 @@ follow, each figure with the make target that measured it.
   odd part of the metric, extrapolated from four ring entries, so that
   off-centre patients are followed (weight `OPP_WEIGHT`, 0 gives the plain
   opposite view).
-- Modulation by mA_ref · zref · exp(γ(p_pred − p_ref)) · w(θ) with an
-  angular organ-dose window.
+- Modulation by mA_ref · zref · exp(γ(p_pred − p_ref)) · w(θ) · e with an
+  angular organ-dose window and the ECG weight e.
+- ECG-gated modulation: an asynchronous R-wave trigger behind a
+  synchronizer, a refractory time, the mean of the last 1, 2, 4 or 8 normal
+  R-R intervals with its reciprocal and thresholds formed in the
+  background, arrhythmia and loss detection (a premature beat with its
+  pause, an interpolated beat, a glitch and one missed beat keep the mean),
+  the cardiac phase of the target view, and a weight of 1.0 in a phase
+  window that may wrap through the R wave, with linear ramps down to a
+  floor outside it. Frames of reduced views carry `ECG_REDUCED`.
 - Slew, min, max, power, anode-heat and one-rotation budget limits in the
   limiter, each recomputed by a diverse checker with its own history and its
   own heat arithmetic.
@@ -103,8 +115,9 @@ follow, each figure with the make target that measured it.
   and the metric. A snapshot is copied in one cycle at each rotation close,
   partial rotations at the end of a scan are closed too, and software reads
   a consistent snapshot by the rotation count read before and after.
-- Five build parameters (organ window, z reference, opposite view, beam
-  hardening, readback monitor). The minimum build has all five at 0.
+- Six build parameters (organ window, z reference, opposite view, beam
+  hardening, readback monitor, ECG gating). The minimum build has all six
+  at 0.
 
 ## Running the checks
 
@@ -125,7 +138,7 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 | `make format`, `make format-check` | Verible formatting with the flags in `rtl/verible_format.flags`, and a check that lists every design file and include that differs from its formatted form |
 | `make test` | every unit and top-level test in both builds, closing with `N passed, N failed`; the simulators are built with coverage, and each test writes its coverage data |
 | `make elab` | Yosys reads the design, fails on a latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the link, safe-state entry, the event queues of the register unit, unit latencies, fit window sums, and the caps, budget and heat invariants of limiter and checker |
+| `make formal` | SymbiYosys proofs of the link, safe-state entry, the event queues and the ECG enable check of the register unit, unit latencies, fit window sums, the caps, budget and heat invariants of limiter and checker, and the weight, states and sets of the ECG unit |
 | `make mutants` | the mutant rows of the units in `dv/mutants/ci_units.txt`; an eqy proof is reused while the hashes of every file it reads are unchanged |
 | `make coverage` | line, branch and cover-point coverage of the `make test` run, with no second simulation |
 | `make model` | the Murphi model of the link (needs the `rumur` package), outside CI |
@@ -338,7 +351,8 @@ view and error in the test log.
   `INT_STATUS.EVT_OVERFLOW`. Limiter and checker events are never dropped
   before the FIFO. The own events of the register unit keep a place in the
   round robin, so under a flood a refused APB access still completes within
-  19 wait states, and commit done and rotation close events are not lost
+  24 wait states (19 in the minimum build, the ECG events taking a slot of
+  the own place), and commit done and rotation close events are not lost
   before the FIFO. In a full FIFO they are dropped and counted like the
   rest. A resend event that the link overwrites in its own buffer under
   acks in every cycle is not counted. No top-level test drives such a
