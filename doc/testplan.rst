@@ -1306,6 +1306,8 @@ and floor limited to 1.0
 10.7.5: window left out                               ``mod_nowin``
 10.7.6: product, rounding and saturation              ``mod_unit``
 10.7.8: reset with records in flight                  ``mod_unit``
+10.11.10: weighted mantissa, weights 0 to 0xFFFF,     ``mod_ecg``, ``mod_ecg_nowin``
+1.0 bit-identical, ``ECG_REDUCED`` below 1.0
 ====================================================  ===========================================
 
 4.8 Limiter and checker
@@ -2500,6 +2502,7 @@ CP-OPP-7  ``mbt_fit_opp_cov.c_corr_unwritten``         correction refused, entry
                                                        since the load
 CP-MOD-1  ``mbt_mod_sva.c_saturated``                  setpoint request saturated at 0xFFFF
 CP-MOD-2  ``mbt_mod_sva.c_window_inside``              target angle inside the organ sector
+CP-MOD-3  ``mbt_mod_sva.c_ecg_reduced``                record with an ECG weight below 1.0
 ========  ===========================================  ==================================================
 
 Limiter and checker:
