@@ -31,8 +31,10 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SEED = "maybole-atcm-mutants"
 
 # ----------------------------------------------------------------------------
-# Shares: (control lines, datapath lines) per unit, 15 and 15 in all
+# Shares: (control lines, datapath lines) per unit
 # ----------------------------------------------------------------------------
+# The units of release 1.0 share 15 and 15. ECG gating came later and takes
+# three of each, above its share by size, so that every part of it can be hit.
 SHARES = {
     "ing": (2, 1),
     "log": (1, 1),
@@ -45,6 +47,7 @@ SHARES = {
     "chk": (2, 2),
     "glk": (2, 1),
     "reg": (2, 1),
+    "ecg": (3, 3),
 }
 
 # ----------------------------------------------------------------------------
@@ -106,6 +109,22 @@ TEST_RULES = {
         (r"mbt_reg_(valid|mul|div)", r"", None, "reg_valid"),
         (r"mbt_reg_ctl", r"", None, "reg_commit"),
         (r"", r"", None, "reg_apb"),
+    ],
+    "ecg": [
+        (r"mbt_ecg_trig", r"", None, "ecg_trigger_high"),
+        (r"mbt_ecg_rr", r"refract|ignore|seen", None, "ecg_refract"),
+        (r"mbt_ecg_rr", r"loss", None, "ecg_loss"),
+        (r"mbt_ecg_rr", r"", None, "ecg_states"),
+        (r"mbt_ecg_hist", r"sum", None, "ecg_m1"),
+        (r"mbt_ecg_hist", r"", None, "ecg_m8"),
+        (r"mbt_ecg_set", r"", None, "ecg_phase"),
+        (r"mbt_ecg_phase", r"act_|take|commit", None, "ecg_commit"),
+        (r"mbt_ecg_phase", r"_pos|after|before|dist|inside|near|kc_|drop|floor|weight|win_",
+         None, "ecg_weight"),
+        (r"mbt_ecg_phase", r"ahead|elapsed|pp\d|_s3|prod|shifted|phase_s5|recip|lead", None,
+         "ecg_phase"),
+        (r"mbt_ecg_phase", r"", None, "ecg_weight"),
+        (r"", r"", None, "ecg_queue"),
     ],
 }
 
