@@ -85,7 +85,7 @@ when that test fails on the fault, or when the test passes and the eqy proof
 of the row in ``dv/mutants/equivalence`` shows the fault to be equivalent.
 A build error or a wall-clock time-out counts as a failed row, and at most
 two survivors are waived (M01 and M09, ``dv/mutants/waivers.tsv``). The
-table holds 49 rows.
+table holds 55 rows.
 
 Rows M37 to M44 were drawn by ``draw.py --files`` from the limiter, checker
 and link files that the safe-state rules changed, with one control and one
@@ -187,6 +187,33 @@ shadow fallback written after a commit reaches the limiter before the next
 commit, and the two slew references part in the next safe cycle (limiter
 10.8.4). No test wrote the shadow fallback in that gap.
 ``chk_safe_fallback_commit`` does, and 9 of its 12 cases show the fault.
+
+Rows M51 to M56 are the share of the ECG gating unit, drawn by
+``draw.py ecg`` with three control and three datapath lines. Its size among
+the units would give it two or three rows. The test of each row follows from
+its file and line by the rules of ``draw.py``. A fault in the interval sum
+is run against ``ecg_m1``, because with M = 1 every mean is the sum itself
+and no division hides an error in its low bits. The following table gives
+the verdict of each row, run with ``dv/mutants/run.py --ids M51 M52 M53 M54
+M55 M56``.
+
+=====  ======================================  ============================  ===========================
+Row    Fault                                   Test                          Verdict
+=====  ======================================  ============================  ===========================
+M51    history clear needs the enable off      ``ecg_states``                killed
+       and a clear rule in one cycle                                         (``a_set_valid_clear``)
+M52    R wave after a loss adds an interval    ``ecg_states``                killed
+M53    event valid stuck at 0                  ``ecg_states``                killed
+                                                                             (``a_acquire_to_gating``)
+M54    interval sum cleared to all ones        ``ecg_m1``                    killed
+M55    E_high · R formed with a subtraction    ``ecg_phase``                 killed (``a_phase_one_set``)
+M56    window position adds the start          ``ecg_weight``                killed
+=====  ======================================  ============================  ===========================
+
+Every row was killed by the test it names, so ``ecg`` is listed in
+``dv/mutants/ci_units.txt`` and its rows run in ``make mutants``. They took
+3 min 23 s of CPU time together (1 min 46 s on two jobs), with their four
+baselines and no ccache from earlier rows.
 
 The rows of ``chk`` and ``lim`` run in ``make mutants`` because
 ``dv/mutants/ci_units.txt`` lists both units. Each row adds one build of

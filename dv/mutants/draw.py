@@ -34,7 +34,7 @@ SEED = "maybole-atcm-mutants"
 # Shares: (control lines, datapath lines) per unit
 # ----------------------------------------------------------------------------
 # The units of release 1.0 share 15 and 15. ECG gating came later and takes
-# three of each, above its share by size, so that every part of it can be hit.
+# three of each, more than the two or three rows its size would give.
 SHARES = {
     "ing": (2, 1),
     "log": (1, 1),

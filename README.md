@@ -256,6 +256,8 @@ view and error in the test log.
   assume an idle link and fixed unit latencies. The cycle of a readback
   mismatch is checked within its specified window of three cycles.
 - Mutants: M01 and M09 are waived survivors, both equivalent by reasoning.
+  The ECG gating unit has rows M51 to M56, and each is killed by the unit
+  test it names.
   M09 (reset value of the angle's lookahead step) could not be proved by
   eqy, whose partitions holding the record registers contain both copies of
   the sine tables. M21, M38, M42, M44 and M47 are reset values that the
