@@ -2628,6 +2628,11 @@ CP-REG-29  ``mbt_reg_stats_sva.c_read_at_close``    statistics read decided in t
 CP-REG-30  ``mbt_reg_sva.c_chk_second_move``        checker event moved beside another unit's
 CP-REG-31  ``mbt_reg_sva.c_ing_drop``                ingest event dropped by its full unit queue
 CP-REG-32  ``mbt_reg_sva.c_glk_drop``                link event dropped by its full unit queue
+CP-REG-33  ``mbt_reg_apb_cov.c_ecg_locked``         APB refusal code 6, ECG locked
+CP-REG-34  ``mbt_reg_apb_cov.c_ecg_invalid``        APB refusal code 7, ECG enable refused
+CP-REG-35  ``mbt_reg_valid_cov.c_ecg_floor``        refusal ``MBT_REF_ECG_FLOOR`` (bit 13)
+CP-REG-36  ``mbt_reg_valid_cov.c_ecg_window``       refusal ``MBT_REF_ECG_WINDOW`` (bit 14)
+CP-REG-37  ``mbt_reg_valid_cov.c_ecg_ramp``         refusal ``MBT_REF_ECG_RAMP`` (bit 15)
 =========  =======================================  ==================================================
 
 CP-REG-27 (an enable that clears a live set holding records) is withdrawn.
@@ -2651,3 +2656,61 @@ CP-STAT-6   ``tb_stats_monitor.c_stat_partial_read``        snapshot of a partia
 ==========  ==============================================  ==================================================
 
 ``MBT_REF_HEAT_LOWERED`` is never set and has no cover point.
+
+ECG gating, seen inside the unit:
+
+=========  ===========================================  ==================================================
+Point      Cover property                               Event
+=========  ===========================================  ==================================================
+CP-ECG-1   ``mbt_ecg_rr_cov.c_acquire_to_gating``       set switch in ACQUIRE, GATING entered
+CP-ECG-2   ``mbt_ecg_rr_cov.c_gating_early``            R wave in GATING with T below L1, SUSPENDED
+CP-ECG-3   ``mbt_ecg_rr_cov.c_gating_late_r_wave``      R wave in GATING with T above H1, SUSPENDED
+CP-ECG-4   ``mbt_ecg_rr_cov.c_gating_late_crossing``    T passing H1 in GATING without an R wave,
+                                                        SUSPENDED
+CP-ECG-5   ``mbt_ecg_rr_cov.c_return_one``              R wave in SUSPENDED within (1 ± tol) of the mean,
+                                                        GATING
+CP-ECG-6   ``mbt_ecg_rr_cov.c_return_two``              R wave in SUSPENDED within (2 ± tol) of the mean,
+                                                        GATING
+CP-ECG-7   ``mbt_ecg_rr_cov.c_absorbed``                R wave in SUSPENDED with T below L1, absorbed
+CP-ECG-8   ``mbt_ecg_rr_cov.c_clear_r_wave``            R wave in SUSPENDED outside both ranges, history
+                                                        cleared
+CP-ECG-9   ``mbt_ecg_rr_cov.c_clear_passed_h2``         T passing H2 in SUSPENDED, history cleared
+CP-ECG-10  ``mbt_ecg_rr_cov.c_loss_acquire``            loss in ACQUIRE
+CP-ECG-11  ``mbt_ecg_rr_cov.c_loss_gating``             loss in GATING
+CP-ECG-12  ``mbt_ecg_rr_cov.c_loss_suspended``          loss in SUSPENDED
+CP-ECG-13  ``mbt_ecg_rr_cov.c_loss_passed_h2``          loss and T passing H2 in the same cycle
+CP-ECG-14  ``mbt_ecg_rr_cov.c_edge_ignored``            edge in the refractory time ignored
+CP-ECG-15  ``mbt_ecg_rr_cov.c_premature_pause``         premature beat with its pause, GATING again by
+                                                        (2 ± tol) after the early R wave
+CP-ECG-16  ``mbt_ecg_rr_cov.c_interpolated``            interpolated beat, GATING again by (1 ± tol)
+                                                        after the early R wave
+CP-ECG-17  ``mbt_ecg_rr_cov.c_glitch``                  glitch past the refractory time, GATING again by
+                                                        (1 ± tol) after the early R wave
+CP-ECG-18  ``mbt_ecg_rr_cov.c_missed_beat``             missed R wave, GATING again by (2 ± tol) after T
+                                                        passed H1
+CP-ECG-19  ``mbt_ecg_rr_cov.c_rate_change``             history cleared by an R wave or by H2, GATING
+                                                        again with another mean
+CP-ECG-20  ``mbt_ecg_phase_cov.c_wrap_inside``          gated record inside a window whose start is above
+                                                        its end
+CP-ECG-21  ``mbt_ecg_phase_cov.c_ramp_rise``            gated record on the ramp before the start, weight
+                                                        between the floor and 1.0
+CP-ECG-22  ``mbt_ecg_phase_cov.c_ramp_fall``            gated record on the ramp after the end, weight
+                                                        between the floor and 1.0
+CP-ECG-23  ``mbt_ecg_phase_cov.c_ramp_zero``            gated record outside a window with a ramp of 0,
+                                                        floor below 1.0
+CP-ECG-24  ``mbt_ecg_phase_cov.c_clamp``                gated record outside the window with a floor
+                                                        above 1.0, clamped to 1.0
+CP-ECG-25  ``mbt_ecg_sva.c_queue_full``                 weight queue holding eight weights
+=========  ===========================================  ==================================================
+
+The state points are counted in the decision cycle from the threshold tests
+of the unit, so a transition is seen by the condition of its row in the
+state table, not by the state that follows. An early R wave in GATING is
+counted as a glitch when it comes less than twice ``ECG_REFRACT`` after the
+R wave before it, and as an interpolated beat otherwise. CP-ECG-15 to
+CP-ECG-18 are counted at the R wave that ends SUSPENDED, and only when no
+other R wave came between. The weight points are counted in stage s8 of the
+record. Every ECG point is reached by the unit tests (``dv/unit/ecg``).
+CP-ECG-3 and CP-ECG-13 are reached by ``ecg_states`` alone, CP-ECG-24 by
+``ecg_weight`` alone and CP-ECG-25 by ``ecg_queue`` alone, and every other
+point by two tests or more. The points exist in the default build only.

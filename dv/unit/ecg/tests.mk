@@ -5,7 +5,7 @@
 ECG_DIR   := dv/unit/ecg
 ECG_BUILD := $(BUILD)/ecg
 ECG_RTL   := $(filter rtl/common/%.v,$(shell cat $(RTL_F))) $(shell cat rtl/ecg/files.f)
-ECG_SVA   := dv/checkers/mbt_ecg_sva.sv
+ECG_SVA   := dv/checkers/mbt_ecg_sva.sv dv/checkers/mbt_ecg_cov.sv
 ECG_TB    := $(ECG_BUILD)/obj/Vtb_ecg
 ECG_CASES := rate40 rate75 rate120 rate180 states dr20 refract loss trigger_high enable \
              reset commit m1 m2 m4 m8 phase weight queue reaction random1 random2 random3
