@@ -236,7 +236,7 @@ The following table lists the results.
 =======  ===================  =======  ======  ========  ======
 Top      Target               Cells    Macros  WNS (ps)  Levels
 =======  ===================  =======  ======  ========  ======
-mbt_top  ``make synth``       219,759  17      422.0     35
+mbt_top  ``make synth``       242,100  17      235.8     not counted
 mbt_ing  ``make synth-unit``  6,049    4       1,123.2   17
 mbt_log  ``make synth-unit``  11,768   0       832.9     27
 mbt_red  ``make synth-unit``  4,651    0       1,722.0   8
@@ -250,14 +250,19 @@ mbt_glk  ``make synth-unit``  17,411   1       1,011.1   3
 mbt_reg  ``make synth-unit``  38,131   0       554.0     29
 =======  ===================  =======  ======  ========  ======
 
-The ``mbt_top`` row was measured on the release RTL (commit dc6c887, 26.7
-min and 1.1 GB). The unit rows of ``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and
+The ``mbt_top`` row was measured on the design with ECG gating (commit
+f7f5e98, 17.4 min and 1.2 GB). On the release RTL (commit dc6c887) the
+same target gave 219,759 cells and 422.0 ps over 35 cells, so ECG gating
+adds 22,341 cells. ``make synth-unit UNIT=mbt_ecg`` gave 20,786 cells and
+469.7 ps, its worst path running from ``ECG_REFRACT`` through the
+refractory test to the R-wave count. The unit rows of ``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and
 ``mbt_reg`` were measured before the safe-state rules and the renaming of
 the style pass, ``mbt_reg`` also before the second write of its event FIFO
 and the own-event place of its round robin, and were not run again. The
-worst path of ``mbt_top`` runs from the APB address through the register
-decode to the event drop counter in ``mbt_reg_evt``, over 35 cells, with
-422.0 ps to spare before placement and without wire load. Before the
+worst path of ``mbt_top`` runs from the APB address (``mbt_paddr[7]``)
+through the register decode to the event drop counter in ``mbt_reg_evt``,
+with 235.8 ps to spare before placement and without wire load. On the
+release RTL the same path had 422.0 ps. Before the
 safe-state rules the same target gave 217,264 cells and 314.6 ps on the
 same path, and before the event changes of the release 218,083 cells and
 359.5 ps.
@@ -373,18 +378,27 @@ mbt_reg                                mbt_reg            40,558  5,012
 
 ``make synth BUILD_VARIANT=minimum`` synthesizes ``mbt_top`` with all build
 parameters at 0 (section 2.1). The following table compares it with the
-default build. Both were measured by ``make synth`` on the design before ECG
-gating was added, when the minimum build had five parameters at 0, and the
-default row repeats section 4. Neither build has been synthesized with
-``ECG_ON``. Flops counts the flip-flop
-cells of each netlist.
+default build. The first two rows were measured on the design with ECG
+gating (commit f7f5e98), where the minimum build has six parameters at 0,
+the third on the release RTL (commit 75196a0) and the last two on the
+design before the safe-state rules. Flops counts the flip-flop cells of
+each netlist.
 
 =======  ======================================  =======  ======  ======  ========  ======
 Build    Target                                  Cells    Macros  Flops   WNS (ps)  Levels
 =======  ======================================  =======  ======  ======  ========  ======
-default  ``make synth``                          217,264  17      21,722  314.6     34
-minimum  ``make synth BUILD_VARIANT=minimum``    181,726  14      18,227  214.6     39
+default  ``make synth``                          242,100  17      24,108  235.8     ..
+minimum  ``make synth BUILD_VARIANT=minimum``    182,399  14      18,310  13.3      ..
+minimum  release RTL                             182,187  14      ..      38.3      ..
+default  before the safe-state rules             217,264  17      21,722  314.6     34
+minimum  before the safe-state rules             181,726  14      18,227  214.6     39
 =======  ======================================  =======  ======  ======  ========  ======
+
+Two dots mark a figure that was not counted. The worst path of the minimum
+build with ECG gating runs from ``mbt_paddr[11]`` to
+``u_reg.u_evt.mbt_reg_evt_drops[23]``, the path of the rows below, with
+13.3 ps to spare before placement. The register unit alone passes its
+layout with 159.2 ps of setup slack (section 5.3).
 
 The minimum netlist has 35,538 cells, 3,495 flops and three macros fewer.
 The macros left out are the two of the z reference table and the one of
@@ -400,8 +414,8 @@ build parameters (the z reference window and the registers of a feature
 left out are decoded differently), so the two paths are not the same
 logic. The mapping of this path was not analysed further.
 
-Synthesis took 21.3 min and 0.9 GB for the minimum build and 17.5 min and
-1.1 GB for the default build, on the shared machine.
+Synthesis took 10.2 min and 0.9 GB for the minimum build and 17.4 min and
+1.2 GB for the default build with ECG gating, on the shared machine.
 
 5 Layout
 ========
@@ -500,9 +514,12 @@ the run, measured with GNU ``time -v`` around the make call.
 The ``mbt_lim`` row is of the release RTL. The layout of ``mbt_chk`` was
 run before the cooling timer and the watchdog cause took their present
 form (section 4, -109 cells at synthesis), before the safe-state rules and
-its event queue, and has not been run again. The layout of ``mbt_reg``
-predates the renaming of the unit, the release field, the second write of
-its event FIFO and the own-event place of its round robin. The
+its event queue, and has not been run again. The ``mbt_reg`` row is of
+the release RTL (commit 75196a0, 1 h 23 min with four threads). Its
+earlier layout, on commit ef4e637 before the renaming of the unit, the
+release field, the second write of its event FIFO and the own-event place
+of its round robin, also passed (57,139 cells, setup 207.7 ps and hold
+10.4 ps at BC). Neither layout includes the ECG registers. The
 ``mbt_glk`` row is its fourth run, on the release RTL, with one clock tree
 and the macro hold uncertainty (4,002 hold buffers after clock tree
 synthesis and 192 after global routing, three routing threads, the run
@@ -529,7 +546,7 @@ mbt_mod        cb91422  25,589  yes     0    847.9     1,676.1   80.3     10.0  
 mbt_lim        66c574c  35,415  yes     0    190.8     1,185.3   80.8     11.2     18.4     PASS
 mbt_chk        d0b07a5  37,841  yes     0    331.0     1,223.0   40.7     11.7     19.5     PASS
 mbt_glk        f71d32c  22,011  yes     0    838.5     995.8     84.6     5.4      8.1      PASS
-mbt_reg        ef4e637  57,139  yes     0    207.7     1,206.8   98.7     10.4     15.0     PASS
+mbt_reg        75196a0  56,312  yes     0    159.2     1,116.9   89.1     11.3     15.5     PASS
 =============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
 
 ``mbt_log`` needed 1,112 hold buffers after clock tree synthesis. The
@@ -667,18 +684,22 @@ a third time with five threads (``NUM_CORES=5``) once the machine was free,
 routed without a router violation in 16 min and passes at both corners.
 Its peak, 8.4 GB, is that of five routing threads.
 
-``mbt_reg`` has no macros. Its run, on a core at 40 % utilization with the
-repair aimed 20 ps past zero through ``cts_repair.tcl``, inserted 15,755
-hold buffers after clock tree synthesis, more than any other unit. The
-endpoints were not analysed one by one. The unit holds many copies from
-register to register through little logic (shadow to active set, live
+``mbt_reg`` has no macros. Its first run, on a core at 40 % utilization
+with the repair aimed 20 ps past zero through ``cts_repair.tcl``, inserted
+15,755 hold buffers after clock tree synthesis, more than any other unit.
+The endpoints were not analysed one by one. The unit holds many copies
+from register to register through little logic (shadow to active set, live
 statistics to snapshot), where the 60 ps uncertainty applies to hold as
-well. It inserted 7 more after global routing. It was held before detailed routing until the machine had the
-memory, routed without a router violation in 1 h 43 min with four threads,
-and passes at both corners. Its worst setup path (207.7 ps at WC) and its
-worst hold paths at BC (10.4 ps) are the recovery and removal checks of the
-asynchronous reset. Its peak, 15.0 GB, is that of four routing threads,
-the largest of a unit without macros.
+well. It inserted 7 more after global routing, was held before detailed
+routing until the machine had the memory, routed without a router
+violation in 1 h 43 min with four threads, and passed at both corners. Its
+worst setup path (207.7 ps at WC) and its worst hold paths at BC (10.4 ps)
+were the recovery and removal checks of the asynchronous reset. The run on
+the release RTL, with the same settings and four threads from the start,
+inserted 12,444 hold buffers after clock tree synthesis and 13 after global
+routing, routed without a router violation and passes at both corners in
+1 h 23 min in all. Its peak, 15.5 GB, is the largest of a unit without
+macros.
 
 ``mbt_mod`` met setup at both corners and hold at WC on its first run and
 ended at -1.2 ps of hold slack at BC on one endpoint
@@ -777,8 +798,25 @@ unchanged, so another case (``GL_TOP_CASE``) runs without a new build. Where
 ccache is present, a new build of the same netlist also reuses the compiled
 C++ and takes about 5.5 min in all.
 
-The following table lists the results on the netlist of the present
-design (217,264 cells, section 4).
+The following table lists the results on the netlist of the design with
+ECG gating (commit f7f5e98, 242,100 cells, section 4). The case
+``ecg_commit`` of ``dv/model/ecg_cases.py`` places its packets and trigger
+pulses in exact cycles, runs a gated scan at 120 beats per minute with
+commits that switch gating and move the window, and compares every frame
+and its ``ECG_REDUCED`` flag with the model.
+
+===============  ==========================================================
+Target           Result
+===============  ==========================================================
+make gl-reset    PASS
+make gl-top      PASS, case ``ecg_commit``, 3,000 frames equal to the
+                 model's, 1,997 of them reduced, 0 resends, 7.4 min with
+                 a new build, 4.2 GB peak
+make gl-top      PASS, case ``axial``, 1,800 frames equal to the model's
+===============  ==========================================================
+
+The following table lists the results on the netlist of an earlier state
+of the design (217,264 cells), before the safe-state rules.
 
 ===============  ==========================================================
 Target           Result
@@ -829,9 +867,18 @@ differ in the case ``axial`` (16 channels, one row group, 1,800 views),
 where 1,500 of the 1,800 expected frames differ between the builds, and in
 ``errors``, where 384 of 694 do. Both were therefore run as well.
 
-The following table lists the results on the minimum netlist (181,726
-cells, 14 macros), each case run with ``make gl-top BUILD_VARIANT=minimum
-GL_TOP_CASE=<case>``. The columns are those of the table above.
+The three cases and ``make gl-reset BUILD_VARIANT=minimum`` were run on
+the minimum netlist of the release RTL (commit 75196a0, 182,187 cells, 14
+macros) and pass: ``short`` with 48 frames, ``axial`` with 1,800 and
+``errors`` with 694, each equal to the model's. Synthesis took 8.4 min
+and 0.9 GB there, the gate-level build 5.9 min and 3.1 GB. The minimum
+netlist of the design with ECG gating (182,399 cells) was synthesized but
+not simulated.
+
+The following table lists the results on the minimum netlist of the
+design before the safe-state rules (181,726 cells, 14 macros), each case
+run with ``make gl-top BUILD_VARIANT=minimum GL_TOP_CASE=<case>``. The
+columns are those of the table above.
 
 ==========  ======  =====  =======  =======  =========  ======
 Case        Frames  Exact  By rule  Latency  End cycle  Result
