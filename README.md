@@ -170,7 +170,7 @@ are cycle counts, taken from simulation or proved.
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 112 cycles over 282,326 views of every top-level test, the largest in `top_safe_offsets_ready_low_default`, a case that holds command ready low | `make test`, `top_latency` |
+| Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 112 cycles over 421,262 views of every top-level test, the largest in `top_safe_offsets_ready_low_default`, a case that holds command ready low; 89 cycles in the gated scans of `top_ecg_rhythm_40` to `_180` | `make test`, `top_latency` |
 | Latency, proved on `mbt_top` with every unit replaced by its proved latency contract | at most 192 cycles | 104 cycles (101 in the minimum build), reached by the cover tasks | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
 | Latency at full size, 1,024 × 8 channels, 600 and 4,800 views per rotation, 1.5 rotations | at most 192 cycles | 89 cycles (85 in the minimum build) | `make test-full` |
 | Preview TREADY outside reset | never low | never low at one beat per cycle, 1,024 × 8 and 16 × 1 | `make test`, `ing_full`, `ing_small`, every top-level test |
@@ -184,13 +184,18 @@ are cycle counts, taken from simulation or proved.
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Prediction at lookaheads 8 to 256, four ellipses, `OPP_WEIGHT` 1.0 and 0 | 95 % within 0.05 at lookahead 8, others reported | 99.5 % at 8 with weight 1.0; 57.2 % to 65.1 % from 64 views (table in `doc/testplan.rst` 2.1) | `make test`, `top_prediction_long_default` |
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, 77 in the minimum build, proved on `mbt_top` | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
-| Line and branch coverage | 90 % | 99.7 % of lines (5,624 of 5,642), 98.9 % of branches (3,097 of 3,130), 116 of 116 cover points of the test plan | `make coverage` |
+| ECG gating, views inside the window by more than 2^-12 of the true phase that leave modulation at full weight, regular rhythm, once GATING is reached | 100 % at 40 to 180 beats per minute, 600 to 4,800 views per rotation, lookaheads 1 to 256 | 100 % in every case: 6,416, 2,054, 3,146 and 1,068 views at 40, 75, 120 and 180 beats per minute at the top level, none held below full by the slew; 16,778, 9,096, 5,786 and 3,837 records in the unit tests | `make test`, `top_ecg_rhythm_40` to `top_ecg_rhythm_180`, `ecg_rate40` to `ecg_rate180` |
+| ECG phase against float64 E/mean mod 1, on the circle | within 2^-12 | at most 0.062 of 2^-12 (one Q0.16 step) in every record of every unit test | `make test`, `ecg_phase` and every `ecg_*` test |
+| ECG reaction bound after an early R wave, a late crossing or a loss | e = 1.0 from the record sampled in the cycle after the decision (0 cycles, specification 10.11.8) | met for 17 such causes, every record sampled in the cycle after at 1.0 | `make test`, `ecg_reaction` |
+| ECG return after a premature beat with its pause, an interpolated beat, a glitch and one missed R wave | GATING within two beats, mean unchanged | 2.00, 1.00, 1.00 and 2.00 beats, mean unchanged | `make test`, `ecg_dr20`, `top_ecg_dr20` |
+| ECG unit area and setup slack before placement | no negative slack | 20,786 cells, +469.7 ps | `make synth-unit UNIT=mbt_ecg` |
+| Line and branch coverage | 90 % | 99.6 % of lines (6,107 of 6,129), 98.7 % of branches (3,315 of 3,360), the ECG unit 99.0 % and 97.3 %, every cover point of the test plan hit | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing), the register unit before the second write of its event FIFO | `make synth-unit` |
-| Setup slack before placement, 333 MHz, slow corner | no negative slack | +422.0 ps for the full design on the release RTL (219,759 cells, 17 macros), every unit alone positive | `make synth`, `make synth-unit` |
-| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the release netlist of the default build; the minimum build on its netlist before the safe-state rules | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
-| Synthesized netlist, one top-level test | passes | `axial` (1,800 frames, past the fit window) equal to the model's on the release netlist of the default build; on earlier netlists `short` (48 frames) in both builds and `axial` and `errors` (694) in the minimum build | `make gl-top GL_TOP_CASE=axial`, `make gl-top` with and without `BUILD_VARIANT=minimum` |
-| Minimum build, setup slack before placement, slow corner | no negative slack | +214.6 ps (181,726 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
+| Setup slack before placement, 333 MHz, slow corner | no negative slack | +235.8 ps for the full design with ECG gating (242,100 cells, 17 macros), +422.0 ps on the release RTL (219,759 cells), every unit alone positive | `make synth`, `make synth-unit` |
+| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default netlist with ECG gating and on the minimum netlist of the release RTL | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
+| Synthesized netlist, one top-level test | passes | on the default netlist with ECG gating `ecg_commit` (3,000 frames, 1,997 of them reduced) and `axial` (1,800 frames) equal to the model's; on the minimum netlist of the release RTL `short` (48), `axial` (1,800) and `errors` (694) | `make gl-top GL_TOP_CASE=<case>`, with and without `BUILD_VARIANT=minimum` |
+| Minimum build, setup slack before placement, slow corner | no negative slack | +13.3 ps with ECG gating left out (182,399 cells, 14 macros), +38.3 ps on the release RTL (182,187 cells) | `make synth BUILD_VARIANT=minimum` |
 | Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 13 layout targets pass at both corners. `mbt_lim` (hold +11.2 ps at BC), `mbt_zrf` (+0.7 ps) and `mbt_glk` (+5.4 ps) were laid out on the release RTL, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_chk` and `mbt_reg` passed on RTL before the changes of this release (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
