@@ -315,12 +315,49 @@ view and error in the test log.
   names its commit (`doc/implementation.rst` 5.3).
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
-  gl-reset` looks for unknown values. On the release netlist of the
-  default build `axial` (1,800 frames, past the fit window) was run; the minimum build's
-  netlist was last synthesized and run (`short`, `axial`, `errors`) before
-  the safe-state rules and the renaming of the style pass. `make synth` checks that the five optional blocks are present in the
+  gl-reset` looks for unknown values. On the default netlist with ECG
+  gating `ecg_commit` and `axial` were run, and on the minimum netlist of
+  the release RTL `short`, `axial` and `errors`. The minimum netlist with
+  ECG gating left out was synthesized (+13.3 ps before placement, a thin
+  margin on the APB decode to the event drop counter) but not simulated.
+  `make synth` checks that the six optional blocks are present in the
   default netlist and absent from the minimum one by their instance names
   only.
+- ECG gating is not closed. No layout of `mbt_ecg`, and none of `mbt_mod`
+  and `mbt_reg` with their ECG changes, was run; the `mbt_reg` layout in the
+  table is of the release RTL. The release field stays at 1.0.
+- ECG tests run on a scaled time base. A heartbeat at 75 beats per minute
+  is 2.7e8 cycles at 333 MHz, so the top-level cases take 24 cycles per view
+  and a rotation time of 0.28 s (17,136 to 617,136 cycles per beat), and the
+  unit tests 48,000 cycles per second of rhythm. The unit counts cycles
+  only, so the ratios of views, beats and phases are those of a real scan,
+  but timers, the refractory time and the loss timeout never reach the
+  values of a real scan in simulation. Timer and event-data saturation,
+  the wrap of `ECG_R_COUNT` and the 35-bit interval sum at the largest loss
+  timeout are checked in the model self-test only.
+- ECG set switch: the specification bounds the switch of a new set at 40
+  cycles after the history changes, and the unit switches after 35. The
+  unit tests check the exact cycle. The top-level check accepts either the
+  old or the new set for a record sampled inside that span, so a record
+  there is checked less strictly.
+- ECG test gaps: at the top level the reaction bound is checked to the
+  cycle for an early R wave and a loss, and a late crossing only through
+  frame equality; no case takes the reference time of a view cut by the
+  watchdog; 40 beats per minute runs only at 4,800 views per rotation for
+  1.3 beats and a lookahead of 1 only at 75 beats per minute; ECG events are
+  compared among themselves, not in their order against other sources; in
+  `top_ecg_safe` only the flag and the fallback are checked after the
+  watchdog trip, with no clear afterwards. The trigger is driven in step
+  with the clock, so the edge detected one cycle later (an edge between
+  two clock edges) is not exercised. The weight queue is popped 25 to 60
+  and 120 to 126 cycles after its record.
+- ECG area: the phase and weight pipeline holds six multipliers of up to
+  17 × 16 bits (13,400 of the unit's 21,700 cells by module) although
+  records are at least 16 cycles apart. Sharing them would need a longer
+  unit latency and was not done.
+- A commit record and `mbt_reg_cfg_load` in the same cycle at the ECG unit
+  are not modelled; the register unit raises the load only at an enable,
+  when no record is in flight, and no test drives both.
 - The limiter and checker unit model (`limchk_model_pkg`) was written by
   the designers of the watchdog and cooling-hold rules. A second cycle
   reference of those rules (`limchk_rules_pkg`), written from the
