@@ -2714,3 +2714,31 @@ record. Every ECG point is reached by the unit tests (``dv/unit/ecg``).
 CP-ECG-3 and CP-ECG-13 are reached by ``ecg_states`` alone, CP-ECG-24 by
 ``ecg_weight`` alone and CP-ECG-25 by ``ecg_queue`` alone, and every other
 point by two tests or more. The points exist in the default build only.
+
+6.4 ECG gating unit
+-------------------
+
+The ECG gating unit was measured on its own. The data files of a chosen set
+of passed tests were merged with ``verilator_coverage --write``, and
+``coverage_report.py`` was run on the merged file with a summary that lists
+only those tests and a copy of the plan that holds only CP-ECG-1 to
+CP-ECG-25 and CP-REG-33 to CP-REG-37. The following table gives the
+figures of ``rtl/ecg``.
+
+=======================================  ===================  ===================
+Tests                                    Lines                Branches
+=======================================  ===================  ===================
+23 ``ecg_*`` unit tests and the four     395 of 399 (99.0 %)  142 of 146 (97.3 %)
+``reg_ecg_*`` tests
+18 ``top_ecg_*`` tests, both builds      393 of 399 (98.5 %)  140 of 146 (95.9 %)
+all 45                                   395 of 399 (99.0 %)  142 of 146 (97.3 %)
+=======================================  ===================  ===================
+
+The unit tests reach all 30 points of the copy of the plan. The top-level
+tests alone miss nine of them (CP-ECG-3, 7, 10, 12, 13, 17 and 23 to 25).
+The lines and branches left open are the default arms of the two state
+case statements of ``mbt_ecg_rr.v``, which no state code reaches, and the
+saturation of the timers A and T at 2^32 − 1, which takes more than
+4 · 10^9 cycles. None is excluded, because only generated tables may be.
+The figures of the whole suite come from ``make coverage``, which was not
+run for this measurement.
