@@ -1333,6 +1333,8 @@ and floor limited to 1.0
 10.7.5: window left out                               ``mod_nowin``
 10.7.6: product, rounding and saturation              ``mod_unit``
 10.7.8: reset with records in flight                  ``mod_unit``
+10.11.10: weighted mantissa, weights 0 to 0xFFFF,     ``mod_ecg``, ``mod_ecg_nowin``
+1.0 bit-identical, ``ECG_REDUCED`` below 1.0
 ====================================================  ===========================================
 
 4.8 Limiter and checker
@@ -1634,10 +1636,12 @@ drops equal to a model of the round robin, the        ``a_source_rate_lim``,
 kept events in order, ``EVT_DROPS`` and the           ``a_source_rate_chk``
 overflow flag
 11.8: ingest and link in every cycle with refused     ``reg_event_flood``,
-accesses, a commit done, closes and refused           ``reg:evt_queue:drops`` (proof),
-validations, every own event moved within 19          assertions ``a_apb_wait_bounded``,
-cycles, at most 19 wait states, validation on         ``a_validation_bounded``,
-time, every event popped or counted                   ``a_done_event_kept``
+accesses, a commit done, closes and refused           ``reg:evt_queue:drops`` and
+validations, every own event moved within 24          ``reg:evt_queue:drops_min``
+cycles (19 in the minimum build), at most 24 wait     (proofs), assertions
+states (19), validation on time, every event popped   ``a_apb_wait_bounded``,
+or counted                                            ``a_validation_bounded``,
+                                                      ``a_done_event_kept``
 11.8: limiter queue at four events in 21 cycles       ``reg:evt_queue:drops`` (proof)
 with the own place in the round robin
 11.9: interrupt causes                                ``reg_events``
@@ -2397,7 +2401,7 @@ the widest, gating off, floor above 1.0 clamped
 10.11.6: weight queue eight deep, head 0x8000 when    ``ecg_queue``, every ``ecg_*`` test
 empty
 10.11.7: copies from commit records and loads, loads  ``ecg_commit``
-1 to 15 cycles after a record's sample cycle
+0 to 15 cycles after a record's sample cycle
 10.11.8: reaction bound                               ``ecg_reaction``
 10.11.11: events with their data, pulses              every ``ecg_*`` test
 10.11.15: the enable going off, a record and a        ``ecg_enable``
@@ -2525,6 +2529,7 @@ CP-OPP-7  ``mbt_fit_opp_cov.c_corr_unwritten``         correction refused, entry
                                                        since the load
 CP-MOD-1  ``mbt_mod_sva.c_saturated``                  setpoint request saturated at 0xFFFF
 CP-MOD-2  ``mbt_mod_sva.c_window_inside``              target angle inside the organ sector
+CP-MOD-3  ``mbt_mod_sva.c_ecg_reduced``                record with an ECG weight below 1.0
 ========  ===========================================  ==================================================
 
 Limiter and checker:
