@@ -511,10 +511,13 @@ picoseconds. Cells include the buffers inserted by the flow and exclude
 filler and tap cells. Peak is the largest resident memory of one process of
 the run, measured with GNU ``time -v`` around the make call.
 
-The ``mbt_lim`` row is of the release RTL. The layout of ``mbt_chk`` was
-run before the cooling timer and the watchdog cause took their present
-form (section 4, -109 cells at synthesis), before the safe-state rules and
-its event queue, and has not been run again. The ``mbt_reg`` row is of
+The ``mbt_lim`` row is of the release RTL. The ``mbt_chk`` row is of the
+release RTL with the named pad widths of the checker, which eqy finds
+equal to it (commit a265b1f, 47 min with four threads, the one-tree and
+macro hold settings of section 5.1). Its earlier layout, on commit d0b07a5
+before the cooling timer and the watchdog cause took their present form,
+before the safe-state rules and its event queue, also passed (37,841
+cells, hold 40.7 ps at WC and 11.7 ps at BC). The ``mbt_reg`` row is of
 the release RTL (commit 75196a0, 1 h 23 min with four threads). Its
 earlier layout, on commit ef4e637 before the renaming of the unit, the
 release field, the second write of its event FIFO and the own-event place
@@ -544,7 +547,7 @@ mbt_fit_solve  e679724  25,009  yes     0    497.5     1,349.3   87.6     17.1  
 mbt_fit_opp    e61a9bf  3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7      PASS
 mbt_mod        cb91422  25,589  yes     0    847.9     1,676.1   80.3     10.0     6.6      PASS
 mbt_lim        66c574c  35,415  yes     0    190.8     1,185.3   80.8     11.2     18.4     PASS
-mbt_chk        d0b07a5  37,841  yes     0    331.0     1,223.0   40.7     11.7     19.5     PASS
+mbt_chk        a265b1f  38,179  yes     0    315.5     1,247.6   77.5     11.3     20.8     PASS
 mbt_glk        f71d32c  22,011  yes     0    838.5     995.8     84.6     5.4      8.1      PASS
 mbt_reg        75196a0  56,312  yes     0    159.2     1,116.9   89.1     11.3     15.5     PASS
 =============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
@@ -937,9 +940,9 @@ claimed for them.
 * ``make pnr`` as a whole and ``make gl-red`` on the present design. Each
   unit was laid out with ``make pnr-<u>``. The glue logic of ``mbt_fit``
   and its record FIFOs (``u_queue``, ``u_side``) have no layout target.
-* Layouts of ``mbt_chk`` and ``mbt_reg`` on the release RTL
-  (section 5.3). Each needs 9 to 20 GB and one to two hours, and only one
-  unit with macros of that size can route at a time on the 24 GB machine.
+* Layouts of ``mbt_ecg``, and of ``mbt_mod`` and ``mbt_reg`` with their
+  changes for ECG gating. The ``mbt_mod`` row of section 5.3 predates them,
+  and the ``mbt_reg`` row is of the release RTL.
 * ``mbt_fit`` in one piece. It would need about 20 GB, and no attempt was
   made.
 * Timing of the full design after placement. Section 4 gives the

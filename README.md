@@ -196,7 +196,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default netlist with ECG gating and on the minimum netlist of the release RTL | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | on the default netlist with ECG gating `ecg_commit` (3,000 frames, 1,997 of them reduced) and `axial` (1,800 frames) equal to the model's; on the minimum netlist of the release RTL `short` (48), `axial` (1,800) and `errors` (694) | `make gl-top GL_TOP_CASE=<case>`, with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +13.3 ps with ECG gating left out (182,399 cells, 14 macros), +38.3 ps on the release RTL (182,187 cells) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 13 layout targets pass at both corners. `mbt_lim` (hold +11.2 ps at BC), `mbt_zrf` (+0.7 ps) and `mbt_glk` (+5.4 ps) were laid out on the release RTL, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_chk` and `mbt_reg` passed on RTL before the changes of this release (known issue) | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 13 layout targets of release 1.0 pass at both corners. `mbt_lim` (hold +11.2 ps at BC), `mbt_zrf` (+0.7 ps), `mbt_glk` (+5.4 ps) and `mbt_reg` (+11.3 ps) were laid out on the release RTL, `mbt_chk` (+11.3 ps), `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; no unit with the changes of ECG gating (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -297,13 +297,9 @@ view and error in the test log.
   more than half an hour, past the limit of `make mutants`). Every
   checker row was then run again (`run.py --units chk`): 12 killed and
   M39 equivalent by its renewed record.
-- Layout: every one of the 13 layout targets passes at both corners, but
-  `mbt_chk` and `mbt_reg` were laid out before the changes of this release
-  and not again: `mbt_chk` before its cooling timer and watchdog cause
-  took their present form, before the safe-state rules and its event
-  queue, and `mbt_reg` before the renaming of the style pass, the release
-  field, the second write of its event FIFO and the own-event place of its
-  round robin. `mbt_zrf` passes hold at BC
+- Layout: every one of the 13 layout targets of release 1.0 passes at both
+  corners on the release RTL or on RTL that eqy finds equal to it, `mbt_chk`
+  and `mbt_reg` included. `mbt_zrf` passes hold at BC
   by 0.7 ps on its fourth run, the second with one clock tree and the
   macro hold uncertainty of `syn/macro_hold.tcl`. Detailed routing took up
   to 1.7 hours and 19.5 GB (`mbt_chk`, 37,841 cells, four macros), so only
