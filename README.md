@@ -302,7 +302,7 @@ view and error in the test log.
   and `mbt_reg` included. `mbt_zrf` passes hold at BC
   by 0.7 ps on its fourth run, the second with one clock tree and the
   macro hold uncertainty of `syn/macro_hold.tcl`. Detailed routing took up
-  to 1.7 hours and 19.5 GB (`mbt_chk`, 37,841 cells, four macros), so only
+  to 1.7 hours, and a run up to 20.8 GB (`mbt_chk`, 38,179 cells, four macros), so only
   one unit with four macros can be routed at a time on the 24 GB machine.
   The full design (219,759 cells, 17 macros) would need about 100 GB for
   one layout, so it is laid out unit by unit, and `mbt_fit` (50,627 cells)
