@@ -179,6 +179,11 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:glk_frames:lowere
                lat:join_latency:pair_cover lat:ing_latency:stream_cover \
                lat:ing_latency:close_cover lat:heat_latency:heat_cover \
                lat:top_latency:bound_cover lat:top_latency:bound_min_cover \
+               lat:top_latency:bound_min_ecg lat:top_latency:bound_min_ecg_cover \
+               ecg:ecg_weight:bound ecg:ecg_weight:queue ecg:ecg_weight:queue_cover \
+               ecg:ecg_set:phase ecg:ecg_set:set_tol ecg:ecg_set:set_thr ecg:ecg_set:set_div \
+               ecg:ecg_set:set_cover \
+               ecg:ecg_rr:refract ecg:ecg_rr:suspend ecg:ecg_rr:suspend_cover \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
                fit:fit_terms:c fit:fit_terms:s fit:fit_terms:cc fit:fit_terms:ss \
                fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \
@@ -234,7 +239,8 @@ FORMAL_FIRST := lim:lim_bound:checker chk:chk:heat300_lemma lim:lim_caps:heat300
                 lim:lim_caps:budget chk:chk:heat300_cap chk:chk:heat300_test chk:chk:heat_bound \
                 lim:lim_caps:heat_bound lat:heat_latency:heat glk:rb_trip:trip \
                 lim:lim_caps:heat_test lat:top_latency:bound_min lat:top_latency:bound_min_cover \
-                lat:top_latency:bound_cover lat:top_latency:bound
+                lat:top_latency:bound_cover lat:top_latency:bound lat:top_latency:bound_min_ecg \
+                lat:top_latency:bound_min_ecg_cover
 FORMAL_ORDER := $(filter $(FORMAL_RUNS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_ORDER)))

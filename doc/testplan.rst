@@ -606,7 +606,9 @@ unbounded runs above.
 
 The latency bound and the commit heat margin are proved on ``mbt_top`` by
 ``lat:top_latency:bound`` (default build) and ``lat:top_latency:bound_min``
-(minimum build). The harness reads ``mbt_top`` with its own wiring, the view
+(minimum build). ``lat:top_latency:bound_min_ecg`` runs the minimum build
+with ``ECG_ON`` at 1, the configuration in which angle's record reaches fit
+soonest. The harness reads ``mbt_top`` with its own wiring, the view
 join, its FIFOs and the reset synchronizer, and replaces every unit by a
 model of its proved latency contract (``formal/lat/contract``). A model does
 exactly what its unit run proves, with the same latency, valid timing and
@@ -622,24 +624,39 @@ pause of the DAS before the trailer adds its length. The heat count starts
 in the cycle in which the record is in stage s9 of angle, where a commit is
 attached.
 
-============================  ==================  ========  ========  ===========
-Property                      Run                 Proved    Covered   Requirement
-============================  ==================  ========  ========  ===========
-last sample beat to first     ``bound``           104       104       192
-frame byte                    ``bound_min``       101       101       192
-record in s9 to its heat in   ``bound``           80        80        83
-both heat ports               ``bound_min``       77        77        83
-============================  ==================  ========  ========  ===========
+============================  ====================  ========  ========  ===========
+Property                      Run                   Proved    Covered   Requirement
+============================  ====================  ========  ========  ===========
+last sample beat to first     ``bound``             104       104       192
+frame byte                    ``bound_min``         101       101       192
+                              ``bound_min_ecg``     101       101       192
+record in s9 to its heat in   ``bound``             80        80        83
+both heat ports               ``bound_min``         77        77        83
+                              ``bound_min_ecg``     77        77        83
+angle's record to the pop of  ``bound``             44        44        25
+its ECG weight by fit's       ``bound_min_ecg``     28        28        25
+record, at least
+============================  ====================  ========  ========  ===========
 
-Both runs are k-inductions of depth 4 by SymbiYosys with smtbmc and yices,
+The weight enters the ECG queue ``MBT_ECG_LAT`` (8) cycles after angle's
+record, so it waits at least 36 cycles in the default build and 20 with the
+z reference left out before fit's record pops it. Modulation takes the head
+of the queue in the cycle of fit's record, so the weight adds nothing to the
+latency, and every figure above is the one proved before the ECG unit was
+added. At each pop the harness asserts that the queue holds the weight and
+that its head belongs to the view that fit's record carries.
+
+The runs are k-inductions of depth 4 by SymbiYosys with smtbmc and yices,
 so the results hold for every cycle after reset and not only to a depth.
 The harness keeps a history of the records leaving ingest, with the age of
 their CLOSE token, and of the views leaving the join. Its invariants tie
 every pipeline stage, every CLOSE token in flight, both join queues, the
 link queue and the frame on the link to these histories, which makes the
-induction step hold at depth 4. The cover tasks ``bound_cover`` and
-``bound_min_cover`` (depth 155) reach both figures with equality, and the
-view spacing of the build at the link.
+induction step hold at depth 4. With the ECG unit, further invariants tie
+its record pipeline, its queue and the rules of its queue to the same
+histories. The cover tasks ``bound_cover``, ``bound_min_cover`` and
+``bound_min_ecg_cover`` (depth 155) reach every figure with equality, and
+the view spacing of the build at the link.
 
 The following table lists the contracts along the path, with the latency of
 each stage, the constant in ``rtl/include`` it is taken from and the runs
@@ -664,6 +681,8 @@ limiter                         8             8             ``MBT_LIM_LAT``     
 checker                         6             6             ``MBT_CHK_LAT``           ``lat:unit_latency:chk``, ``lat:heat_latency:heat``
 heat in H, seen in P            4             4             ``MBT_STAT_HEAT_TAP``     ``lat:heat_latency:heat``
 link, record to first byte      at most 17    at most 17    ``MBT_GLK_LAT_BUSY``      ``glk:glk_frames:latency``
+ECG, angle's record to the      8             8             ``MBT_ECG_LAT``,          ``ecg:ecg_weight:queue``
+weight queue, off the path                                  ``MBT_ECG_QUEUE_DEPTH``
 ==============================  ============  ============  ========================  ====================================================
 
 Every model takes its latency and its input spacing from the unit's own
@@ -724,6 +743,11 @@ it where the model of the unit is connected.
 * Limiter and checker connected as in ``lat:heat_latency:heat``. The
   harness asserts that both models see the same nets.
 * Log and reduce need nothing, because their runs hold for every input.
+* Records at least 16 cycles apart at the ECG unit, and the k-th pop of its
+  weight queue at least 25 cycles after the k-th record and before the
+  (k + 8)-th record. The model asserts the pop rule in an equivalent form,
+  in which more records wait at a pop than were taken in the last 24
+  cycles, because records leave angle and fit in the same order.
 
 The spacing of 20 cycles from a record to the next CLOSE token is reached
 in simulation by ``ing_small`` and ``ing_spacing`` (CP-ING-5). The spacing
@@ -2193,6 +2217,116 @@ ack table and ``a_lowered_kept`` for the queue. In a copy of the link in
 which a queued setpoint is no longer lowered in safe state, the task fails
 in its base case on the queue bound (and on the model's equality), and
 ``a_lowered_kept`` fails in ``glk_safe``.
+
+4.14 ECG gating proofs
+----------------------
+
+The ECG gating unit is proved part by part by k-induction with SymbiYosys.
+Each harness keeps its own model of the specification (ECG gating section
+10.11) and states the invariants that make the induction step hold as
+assertions. A run is named folder:file:task of ``formal/`` and runs in
+``make formal``. The parts that a property does not read are free, which
+only adds behaviour. The following table lists the runs.
+
+==============================  ==========================================  ==========================================  ==================================
+Run                             Property                                    Abstraction and environment                 Checker assertions
+==============================  ==========================================  ==========================================  ==================================
+``ecg:ecg_weight:bound``        every record's weight e meets               trigger, states, history and set free       ``mbt_ecg_sva``:
+                                min(F, 1.0) <= e <= 1.0, F being the floor  (``ecg_rr_free.sv``), so the state, A and   ``a_weight_range``,
+                                of the record's window copies, and e = 1.0  the set in use are free in every cycle,     ``a_weight_not_gated``,
+                                when the state in its sample cycle is not   every register input free, records          ``a_head_range``
+                                GATING or gating is off in its copies       ``MBT_ECG_II`` apart
+``ecg:ecg_weight:queue``        a record's weight is formed exactly         as ``bound``, the k-th pop at least 25      ``mbt_ecg_sva``: ``a_latency``,
+                                ``MBT_ECG_LAT`` cycles after its sample     cycles after the k-th record and before     ``a_no_spurious``,
+                                cycle and at no other time, the queue       the (k + 8)-th                              ``a_queue_overflow``,
+                                never overflows and is never popped empty,                                              ``a_queue_underflow``;
+                                and the head at each pop is the weight of                                               ``mbt_ecg_formal_sva``:
+                                the record popped                                                                       ``a_queue_order``
+``ecg:ecg_set:phase``           the entry registers of stage s1 hold A, R,  ``mbt_ecg_phase`` alone, every input free,  ``mbt_ecg_sva``:
+                                q and the state of the sample cycle until   records ``MBT_ECG_II`` apart                ``a_phase_one_set``
+                                the next record, and no other register of
+                                the pipeline reads the state, A or the set
+                                in use
+``ecg:ecg_set:set_div``         the set in use is 0 after reset and with    ``mbt_ecg_set`` alone, start, sum, clear    ``mbt_ecg_sva``:
+                                the ECG enable off, and otherwise q is the  and the ECG enable free, M and a valid tol  ``a_set_consistent``,
+                                leading one of the mean and R =             held, a started mean of 1 to 255            ``a_set_together``
+                                floor((2^(32+q) - 1) / mean)
+``ecg:ecg_set:set_tol``         the shift-add multiplier of a running set   as ``set_div``                              none, internal to the set
+                                holds mean x (tol >> j) after taking j
+                                bits of tol
+``ecg:ecg_set:set_thr``         the thresholds of the set in use are        as ``set_div``, the invariants of           ``mbt_ecg_sva``:
+                                mean -/+ t and 2 mean -/+ t with            ``set_tol`` assumed as proved               ``a_set_consistent``
+                                t = floor(mean x tol / 2^16)
+``ecg:ecg_rr:refract``          an edge is detected 3 cycles after the      ``mbt_ecg_trig`` and ``mbt_ecg_rr``, pin    ``mbt_ecg_sva``: ``a_refractory``,
+                                pin rises, and accepted exactly when the    and ECG enable free, 64 <= ``ECG_REFRACT``  ``a_ignored_refractory``,
+                                ECG enable is on and no R wave was          < ``ECG_LOSS`` held, set in use, thresholds ``a_edge_enabled``
+                                accepted within ``ECG_REFRACT`` cycles      and switch free in every cycle
+                                before it, otherwise ignored and counted;
+                                A and T follow the specification, and an
+                                interval that enters the history after an
+                                accepted R wave is at least ``ECG_REFRACT``
+``ecg:ecg_rr:suspend``          every row of the state table for            as ``refract``                              ``mbt_ecg_formal_sva``:
+                                SUSPENDED: return to GATING, absorbed R                                                 ``a_susp_no_add``,
+                                wave, clear by an R wave, by a loss and by                                              ``a_susp_return``,
+                                T passing H2, and no change otherwise,                                                  ``a_susp_absorb``,
+                                each with its event, timer T and history                                                ``a_susp_clear_r``,
+                                clear, and no interval added in SUSPENDED                                               ``a_susp_loss``,
+                                                                                                                        ``a_susp_passed``,
+                                                                                                                        ``a_susp_stay``
+==============================  ==========================================  ==========================================  ==================================
+
+The record runs take ``POP_MIN`` = 25 from the specification, which states
+that fit's record leaves at least 25 cycles after angle's. The upper bound
+of the pop, before the eighth record that follows, is proved at the top by
+``lat:top_latency:bound`` and ``bound_min_ecg`` (section 3.2). The set runs
+hold the mean below 256 cycles, the size at which they run, and assume a
+started mean of at least 1. Every interval that enters the history after an
+accepted R wave is at least ``ECG_REFRACT`` (``ecg:ecg_rr:refract``), so the
+mean of M intervals is at least 64. That the history's sum is the sum of
+its M intervals is read from the RTL and checked in simulation, not proved.
+In ``ecg:ecg_set:phase`` the .sby script checks with Yosys selections that
+the state, A and the set in use reach no register of the record pipeline
+but the four entry registers of stage s1, so the phase, the weight and the
+gated flag of a record are functions of the values of its sample cycle. The
+set runs prove that the set in use is always one set formed from one mean,
+so a record never sees a mix of two sets. The phase product itself (E x R
+and the shift by q) is checked against wide arithmetic by ``a_phase_one_set``
+in simulation and is not proved.
+
+The suspend run decides each row in the harness from the timers A and T of
+its own model, the thresholds of the set in use and the first cycle in
+which a timer is above its limit. The event of a return to GATING carries
+the mean of the set in use from the next cycle. The run compares it with
+the mean of the decision cycle and leaves it unchecked in a cycle with a
+set switch. A switch comes 35 cycles after the decision that added an
+interval, and the next R wave at least ``ECG_REFRACT`` (64) cycles after
+it, so the two do not meet, but this is not proved.
+
+The following table gives the depth and engine of each run and the cover
+tasks that show the properties reachable.
+
+==============================  ==========  ===============================  ======================================================
+Run                             Induction   Engine                           Cover task, depth, reached
+==============================  ==========  ===============================  ======================================================
+``ecg:ecg_weight:bound``        depth 4     smtbmc yices
+``ecg:ecg_weight:queue``        depth 4     smtbmc yices                     ``queue_cover``, 130, a pop 25 cycles after its
+                                                                             record and a full queue
+``ecg:ecg_set:phase``           depth 2     smtbmc yices
+``ecg:ecg_set:set_div``         depth 2     smtbmc bitwuzla, no increments   ``set_cover``, 40, a set switched in
+``ecg:ecg_set:set_tol``         depth 2     smtbmc bitwuzla, no increments
+``ecg:ecg_set:set_thr``         depth 2     smtbmc bitwuzla, no increments
+``ecg:ecg_rr:refract``          depth 2     smtbmc yices
+``ecg:ecg_rr:suspend``          depth 2     smtbmc yices                     ``suspend_cover``, 80, each row of SUSPENDED
+==============================  ==========  ===============================  ======================================================
+
+A copy of the unit with one rule changed fails the run named. A weight of
+F for an ungated record and a margin one above 1.0 - F fail ``bound``. A
+queue of seven entries and a weight formed one cycle early fail ``queue``.
+Stage s2 or the shift of stage s5 reading the set in use directly, and s1
+taking R with the ECG enable inverted, fail ``phase``. An edge taken at A
+equal to ``ECG_REFRACT`` fails ``refract``. A second window from L2 + 1, a
+clear in place of an absorbed R wave, reason 0 for T passing H2 and a
+crossing taken in every cycle above H2 fail ``suspend``.
 
 5 Requirements without a test
 =============================

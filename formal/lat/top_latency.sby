@@ -5,8 +5,10 @@
 [tasks]
 bound
 bound_min
-bound_cover     bound cover
-bound_min_cover bound_min cover
+bound_min_ecg
+bound_cover         bound cover
+bound_min_cover     bound_min cover
+bound_min_ecg_cover bound_min_ecg cover
 
 [options]
 ~cover: mode prove
@@ -18,8 +20,9 @@ cover: depth 155
 smtbmc yices
 
 [script]
-bound: read_slang --top top_latency_formal -G OPTION_ON=1 -G FIRST_BYTE_LAT=104 -G HEAT_LAT=80 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv ecg_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
-bound_min: read_slang --top top_latency_formal -G OPTION_ON=0 -G FIRST_BYTE_LAT=101 -G HEAT_LAT=77 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv ecg_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
+bound: read_slang --top top_latency_formal -G OPTION_ON=1 -G ECG_ON=1 -G FIRST_BYTE_LAT=104 -G HEAT_LAT=80 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv ecg_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
+bound_min: read_slang --top top_latency_formal -G OPTION_ON=0 -G ECG_ON=0 -G FIRST_BYTE_LAT=101 -G HEAT_LAT=77 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv ecg_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
+bound_min_ecg: read_slang --top top_latency_formal -G OPTION_ON=0 -G ECG_ON=1 -G FIRST_BYTE_LAT=101 -G HEAT_LAT=77 -I . fixed_latency.sv reg_contract.sv ing_model.sv ing_contract.sv log_contract.sv red_contract.sv ang_contract.sv zrf_contract.sv fit_contract.sv ecg_contract.sv mod_contract.sv lim_contract.sv chk_contract.sv glk_contract.sv mbt_rst_sync.v mbt_fifo.v mbt_view_join.v mbt_top.v top_latency_formal.sv
 hierarchy -top top_latency_formal
 setundef -undriven -anyseq
 prep -top top_latency_formal

@@ -28,14 +28,17 @@
 //               record, ready high, records 20 apart
 //   join        real RTL, each side at most its queue depth    lat:join_latency:pair
 //               ahead
+//   ECG gating  weight pushed MBT_ECG_LAT after angle's       ecg:ecg_weight:queue
+//               record, queue of MBT_ECG_QUEUE_DEPTH popped by
+//               fit's record, MBT_ECG_II apart
 //   registers   free outputs, not proved
-//   ECG gating  free outputs, the weight enters no latency
 //
 // Nets that a model leaves undriven are free in every cycle, because the
 // setundef pass of the .sby script makes them so.
 
 module top_latency_formal #(
     parameter OPTION_ON      = 1,
+    parameter ECG_ON         = 1,
     parameter FIRST_BYTE_LAT = 104,
     parameter HEAT_LAT       = 80
 ) (
@@ -69,6 +72,7 @@ module top_latency_formal #(
   `include "mbt_lim_defs.vh"
   `include "mbt_chk_defs.vh"
   `include "mbt_glk_defs.vh"
+  `include "mbt_ecg_defs.vh"
 
   localparam LAT_BOUND  = 192;
   localparam HEAT_BOUND = 83;
@@ -165,7 +169,7 @@ module top_latency_formal #(
       .OPPOSITE_ON      (OPTION_ON),
       .BEAM_HARDENING_ON(OPTION_ON),
       .READBACK_ON      (OPTION_ON),
-      .ECG_ON           (OPTION_ON)
+      .ECG_ON           (ECG_ON)
   ) u_top (
       .mbt_clk        (clk),
       .mbt_rst_n      (rst_n),
@@ -618,6 +622,115 @@ module top_latency_formal #(
       cover (join_valid_h[GLK_AT] && join_valid_h[GLK_AT+JOIN_GAP]);
     end
   end
+
+  // ==========================================================================
+  // ECG weight of each view
+  // ==========================================================================
+  // Angle's record is the sample cycle of the ECG unit, and fit's record
+  // pops the weight queue. The weight of every view is in the queue when
+  // fit's record pops it, so modulation takes it in the same cycle as the
+  // record and it adds nothing to the latency. The view followed by pick
+  // finds its own weight at the head.
+  localparam SAMPLE_AT = MBT_ANG_LAT;
+  localparam PUSH_AT   = SAMPLE_AT + MBT_ECG_LAT;
+  localparam POP_AT    = MOD_AT;
+  localparam POP_MIN   = 25;
+  localparam READY_MIN = JO_MIN + POP_AT - SAMPLE_AT;
+
+  generate
+    if (ECG_ON != 0) begin : g_ecg_queue
+      wire       pop = u_top.mbt_fit_rec_valid;
+      wire [3:0] fill = u_top.g_ecg.u_ecg.fill;
+      reg  [7:0] waiting;
+      reg  [7:0] pending;
+      reg  [7:0] older;
+      reg  [7:0] place;
+      reg        watched_pending;
+      reg        watched_queued;
+      integer    a;
+      integer    b;
+
+      // records sampled and not popped, and those still in the unit
+      always @(*) begin
+        waiting = 8'd0;
+        pending = 8'd0;
+        watched_pending = 1'b0;
+        watched_queued = 1'b0;
+        place = 8'd0;
+        for (a = SAMPLE_AT + 1; a <= NP; a = a + 1) begin
+          if (rec_valid_h[a] && a <= join_at[a]) waiting = waiting + 1'b1;
+        end
+        for (b = 0; b <= POP_AT; b = b + 1) waiting = waiting + join_valid_h[b];
+        for (a = SAMPLE_AT + 1; a <= PUSH_AT; a = a + 1) begin
+          pending = pending + rec_valid_h[a];
+          if (rec_valid_h[a] && rec_tag_h[a]) watched_pending = 1'b1;
+        end
+        for (a = SAMPLE_AT + 1; a <= NP; a = a + 1) begin
+          if (pre_join[a] && !watched_pending) begin
+            watched_queued = 1'b1;
+            older = 8'd0;
+            for (b = a + 1; b <= NP; b = b + 1) begin
+              if (rec_valid_h[b] && b <= join_at[b]) older = older + 1'b1;
+            end
+            for (b = 0; b <= POP_AT; b = b + 1) older = older + join_valid_h[b];
+            place = older;
+          end
+        end
+        for (b = 0; b <= POP_AT; b = b + 1) begin
+          if (post_join[b] && !watched_pending) begin
+            watched_queued = 1'b1;
+            older = 8'd0;
+            for (a = b + 1; a <= POP_AT; a = a + 1) older = older + join_valid_h[a];
+            place = older;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (sys_rst_n) begin
+          // the weight is queued before its view pops it
+          if (pop) begin
+            assert (fill != 4'd0);
+            assert (u_top.g_ecg.u_ecg.head_seq[0] == u_top.mbt_fit_rec[MBT_REC_SEQ_LSB]);
+          end
+
+          // record pipeline, queue and its rules against the histories
+          for (a = 1; a <= MBT_ECG_LAT; a = a + 1) begin
+            assert (u_top.g_ecg.u_ecg.u_delay.valid[a] == rec_valid_h[SAMPLE_AT+a]);
+            if (rec_valid_h[SAMPLE_AT+a])
+              assert (u_top.g_ecg.u_ecg.u_delay.seq[a][0] == rec_tag_h[SAMPLE_AT+a]);
+          end
+          for (a = 1; a < POP_MIN; a = a + 1)
+            assert (u_top.g_ecg.u_ecg.sampled[a] == rec_valid_h[SAMPLE_AT+a]);
+          assert (u_top.g_ecg.u_ecg.u_delay.g_spacing.since_in == since_in(SAMPLE_AT, MBT_ECG_II, 0));
+          assert (u_top.g_ecg.u_ecg.waiting == waiting);
+          assert (fill == waiting - pending);
+          for (a = 0; a < MBT_ECG_QUEUE_DEPTH; a = a + 1) begin
+            if (a < fill)
+              assert (u_top.g_ecg.u_ecg.queue_seq[a][0] == (watched_queued && place == a));
+          end
+          if (watched_queued) assert (place < fill);
+        end
+      end
+
+      // The watched view pops its weight at least READY_MIN cycles after its
+      // sample cycle, which is READY_MIN - MBT_ECG_LAT cycles after the push.
+      wire watched_pop = pop && u_top.mbt_fit_rec[MBT_REC_SEQ_LSB];
+
+      always @(posedge clk) begin
+        if (sys_rst_n) begin
+          for (a = 1; a <= NP; a = a + 1) begin
+            if (rec_valid_h[a] && rec_tag_h[a]) assert (lat_wait && lat_age == a + REC_AGE);
+          end
+          for (b = 0; b <= POP_AT; b = b + 1) if (post_join[b]) assert (lat_wait);
+        end
+        if (sys_rst_n && watched_pop) begin
+          assert (lat_wait && lat_age >= READY_MIN + REC_AGE + SAMPLE_AT);
+          cover (lat_age == READY_MIN + REC_AGE + SAMPLE_AT);
+        end
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Induction invariants, watched view

@@ -46,7 +46,6 @@ module mbt_ecg (
   `include "mbt_ecg_defs.vh"
 
   localparam DEPTH = MBT_ECG_QUEUE_DEPTH;
-  localparam AGE_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -140,33 +139,35 @@ module mbt_ecg (
   // ==========================================================================
   // The unit proof assumes that the k-th pop comes at least POP_MIN cycles
   // after the k-th sample cycle and before the (k + DEPTH)-th, so here they
-  // are proof obligations on the stages around the unit. The age of every
-  // record sampled and not yet popped is kept in order.
+  // are proof obligations on the stages around the unit. Records leave in
+  // order, so the oldest record waiting is at least POP_MIN cycles old
+  // exactly when more records wait than were sampled in the last
+  // POP_MIN - 1 cycles.
   localparam POP_MIN = 25;
 
-  reg  [AGE_W-1:0] age        [0:DEPTH-1];
-  reg  [      3:0] waiting;
-  integer          j;
+  reg  [          3:0] waiting;
+  reg  [POP_MIN-1:1]   sampled;
+  reg  [          3:0] recent;
+  integer              j;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting <= 4'd0;
+      sampled <= {(POP_MIN - 1) {1'b0}};
     end else begin
       waiting <= waiting + mbt_ang_rec_valid - pop;
+      sampled <= {sampled[POP_MIN-2:1], mbt_ang_rec_valid};
     end
   end
 
-  always @(posedge clk) begin
-    for (j = 0; j < DEPTH; j = j + 1) begin
-      if (pop) age[j] <= ((j + 1 < DEPTH) ? age[j+1] : age[j]) + 1'b1;
-      else if (age[j] != {AGE_W{1'b1}}) age[j] <= age[j] + 1'b1;
-      if (mbt_ang_rec_valid && j == waiting - pop) age[j] <= {AGE_W{1'b0}};
-    end
+  always @(*) begin
+    recent = 4'd0;
+    for (j = 1; j < POP_MIN; j = j + 1) recent = recent + sampled[j];
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (pop) assert (waiting != 4'd0 && age[0] >= POP_MIN);
+      if (pop) assert (waiting > recent);
       if (mbt_ang_rec_valid) assert (waiting - pop < DEPTH);
     end
   end

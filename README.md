@@ -125,7 +125,7 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 | `make format`, `make format-check` | Verible formatting with the flags in `rtl/verible_format.flags`, and a check that lists every design file and include that differs from its formatted form |
 | `make test` | every unit and top-level test in both builds, closing with `N passed, N failed`; the simulators are built with coverage, and each test writes its coverage data |
 | `make elab` | Yosys reads the design, fails on a latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the link, safe-state entry, the event queues of the register unit, unit latencies, fit window sums, and the caps, budget and heat invariants of limiter and checker |
+| `make formal` | SymbiYosys proofs of the link, safe-state entry, the event queues of the register unit, unit latencies, fit window sums, the caps, budget and heat invariants of limiter and checker, and the ECG weight, weight queue, set, refractory time and SUSPENDED rules |
 | `make mutants` | the mutant rows of the units in `dv/mutants/ci_units.txt`; an eqy proof is reused while the hashes of every file it reads are unchanged |
 | `make coverage` | line, branch and cover-point coverage of the `make test` run, with no second simulation |
 | `make model` | the Murphi model of the link (needs the `rumur` package), outside CI |
@@ -158,7 +158,7 @@ are cycle counts, taken from simulation or proved.
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
 | Latency, last sample beat to first frame byte, command ready high | at most 192 cycles | 112 cycles over 282,326 views of every top-level test, the largest in `top_safe_offsets_ready_low_default`, a case that holds command ready low | `make test`, `top_latency` |
-| Latency, proved on `mbt_top` with every unit replaced by its proved latency contract | at most 192 cycles | 104 cycles (101 in the minimum build), reached by the cover tasks | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
+| Latency, proved on `mbt_top` with every unit replaced by its proved latency contract | at most 192 cycles | 104 cycles (101 in the minimum build, also with ECG gating added to it), reached by the cover tasks; the ECG weight is queued at least 36 cycles (20) before fit's record takes it | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min`, `lat:top_latency:bound_min_ecg` |
 | Latency at full size, 1,024 × 8 channels, 600 and 4,800 views per rotation, 1.5 rotations | at most 192 cycles | 89 cycles (85 in the minimum build) | `make test-full` |
 | Preview TREADY outside reset | never low | never low at one beat per cycle, 1,024 × 8 and 16 × 1 | `make test`, `ing_full`, `ing_small`, every top-level test |
 | Log accuracy | within 2^-10 of float64 | worst 0.13 of 2^-10 on the table-segment grid | `make test`, `log_accuracy` |
