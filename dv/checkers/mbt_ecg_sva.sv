@@ -185,7 +185,7 @@ module mbt_ecg_sva (
 
   a_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_ecg_rec_valid |-> since_reset > MBT_ECG_LAT && $past(
+      mbt_ecg_rec_valid |-> since_reset >= MBT_ECG_LAT && $past(
       mbt_ang_rec_valid, MBT_ECG_LAT
   ))
   else $error("record weight without a record");
@@ -286,7 +286,9 @@ module mbt_ecg_sva (
   // Set in use
   // ==========================================================================
   // Every field changes in one cycle, after a switch or with the ECG enable
-  // off, and the fields agree with each other.
+  // off, and the fields agree with each other. The agreement is checked
+  // after each switch and in each sample cycle, which keeps the wide
+  // division out of every other cycle.
   function automatic logic set_consistent(
       input logic [MBT_ECG_TIME_W-1:0] mean, input logic [MBT_ECG_LEAD_W-1:0] lead,
       input logic [MBT_ECG_RECIP_W-1:0] recip, input logic [MBT_ECG_TOL_W-1:0] tol,
@@ -309,7 +311,7 @@ module mbt_ecg_sva (
   endfunction
 
   a_set_together :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset > 1 && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 1 && $changed(
       {
         mbt_ecg_mean,
         mbt_ecg_set_lead,
@@ -326,7 +328,8 @@ module mbt_ecg_sva (
 
   a_set_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      config_legal && mbt_reg_cfg_ecg_enable |-> set_consistent(
+      since_reset >= 1 && config_legal && mbt_reg_cfg_ecg_enable &&
+      (mbt_ang_rec_valid || $past(mbt_ecg_set_switch)) |-> set_consistent(
       mbt_ecg_mean,
       mbt_ecg_set_lead,
       mbt_ecg_set_recip,
@@ -380,7 +383,7 @@ module mbt_ecg_sva (
 
   a_enable_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset > 1 && !enable_prev |-> mbt_ecg_state == MBT_ECG_ST_ACQUIRE &&
+      since_reset >= 1 && !enable_prev |-> mbt_ecg_state == MBT_ECG_ST_ACQUIRE &&
       !mbt_ecg_set_valid && mbt_ecg_hist_count == '0 && !mbt_ecg_evt_valid)
   else $error("ECG enable off did not hold ACQUIRE and an empty history");
 
@@ -391,7 +394,7 @@ module mbt_ecg_sva (
 
   a_acquire_to_gating :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset > 1 && state_prev == MBT_ECG_ST_ACQUIRE && mbt_ecg_state == MBT_ECG_ST_GATING
+      since_reset >= 1 && state_prev == MBT_ECG_ST_ACQUIRE && mbt_ecg_state == MBT_ECG_ST_GATING
       |-> $past(
       mbt_ecg_set_switch
   ) && gating_event && mbt_ecg_set_valid && mbt_ecg_evt_data == mbt_ecg_mean)
@@ -464,7 +467,7 @@ module mbt_ecg_sva (
   else $error("last interval differs from the spacing of the R waves");
 
   a_r_count :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset > 1 |->
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 1 |->
       mbt_ecg_r_count == $past(
       mbt_ecg_r_count
   ) + 32'(mbt_ecg_r_accepted))
