@@ -36,7 +36,8 @@ Target              Content
 Test names are the make targets without the ``test-`` prefix. A top-level
 case runs in both builds as ``top_<case>_default`` and
 ``top_<case>_minimum``, except ``prediction_long``, which needs the opposite
-view and runs in the default build only. Below, ``top_<case>`` stands for both unless a build is
+view, and the ECG cases of section 3.6 that need the ECG unit, which run in
+the default build only. Below, ``top_<case>`` stands for both unless a build is
 named. Every top-level test also checks the port rules that the testbench
 asserts (stream inputs ready from the second cycle after reset, quiet ports
 and safe state in reset, command bytes held while stalled), the frame CRC
@@ -84,7 +85,7 @@ when that test fails on the fault, or when the test passes and the eqy proof
 of the row in ``dv/mutants/equivalence`` shows the fault to be equivalent.
 A build error or a wall-clock time-out counts as a failed row, and at most
 two survivors are waived (M01 and M09, ``dv/mutants/waivers.tsv``). The
-table holds 49 rows.
+table holds 55 rows.
 
 Rows M37 to M44 were drawn by ``draw.py --files`` from the limiter, checker
 and link files that the safe-state rules changed, with one control and one
@@ -186,6 +187,33 @@ shadow fallback written after a commit reaches the limiter before the next
 commit, and the two slew references part in the next safe cycle (limiter
 10.8.4). No test wrote the shadow fallback in that gap.
 ``chk_safe_fallback_commit`` does, and 9 of its 12 cases show the fault.
+
+Rows M51 to M56 are the share of the ECG gating unit, drawn by
+``draw.py ecg`` with three control and three datapath lines. Its size among
+the units would give it two or three rows. The test of each row follows from
+its file and line by the rules of ``draw.py``. A fault in the interval sum
+is run against ``ecg_m1``, because with M = 1 every mean is the sum itself
+and no division hides an error in its low bits. The following table gives
+the verdict of each row, run with ``dv/mutants/run.py --ids M51 M52 M53 M54
+M55 M56``.
+
+=====  ======================================  ============================  ===========================
+Row    Fault                                   Test                          Verdict
+=====  ======================================  ============================  ===========================
+M51    history clear needs the enable off      ``ecg_states``                killed
+       and a clear rule in one cycle                                         (``a_set_valid_clear``)
+M52    R wave after a loss adds an interval    ``ecg_states``                killed
+M53    event valid stuck at 0                  ``ecg_states``                killed
+                                                                             (``a_acquire_to_gating``)
+M54    interval sum cleared to all ones        ``ecg_m1``                    killed
+M55    E_high · R formed with a subtraction    ``ecg_phase``                 killed (``a_phase_one_set``)
+M56    window position adds the start          ``ecg_weight``                killed
+=====  ======================================  ============================  ===========================
+
+Every row was killed by the test it names, so ``ecg`` is listed in
+``dv/mutants/ci_units.txt`` and its rows run in ``make mutants``. They took
+3 min 23 s of CPU time together (1 min 46 s on two jobs), with their four
+baselines and no ccache from earlier rows.
 
 The rows of ``chk`` and ``lim`` run in ``make mutants`` because
 ``dv/mutants/ci_units.txt`` lists both units. Each row adds one build of
@@ -1064,6 +1092,118 @@ first access that waits for its refusal slot never completes. The own slots
 are watched from inside the unit, and each may hold an event for at most 19
 cycles, the bound that ``reg:evt_queue:drops`` proves.
 
+3.6 ECG gating
+--------------
+
+The weight of a record depends on the cycle of its packet's last beat and on
+the cycles of the R waves, so every ECG case places its stimulus in cycles
+counted from one mark per reset epoch: every packet starts in a given cycle,
+views ``VIEW_PERIOD`` cycles apart, every trigger pulse is high in given
+cycles, and the ECG enable, the block enable, the safe-state clear and the
+disable are decided in given cycles. The expected frames are formed before
+the run from that schedule with the model of the ECG unit
+(``dv/model/ecg.py``), whose weights enter the model of the whole block, so
+the limiter history carries every reduced view. After the run
+``dv/model/ecg_check.py`` checks that the schedule was kept at the ports and
+compares every read of the four ECG status registers with the unit model in
+its decision cycle, every ECG event popped from the log with the model's
+events (code, data and sequence number), every APB refusal of the schedule
+with its code, and the ``ECG_REDUCED`` flag of every frame, including the
+frames sent in safe state. Where the specification leaves the cycle of a set
+switch open (up to ``MBT_ECG_SET_LAT`` cycles after the interval that
+completed the history), the model gives both outcomes of the records
+sampled in that span, and their frames must equal one of them.
+
+Heart rates are scaled to simulation time through the rotation time. A
+rhythm of B beats per minute at N views per rotation and a rotation time of
+0.28 s has N · 60 / (0.28 · B) views per beat, and a beat lasts that many view
+periods. The cases use 16 channels and one row group, views 24 cycles apart
+and ``VIEW_PERIOD`` = 24, so a beat at 40 bpm and 4,800 views per rotation is
+25,714 views or 617,136 cycles, and one at 180 bpm and 600 views 714 views or
+17,136 cycles. The ECG enable is set before the scan and the history is
+learned while the block is disabled, so each scan starts gated.
+
+The regular-rhythm cases measure the target of the requirements. For every
+record in GATING, the true phase of its target view is measured from the R
+waves as they arrive at the pin (detection three cycles after the pin
+rises): the elapsed time from the last R wave to the record's sample cycle
+plus d · ``VIEW_PERIOD``, over the interval to the next R wave. Every view
+whose true phase lies inside the window by more than 2^-12 must leave
+modulation with e = 1.0, read from the frame as ``ECG_REDUCED`` clear. The
+check prints the share, fails below 100 %, and lists the in-window views
+whose setpoint stayed below the request because of the slew.
+
+The following table lists the cases. They run in the default build, and
+``ecg_inert``, ``ecg_window`` and ``ecg_reset`` also in the minimum build,
+where there is no ECG unit.
+
+==============================  ==============================================================
+Test                            Stimulus and check
+==============================  ==============================================================
+``top_ecg_rhythm_40``           40 bpm, 4,800 views, d = 8, window 0.55 to 0.80 inside the
+                                cycle, ramp 0.04, floor 0.25, M = 1, 1.3 beats, target
+``top_ecg_rhythm_75``           75 bpm, 600 views, a scan at d = 1 and one at d = 256 with
+                                the ECG enable kept on, window 0.85 to 0.15 through the R
+                                wave, M = 4, two beats each, target
+``top_ecg_rhythm_120``          120 bpm, 4,800 views, scans at d = 256 and d = 8, window
+                                0.92 to 0.08 through the R wave, floor 0.375, M = 2, target
+``top_ecg_rhythm_180``          180 bpm, 600 views, scans at d = 8 and d = 256 (the
+                                lookahead crosses the R wave), window 0.30 to 0.55, M = 8,
+                                three beats each, target
+``top_ecg_dr20``                DR-20 at 120 bpm, M = 4, tol 0.15, during one scan: a
+                                premature beat with its compensatory pause, an interpolated
+                                beat, a glitch past the refractory time, a missed R wave,
+                                each back to GATING within two beats with the mean unchanged
+                                (status reads, the case asserts it on the model too), a
+                                glitch within the refractory time ignored and counted, and
+                                a change of rate that clears the history and is learned again
+``top_ecg_loss``                an early R wave detected in the sample cycle of a record,
+                                which keeps its gated weight while the next record gets
+                                e = 1.0, a late crossing, then tol 0.5 and a loss timeout of
+                                1.3 beats decided in the cycle before a sample cycle, so
+                                that record gets e = 1.0, and the return of the rhythm
+``top_ecg_dr21``                DR-21: the ECG enable refused with code 7 for tol 0, tol 1.0,
+                                a refractory time of 63, one not below the loss timeout, the
+                                static values and the enable refused with code 6 while the
+                                ECG enable is on and with code 3 while the block is enabled,
+                                gating learned before the scan, and a scan gated from its
+                                first view
+``top_ecg_window``              each invalid window (floor above 1.0, start equal to end,
+                                ramps too wide, also through the R wave, all three together)
+                                refused at enable and at commit with its reasons, nothing
+                                refused with gating off or the ECG enable off, the ramp
+                                slope of passing sets, both builds
+``top_ecg_commit``              gating on at 120 bpm, commits at rotation boundaries that
+                                move the window, switch gating off and switch it on with
+                                another ramp and floor
+``top_ecg_dr22``                DR-22: gating switched off by a commit while an up slew of
+                                1.5 mA per view binds, every frame against the model that
+                                carries the weight through the limiter history
+``top_ecg_trigger_high``        the trigger high when the ECG enable goes on, at the first
+                                enable and again after an enable off, is no R wave
+                                (``ECG_R_COUNT``, ``ECG_STATUS``)
+``top_ecg_reset``               reset in mid-scan with a trigger pulse high across it, a read
+                                of ``ECG_STATUS`` decided in the first cycle after reset,
+                                gating learned again, both builds
+``top_ecg_safe``                a missing view trips the watchdog during a gated scan, and
+                                every frame in safe state carries the fallback and the
+                                ``ECG_REDUCED`` flag of the model
+``top_ecg_stats``               statistics of a gated scan with a premature beat, glitches
+                                within and past the refractory time, every snapshot read and
+                                compared with ``ECG_R_WAVES``, ``ECG_IGNORED``,
+                                ``ECG_SUSPENDS`` and ``ECG_REDUCED`` placed from the unit
+                                model
+``top_ecg_inert``               trigger pulses during a scan with the ECG enable off (default
+                                build) or without the unit (minimum build): every weight 1.0,
+                                the ECG registers read back or read as zero, ``FEATURE``
+                                bit 5
+==============================  ==============================================================
+
+Every existing top-level test runs with the ECG enable off from reset, which
+is the other half of DR-22 and DR-19: its frames are those of release 1.0.
+``top_latency`` takes the largest latency over every top-level test, the
+gated scans included.
+
 4 Unit rules
 ============
 
@@ -1217,6 +1357,8 @@ and floor limited to 1.0
 10.7.5: window left out                               ``mod_nowin``
 10.7.6: product, rounding and saturation              ``mod_unit``
 10.7.8: reset with records in flight                  ``mod_unit``
+10.11.10: weighted mantissa, weights 0 to 0xFFFF,     ``mod_ecg``, ``mod_ecg_nowin``
+1.0 bit-identical, ``ECG_REDUCED`` below 1.0
 ====================================================  ===========================================
 
 4.8 Limiter and checker
@@ -1518,10 +1660,12 @@ drops equal to a model of the round robin, the        ``a_source_rate_lim``,
 kept events in order, ``EVT_DROPS`` and the           ``a_source_rate_chk``
 overflow flag
 11.8: ingest and link in every cycle with refused     ``reg_event_flood``,
-accesses, a commit done, closes and refused           ``reg:evt_queue:drops`` (proof),
-validations, every own event moved within 19          assertions ``a_apb_wait_bounded``,
-cycles, at most 19 wait states, validation on         ``a_validation_bounded``,
-time, every event popped or counted                   ``a_done_event_kept``
+accesses, a commit done, closes and refused           ``reg:evt_queue:drops`` and
+validations, every own event moved within 24          ``reg:evt_queue:drops_min``
+cycles (19 in the minimum build), at most 24 wait     (proofs), assertions
+states (19), validation on time, every event popped   ``a_apb_wait_bounded``,
+or counted                                            ``a_validation_bounded``,
+                                                      ``a_done_event_kept``
 11.8: limiter queue at four events in 21 cycles       ``reg:evt_queue:drops`` (proof)
 with the own place in the round robin
 11.9: interrupt causes                                ``reg_events``
@@ -2218,7 +2362,101 @@ which a queued setpoint is no longer lowered in safe state, the task fails
 in its base case on the queue bound (and on the model's equality), and
 ``a_lowered_kept`` fails in ``glk_safe``.
 
-4.14 ECG gating proofs
+4.14 ECG gating
+---------------
+
+The ECG gating unit has a testbench of its own (``dv/unit/ecg``). For each
+case ``run_ecg.py`` writes the timed input changes of the unit's ports, the
+testbench applies them and logs every output of ``mbt_ecg`` with its cycle,
+and the script compares the log with the ECG model (``dv/model/ecg.py``).
+Phase, weight and gated flag of every record, the head of the weight queue
+in every cycle and at every pop, every event with its decision cycle and
+data, the three statistics pulses and the status outputs must equal the
+model's. The model switches a set 35 cycles after the add that completed its
+history, as the pipeline section gives. The phase of every record that has
+a set and E < 2^16 · μ is also compared with float64 E/μ mod 1 on the
+circle, within 2^-12. No three events may fall within 64 cycles. The unit's
+bound checker (``mbt_ecg_sva``) is compiled in. Every record except
+``FLAGS.COMMIT`` carries random bits.
+
+Rhythms run on a scaled time base. One second of the rhythm is 48,000
+cycles and a view is 24 cycles, so that 2,000 views are taken per second, as
+on a rotation of 1,000 views in 0.5 s. The refractory time (0.2 s, 9,600
+cycles) and the loss timeout (4 s) are scaled the same way. The following
+table gives the beats of the rate cases.
+
+=====================  ===============  ==============
+Rate (beats per min)   Cycles per beat  Views per beat
+=====================  ===============  ==============
+40                     72,000           3,000
+75                     38,400           1,600
+120                    24,000           1,000
+180                    16,000           667
+=====================  ===============  ==============
+
+Each rate case runs lookaheads of 1, 8 and 256 views, each with a window
+inside the cycle (0.375 to 0.75) and one wrapping through the R wave (0.875
+to 0.125), with ramps of 0 and of 2^-5 or more, switched by commit records.
+The other cases use beats of 97 to about 2^20 cycles. The following
+table maps the rules of the ECG section to its tests.
+
+====================================================  ===========================================
+Rule                                                  Tests
+====================================================  ===========================================
+10.11.2: detection 3 cycles after the pin, edges      ``ecg_trigger_high``, ``ecg_enable``
+while the enable is low ignored, trigger already
+high when the enable goes on
+10.11.2: refractory time, edges at A = refract - 1    ``ecg_refract``, ``ecg_random1`` to 3
+ignored and counted, A = refract accepted
+10.11.3: history of M = 1, 2, 4 and 8 intervals,      ``ecg_m1``, ``ecg_m2``, ``ecg_m4``,
+exact sum and mean, history wrapping                  ``ecg_m8``
+10.11.4: one set per record, switch cut by the        every ``ecg_*`` test, ``ecg_enable``,
+enable going off or by reset                          ``ecg_reset``
+10.11.5: every transition at L1 - 1, L1, H1, H1 + 1,  ``ecg_states``, ``ecg_loss``
+L2 - 1, L2, H2 and H2 + 1, loss in every state,
+loss and T passing H2 in one cycle
+10.11.5: premature beat with pause, interpolated      ``ecg_dr20``
+beat, glitch past the refractory time, missed R
+wave, change of rate
+10.11.6: phase for means of 97 to 2^20 cycles,        ``ecg_phase``, every ``ecg_*`` test
+d of 1 to 256, ``VIEW_PERIOD`` up to 2^24 - 1
+10.11.6: window inside and wrapping, ramps of 0 to    ``ecg_weight``, ``ecg_rate40`` to 180
+the widest, gating off, floor above 1.0 clamped
+10.11.6: weight queue eight deep, head 0x8000 when    ``ecg_queue``, every ``ecg_*`` test
+empty
+10.11.7: copies from commit records and loads, loads  ``ecg_commit``
+0 to 15 cycles after a record's sample cycle
+10.11.8: reaction bound                               ``ecg_reaction``
+10.11.11: events with their data, pulses              every ``ecg_*`` test
+10.11.15: the enable going off, a record and a        ``ecg_enable``
+crossing in its first cycle
+reset with pulses, weights queued, a set under way,   ``ecg_reset``
+a record and a pin edge in the first cycle after it
+drawn static values, rhythms, arrhythmias, commits,   ``ecg_random1`` to 3
+loads, enable changes and resets on fixed seeds
+model against float64 and the weight properties       ``ecg_model_selftest``
+====================================================  ===========================================
+
+The following table gives the figures that the ECG tests measure.
+
+=======================================  =================================================
+Figure                                   Measured
+=======================================  =================================================
+phase against float64 E/μ mod 1          at most 0.062 of 2^-12 (one step of Q0.16) in
+                                         every record of every test
+records inside the window by more than   all at 1.0: 16,778 of 53,730 records after GATING
+2^-12 of the true phase, regular rhythm  at 40, 9,096 of 28,530 at 75, 5,786 of 17,730 at
+                                         120 and 3,837 of 11,729 at 180 beats per minute
+reaction bound                           17 early R waves, late crossings and losses in
+                                         GATING; every record from c + 1 on at 1.0
+                                         (8 records sampled in c + 1), every record
+                                         sampled in c below 1.0 (8 records)
+premature beat with pause, interpolated  GATING again 2.00, 1.00, 1.00 and 2.00 beats after
+beat, glitch, missed R wave              the last normal R wave, mean unchanged
+set switch after the add                 35 cycles in every switch
+=======================================  =================================================
+
+4.15 ECG gating proofs
 ----------------------
 
 The ECG gating unit is proved part by part by k-induction with SymbiYosys.
@@ -2425,6 +2663,7 @@ CP-OPP-7  ``mbt_fit_opp_cov.c_corr_unwritten``         correction refused, entry
                                                        since the load
 CP-MOD-1  ``mbt_mod_sva.c_saturated``                  setpoint request saturated at 0xFFFF
 CP-MOD-2  ``mbt_mod_sva.c_window_inside``              target angle inside the organ sector
+CP-MOD-3  ``mbt_mod_sva.c_ecg_reduced``                record with an ECG weight below 1.0
 ========  ===========================================  ==================================================
 
 Limiter and checker:
@@ -2528,6 +2767,11 @@ CP-REG-29  ``mbt_reg_stats_sva.c_read_at_close``    statistics read decided in t
 CP-REG-30  ``mbt_reg_sva.c_chk_second_move``        checker event moved beside another unit's
 CP-REG-31  ``mbt_reg_sva.c_ing_drop``                ingest event dropped by its full unit queue
 CP-REG-32  ``mbt_reg_sva.c_glk_drop``                link event dropped by its full unit queue
+CP-REG-33  ``mbt_reg_apb_cov.c_ecg_locked``         APB refusal code 6, ECG locked
+CP-REG-34  ``mbt_reg_apb_cov.c_ecg_invalid``        APB refusal code 7, ECG enable refused
+CP-REG-35  ``mbt_reg_valid_cov.c_ecg_floor``        refusal ``MBT_REF_ECG_FLOOR`` (bit 13)
+CP-REG-36  ``mbt_reg_valid_cov.c_ecg_window``       refusal ``MBT_REF_ECG_WINDOW`` (bit 14)
+CP-REG-37  ``mbt_reg_valid_cov.c_ecg_ramp``         refusal ``MBT_REF_ECG_RAMP`` (bit 15)
 =========  =======================================  ==================================================
 
 CP-REG-27 (an enable that clears a live set holding records) is withdrawn.
@@ -2551,3 +2795,61 @@ CP-STAT-6   ``tb_stats_monitor.c_stat_partial_read``        snapshot of a partia
 ==========  ==============================================  ==================================================
 
 ``MBT_REF_HEAT_LOWERED`` is never set and has no cover point.
+
+ECG gating, seen inside the unit:
+
+=========  ===========================================  ==================================================
+Point      Cover property                               Event
+=========  ===========================================  ==================================================
+CP-ECG-1   ``mbt_ecg_rr_cov.c_acquire_to_gating``       set switch in ACQUIRE, GATING entered
+CP-ECG-2   ``mbt_ecg_rr_cov.c_gating_early``            R wave in GATING with T below L1, SUSPENDED
+CP-ECG-3   ``mbt_ecg_rr_cov.c_gating_late_r_wave``      R wave in GATING with T above H1, SUSPENDED
+CP-ECG-4   ``mbt_ecg_rr_cov.c_gating_late_crossing``    T passing H1 in GATING without an R wave,
+                                                        SUSPENDED
+CP-ECG-5   ``mbt_ecg_rr_cov.c_return_one``              R wave in SUSPENDED within (1 ± tol) of the mean,
+                                                        GATING
+CP-ECG-6   ``mbt_ecg_rr_cov.c_return_two``              R wave in SUSPENDED within (2 ± tol) of the mean,
+                                                        GATING
+CP-ECG-7   ``mbt_ecg_rr_cov.c_absorbed``                R wave in SUSPENDED with T below L1, absorbed
+CP-ECG-8   ``mbt_ecg_rr_cov.c_clear_r_wave``            R wave in SUSPENDED outside both ranges, history
+                                                        cleared
+CP-ECG-9   ``mbt_ecg_rr_cov.c_clear_passed_h2``         T passing H2 in SUSPENDED, history cleared
+CP-ECG-10  ``mbt_ecg_rr_cov.c_loss_acquire``            loss in ACQUIRE
+CP-ECG-11  ``mbt_ecg_rr_cov.c_loss_gating``             loss in GATING
+CP-ECG-12  ``mbt_ecg_rr_cov.c_loss_suspended``          loss in SUSPENDED
+CP-ECG-13  ``mbt_ecg_rr_cov.c_loss_passed_h2``          loss and T passing H2 in the same cycle
+CP-ECG-14  ``mbt_ecg_rr_cov.c_edge_ignored``            edge in the refractory time ignored
+CP-ECG-15  ``mbt_ecg_rr_cov.c_premature_pause``         premature beat with its pause, GATING again by
+                                                        (2 ± tol) after the early R wave
+CP-ECG-16  ``mbt_ecg_rr_cov.c_interpolated``            interpolated beat, GATING again by (1 ± tol)
+                                                        after the early R wave
+CP-ECG-17  ``mbt_ecg_rr_cov.c_glitch``                  glitch past the refractory time, GATING again by
+                                                        (1 ± tol) after the early R wave
+CP-ECG-18  ``mbt_ecg_rr_cov.c_missed_beat``             missed R wave, GATING again by (2 ± tol) after T
+                                                        passed H1
+CP-ECG-19  ``mbt_ecg_rr_cov.c_rate_change``             history cleared by an R wave or by H2, GATING
+                                                        again with another mean
+CP-ECG-20  ``mbt_ecg_phase_cov.c_wrap_inside``          gated record inside a window whose start is above
+                                                        its end
+CP-ECG-21  ``mbt_ecg_phase_cov.c_ramp_rise``            gated record on the ramp before the start, weight
+                                                        between the floor and 1.0
+CP-ECG-22  ``mbt_ecg_phase_cov.c_ramp_fall``            gated record on the ramp after the end, weight
+                                                        between the floor and 1.0
+CP-ECG-23  ``mbt_ecg_phase_cov.c_ramp_zero``            gated record outside a window with a ramp of 0,
+                                                        floor below 1.0
+CP-ECG-24  ``mbt_ecg_phase_cov.c_clamp``                gated record outside the window with a floor
+                                                        above 1.0, clamped to 1.0
+CP-ECG-25  ``mbt_ecg_sva.c_queue_full``                 weight queue holding eight weights
+=========  ===========================================  ==================================================
+
+The state points are counted in the decision cycle from the threshold tests
+of the unit, so a transition is seen by the condition of its row in the
+state table, not by the state that follows. An early R wave in GATING is
+counted as a glitch when it comes less than twice ``ECG_REFRACT`` after the
+R wave before it, and as an interpolated beat otherwise. CP-ECG-15 to
+CP-ECG-18 are counted at the R wave that ends SUSPENDED, and only when no
+other R wave came between. The weight points are counted in stage s8 of the
+record. Every ECG point is reached by the unit tests (``dv/unit/ecg``).
+CP-ECG-3 and CP-ECG-13 are reached by ``ecg_states`` alone, CP-ECG-24 by
+``ecg_weight`` alone and CP-ECG-25 by ``ecg_queue`` alone, and every other
+point by two tests or more. The points exist in the default build only.

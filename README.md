@@ -10,9 +10,13 @@ diverse checker recomputes those limits before a frame leaves the block.
 The block is hand-written Verilog-2005 (top module `mbt_top`, one 333 MHz
 clock) with a SystemVerilog testbench and a Python reference model.
 
-This is release 1.0. `FEATURE` bits 31:16 read 0x0100 (major 1, minor 0),
-and `sw/mbt_regs.h` gives `MBT_RELEASE_MAJOR` and `MBT_RELEASE_MINOR`. The
-release holds every feature below. Its measured results and known issues
+This is release 1.0 with ECG-gated cardiac modulation added. `FEATURE`
+bits 31:16 read 0x0100 (major 1, minor 0), and `sw/mbt_regs.h` gives
+`MBT_RELEASE_MAJOR` and `MBT_RELEASE_MINOR`. ECG gating runs end to end and
+is tested at the top level, but its closure (layouts, gate-level run on its
+netlist, release 1.1) is not complete, and the release field stays at 1.0
+until it is. With the ECG enable off, which is its state after reset, the
+block behaves as release 1.0. The measured results and known issues
 follow, each figure with the make target that measured it.
 
 ## Block diagram
@@ -77,8 +81,16 @@ follow, each figure with the make target that measured it.
   odd part of the metric, extrapolated from four ring entries, so that
   off-centre patients are followed (weight `OPP_WEIGHT`, 0 gives the plain
   opposite view).
-- Modulation by mA_ref · zref · exp(γ(p_pred − p_ref)) · w(θ) with an
-  angular organ-dose window.
+- Modulation by mA_ref · zref · exp(γ(p_pred − p_ref)) · w(θ) · e with an
+  angular organ-dose window and the ECG weight e.
+- ECG-gated modulation: an asynchronous R-wave trigger behind a
+  synchronizer, a refractory time, the mean of the last 1, 2, 4 or 8 normal
+  R-R intervals with its reciprocal and thresholds formed in the
+  background, arrhythmia and loss detection (a premature beat with its
+  pause, an interpolated beat, a glitch and one missed beat keep the mean),
+  the cardiac phase of the target view, and a weight of 1.0 in a phase
+  window that may wrap through the R wave, with linear ramps down to a
+  floor outside it. Frames of reduced views carry `ECG_REDUCED`.
 - Slew, min, max, power, anode-heat and one-rotation budget limits in the
   limiter, each recomputed by a diverse checker with its own history and its
   own heat arithmetic.
@@ -103,8 +115,9 @@ follow, each figure with the make target that measured it.
   and the metric. A snapshot is copied in one cycle at each rotation close,
   partial rotations at the end of a scan are closed too, and software reads
   a consistent snapshot by the rotation count read before and after.
-- Five build parameters (organ window, z reference, opposite view, beam
-  hardening, readback monitor). The minimum build has all five at 0.
+- Six build parameters (organ window, z reference, opposite view, beam
+  hardening, readback monitor, ECG gating). The minimum build has all six
+  at 0.
 
 ## Running the checks
 
@@ -125,7 +138,7 @@ which is, in order, `make lint`, `make test`, `make elab`, `make formal`,
 | `make format`, `make format-check` | Verible formatting with the flags in `rtl/verible_format.flags`, and a check that lists every design file and include that differs from its formatted form |
 | `make test` | every unit and top-level test in both builds, closing with `N passed, N failed`; the simulators are built with coverage, and each test writes its coverage data |
 | `make elab` | Yosys reads the design, fails on a latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the link, safe-state entry, the event queues of the register unit, unit latencies, fit window sums, the caps, budget and heat invariants of limiter and checker, and the ECG weight, weight queue, set, refractory time and SUSPENDED rules |
+| `make formal` | SymbiYosys proofs of the link, safe-state entry, the event queues and the ECG enable check of the register unit, unit latencies, fit window sums, the caps, budget and heat invariants of limiter and checker, and the weight, weight queue, states, sets and refractory time of the ECG unit |
 | `make mutants` | the mutant rows of the units in `dv/mutants/ci_units.txt`; an eqy proof is reused while the hashes of every file it reads are unchanged |
 | `make coverage` | line, branch and cover-point coverage of the `make test` run, with no second simulation |
 | `make model` | the Murphi model of the link (needs the `rumur` package), outside CI |
@@ -256,6 +269,8 @@ view and error in the test log.
   assume an idle link and fixed unit latencies. The cycle of a readback
   mismatch is checked within its specified window of three cycles.
 - Mutants: M01 and M09 are waived survivors, both equivalent by reasoning.
+  The ECG gating unit has rows M51 to M56, and each is killed by the unit
+  test it names.
   M09 (reset value of the angle's lookahead step) could not be proved by
   eqy, whose partitions holding the record registers contain both copies of
   the sine tables. M21, M38, M42, M44 and M47 are reset values that the
@@ -268,11 +283,15 @@ view and error in the test log.
   `chk_safe_fallback_commit`, which writes the shadow fallback after a
   commit. The checker's event queue logic, held mostly in wire
   declarations, still has M41 as its only row. The eqy record of M39 is
-  void after any edit of the files it reads, and its proof then runs for
-  more than half an hour, past the mutant time-out, because the RAM
-  wrapper is flattened into thousands of partitions; the record must be
+  void after any edit of the files it reads, and the record must be
   renewed (`dv/mutants/run.py --ids M39 --record`) with every change of
-  the checker.
+  the checker. Its proof runs long because the RAM wrapper is flattened
+  into thousands of partitions, so the renewal is given `--timeout 3000`.
+  It was last renewed after the checker's pad widths were named, when
+  the proof took 18 minutes for 1,722 partitions (earlier renewals took
+  more than half an hour, past the limit of `make mutants`). Every
+  checker row was then run again (`run.py --units chk`): 12 killed and
+  M39 equivalent by its renewed record.
 - Layout: every one of the 13 layout targets passes at both corners, but
   `mbt_chk` and `mbt_reg` were laid out before the changes of this release
   and not again: `mbt_chk` before its cooling timer and watchdog cause
@@ -334,7 +353,8 @@ view and error in the test log.
   `INT_STATUS.EVT_OVERFLOW`. Limiter and checker events are never dropped
   before the FIFO. The own events of the register unit keep a place in the
   round robin, so under a flood a refused APB access still completes within
-  19 wait states, and commit done and rotation close events are not lost
+  24 wait states (19 in the minimum build, the ECG events taking a slot of
+  the own place), and commit done and rotation close events are not lost
   before the FIFO. In a full FIFO they are dropped and counted like the
   rest. A resend event that the link overwrites in its own buffer under
   acks in every cycle is not counted. No top-level test drives such a
@@ -379,7 +399,13 @@ view and error in the test log.
   partial products and sums now take named widths, were found equal to the
   code before in 15 and 98 partitions, and the z reference core, whose
   index and rounding constants are now named, in 912 partitions with the
-  unchanged RAM wrapper read as a black box.
+  unchanged RAM wrapper read as a black box. The checker, whose heat test,
+  failure event data and event slot sums now take named pad widths, was
+  found equal to the code before as a whole unit (flattened, budget ring
+  cut to 16 entries, memories mapped, smtbmc with yices at depth 8) in
+  all of its 1,933 partitions. Lint, the format check, the elaboration
+  check, the 39 limiter and checker unit tests and the 22 checker and
+  safe-state proofs of `make formal` passed on it.
 - `top_latency` takes the largest latency over every top-level test,
   including `top_safe_offsets_ready_low_default`, which holds command ready
   low, so its 112 cycles are not a ready-high figure. The proved bound with
