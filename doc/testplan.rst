@@ -2529,7 +2529,10 @@ gated flag of a record are functions of the values of its sample cycle. The
 set runs prove that the set in use is always one set formed from one mean,
 so a record never sees a mix of two sets. The phase product itself (E x R
 and the shift by q) is checked against wide arithmetic by ``a_phase_one_set``
-in simulation and is not proved.
+in simulation and is not proved. An induction that compared the phase with
+E x R in full width did not finish within 5 minutes with bitwuzla, because
+the solver has to equate the full product with the four partial products,
+so it is not part of ``make formal``.
 
 The suspend run decides each row in the harness from the timers A and T of
 its own model, the thresholds of the set in use and the first cycle in
@@ -2564,7 +2567,15 @@ Stage s2 or the shift of stage s5 reading the set in use directly, and s1
 taking R with the ECG enable inverted, fail ``phase``. An edge taken at A
 equal to ``ECG_REFRACT`` fails ``refract``. A second window from L2 + 1, a
 clear in place of an absorbed R wave, reason 0 for T passing H2 and a
-crossing taken in every cycle above H2 fail ``suspend``.
+crossing taken in every cycle above H2 fail ``suspend``. A quotient step
+that shifts in 0, a switch one step early and q taken from the next mean
+fail ``set_div``, and L2 formed from the mean in place of twice the mean and
+t taken one bit too low fail ``set_thr``.
+
+The 13 ECG runs of ``make formal`` take about 15 minutes of CPU time
+together, most of it in ``set_tol`` (3 minutes), ``queue_cover`` (3
+minutes) and ``lat:top_latency:bound_min_ecg`` with its cover task (7
+minutes).
 
 5 Requirements without a test
 =============================
