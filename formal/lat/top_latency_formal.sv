@@ -656,6 +656,7 @@ module top_latency_formal #(
         pending = 8'd0;
         watched_pending = 1'b0;
         watched_queued = 1'b0;
+        older = 8'd0;
         place = 8'd0;
         for (a = SAMPLE_AT + 1; a <= NP; a = a + 1) begin
           if (rec_valid_h[a] && a <= join_at[a]) waiting = waiting + 1'b1;
