@@ -184,6 +184,7 @@ FORMAL_RUNS := glk:glk_frames:order glk:glk_frames:latency glk:glk_frames:lowere
                ecg:ecg_set:phase ecg:ecg_set:set_tol ecg:ecg_set:set_thr ecg:ecg_set:set_div \
                ecg:ecg_set:set_cover \
                ecg:ecg_rr:refract ecg:ecg_rr:suspend ecg:ecg_rr:suspend_cover \
+               reg:evt_queue:drops_min reg:ecg_enable:check reg:ecg_enable:state \
                fit:fit_sums:count fit:fit_sums:leave fit:fit_sums:reach \
                fit:fit_terms:c fit:fit_terms:s fit:fit_terms:cc fit:fit_terms:ss \
                fit:fit_terms:cs fit:fit_terms:p fit:fit_terms:pc fit:fit_terms:ps \
