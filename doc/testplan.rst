@@ -512,85 +512,94 @@ folder:file:task of ``formal/``. Every property is also an assertion of the
 named bound checker, which runs in Verilator in every test of its unit and
 at the top level.
 
-==========================  ============================================  ========================================  ==================================
-Run                         Property                                      Abstraction and environment               Checker assertions
-==========================  ============================================  ========================================  ==================================
-``glk:glk_frames:order``    every queued record leaves once as a new      ``READBACK_ON`` = 0, every input free in  ``mbt_glk_sva``: ``a_in_order``,
-                            frame in record order with its payload,       every cycle, deadline held, CRC step      ``a_no_loss``, ``a_new_first``,
-                            FLAGS 15:12 and ``RESEND`` cleared and the    free (CRC bytes left to simulation)       ``a_resend_repeats``,
-                            safe rules applied, a drop pulses the                                                   ``a_internal_flags``, ``a_hold``,
-                            overflow cause, new frames go before                                                    ``a_frame_len``, ``a_cause_ack``,
-                            resends, a resend repeats a sent frame, 16                                              ``a_cause_overflow``;
-                            bytes held while stalled, ack given up and                                              ``mbt_glk_acktab_sva``:
-                            table overflow pulse their causes in the                                                ``a_pick_pending``
-                            next cycle
-``glk:glk_frames:latency``  record to first byte at most 17 cycles, and   ready held high, records 20 cycles        ``mbt_glk_sva``: ``a_latency``
-                            2 when the link is free                       apart, acks and safe state free
-``glk:rb_trip:trip``        a compared readback word reaches the count    ``mbt_glk_rbmon`` alone, abc pdr,         ``mbt_glk_rbmon_sva``:
-                            stage at most 5 cycles after it is taken      history read data free, frame starts 16   ``a_word_bound``,
-                                                                          and dropped records 21 cycles apart, no   ``a_word_order``; ``mbt_glk_sva``:
-                                                                          more first acks than frames started and   ``a_cause_readback``
-                                                                          at most 16 waiting
-``safe:safe_entry:entry``   reset, cap (max, min and power from the       ``mbt_chk`` with its heat, budget and     ``mbt_chk_sva``:
-                            record, any failed verdict), backward angle,  slew history and its heat bound free      ``a_safe_within_bound``,
-                            watchdog at 1.5 view periods and every link   (stubs in ``formal/safe``), static        ``a_link_cause_next``,
-                            cause put the block in safe state with the    fields held, records 16 cycles apart      ``a_failure_next``,
-                            cause recorded within 8 cycles of detection                                             ``a_cap_from_record``,
-                            (6 for the cap, 1 for the others); only a                                               ``a_clear_leaves``,
-                            clear with no cause present lowers it and                                               ``a_only_clear_lowers``,
-                            empties the causes, and a clear in the                                                  ``a_clear_in_timeout_keeps``
-                            timeout cycle of an enabled block keeps
-                            safe state with the watchdog cause
-``safe:safe_entry:events``  every event the checker raises finds room     as ``entry``, with clears 3 cycles apart  ``mbt_chk_sva``:
-                            in its three-entry queue, and one leaves in   and link causes on the link bits only     ``a_evt_none_lost``,
-                            every cycle in which events wait                                                        ``a_evt_head_leaves``
-``reg:evt_queue:drops``     every checker event finds room in its queue   ``mbt_reg_evt`` alone, every source,      ``mbt_reg_sva``:
-                            of the register unit, whatever the checker    slot push and pop free in every cycle     ``a_source_rate_chk``,
-                            raises, every unit queue that holds an        except the limiter, held to four events   ``a_source_rate_lim``,
-                            event moves one within five cycles, the own   in any 21 cycles                          ``a_chk_full_moves``,
-                            place within five, every own event within                                               ``a_source_drop_counted``,
-                            20, the limiter's queue never drops, and                                                ``a_apb_wait_bounded``
-                            every drop of a unit queue sets the drop
-                            flag and is counted in ``EVT_DROPS``
-``lat:ing_latency:stream``  I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
-                            their token, a sample 5 after the next                                                  ``a_token_latency``,
-                            token, the record 1 cycle after TLAST or the                                            ``a_sample_latency``,
-                            cutting timeout                                                                         ``a_record_latency``
-``lat:ing_latency:close``   the CLOSE token of every accepted view comes  as ``stream``, with NCH of 16 to 1,024    ``mbt_ing_sva``: ``a_close_first``,
-                            no later than its record, records are at      and NRG of 1 to 8 held while a packet is  ``a_close_once``, ``a_rec_spacing``,
-                            least 21 cycles apart, and a CLOSE token      in progress                               ``a_close_spacing``
-                            comes at least 20 cycles after the previous
-                            token and the previous record
-``lat:unit_latency:<u>``    output valid equals input valid delayed by    RAM read data, data and configuration     the unit's ``a_latency`` or
-                            the unit's latency constant (``MBT_LOG_LAT``  inputs free, records 16 cycles apart for  ``a_fixed_latency``; ``mbt_ang_sva``:
-                            and so on), the design figure of section 1    the view-path units (the unit's           ``a_attach_armed``, ``a_commit_flag``
-                            of the microarchitecture (log, red, ang,      ``MBT_<U>_II``)
-                            zrf, fit, mod, lim, chk, and log, zrf, fit
-                            and mod with their option left out as
-                            ``<u>_min``), and for the view-path units
-                            the record leaving has the sequence number
-                            of the record that arrived; angle attaches
-                            a commit only in stage s9, one cycle before
-                            the record leaves
-``lat:join_latency:pair``   a view leaves 2 cycles after its later half   each side at most 4 ahead                 ``mbt_view_join_sva``:
-                            with the sequence number of the oldest                                                  ``a_latency``, ``a_no_extra``
-                            record and the oldest metric
-``lat:heat_latency:heat``   limiter and checker as connected in           data and configuration inputs free,       ``mbt_lim_sva``, ``mbt_chk_sva``:
-                            ``mbt_top``: the final setpoint leaves with   records 16 cycles apart, heat load and    ``a_heat_update``,
-                            the record 14 cycles after the limiter's      k_cool unchanged while a record is in     ``a_decay_ready_for_snapshot``;
-                            input, the checker forms its heat from the    flight                                    ``mbt_chk_sva``: ``a_final_with_record``,
-                            final setpoint, and in the fourth cycle                                                 ``a_heat_pipeline_one_use``
-                            after it (``MBT_STAT_HEAT_TAP``, the cycle
-                            in which the register unit reads it) both
-                            heat ports carry that heat added to the
-                            decay of the present H and k_cool
-``lat:top_latency:bound``   ``mbt_top`` with ready held high: the first   ``mbt_top`` with its join and FIFOs,      the latency check of the top-level
-                            byte of every view's frame at most 104        every unit a model of its proved          testbench; ``mbt_heat_margin_sva``:
-                            cycles after its last sample beat (101 in     contract, register outputs free, one      ``a_heat_records``
-                            ``bound_min``), and every record's heat in    view followed, see section 3.2
-                            both heat ports at most 80 cycles after its
-                            cycle in s9 of angle (77)
-==========================  ============================================  ========================================  ==================================
+============================  ============================================  ========================================  ==================================
+Run                           Property                                      Abstraction and environment               Checker assertions
+============================  ============================================  ========================================  ==================================
+``glk:glk_frames:order``      every queued record leaves once as a new      ``READBACK_ON`` = 0, every input free in  ``mbt_glk_sva``: ``a_in_order``,
+                              frame in record order with its payload,       every cycle, deadline held, CRC step      ``a_no_loss``, ``a_new_first``,
+                              FLAGS 15:12 and ``RESEND`` cleared and the    free (CRC bytes left to simulation)       ``a_resend_repeats``,
+                              safe rules applied, a drop pulses the                                                   ``a_internal_flags``, ``a_hold``,
+                              overflow cause, new frames go before                                                    ``a_frame_len``, ``a_cause_ack``,
+                              resends, a resend repeats a sent frame, 16                                              ``a_cause_overflow``;
+                              bytes held while stalled, ack given up and                                              ``mbt_glk_acktab_sva``:
+                              table overflow pulse their causes in the                                                ``a_pick_pending``
+                              next cycle
+``glk:glk_frames:latency``    record to first byte at most 17 cycles, and   ready held high, records 20 cycles        ``mbt_glk_sva``: ``a_latency``
+                              2 when the link is free                       apart, acks and safe state free
+``glk:rb_trip:trip``          a compared readback word reaches the count    ``mbt_glk_rbmon`` alone, abc pdr,         ``mbt_glk_rbmon_sva``:
+                              stage at most 5 cycles after it is taken      history read data free, frame starts 16   ``a_word_bound``,
+                                                                            and dropped records 21 cycles apart, no   ``a_word_order``; ``mbt_glk_sva``:
+                                                                            more first acks than frames started and   ``a_cause_readback``
+                                                                            at most 16 waiting
+``safe:safe_entry:entry``     reset, cap (max, min and power from the       ``mbt_chk`` with its heat, budget and     ``mbt_chk_sva``:
+                              record, any failed verdict), backward angle,  slew history and its heat bound free      ``a_safe_within_bound``,
+                              watchdog at 1.5 view periods and every link   (stubs in ``formal/safe``), static        ``a_link_cause_next``,
+                              cause put the block in safe state with the    fields held, records 16 cycles apart      ``a_failure_next``,
+                              cause recorded within 8 cycles of detection                                             ``a_cap_from_record``,
+                              (6 for the cap, 1 for the others); only a                                               ``a_clear_leaves``,
+                              clear with no cause present lowers it and                                               ``a_only_clear_lowers``,
+                              empties the causes, and a clear in the                                                  ``a_clear_in_timeout_keeps``
+                              timeout cycle of an enabled block keeps
+                              safe state with the watchdog cause
+``safe:safe_entry:events``    every event the checker raises finds room     as ``entry``, with clears 3 cycles apart  ``mbt_chk_sva``:
+                              in its three-entry queue, and one leaves in   and link causes on the link bits only     ``a_evt_none_lost``,
+                              every cycle in which events wait                                                        ``a_evt_head_leaves``
+``reg:evt_queue:drops``       every checker event finds room in its queue   ``mbt_reg_evt`` alone, every source,      ``mbt_reg_sva``:
+                              of the register unit, whatever the checker    slot push and pop free in every cycle     ``a_source_rate_chk``,
+                              raises, every unit queue that holds an        except the limiter, held to four events   ``a_source_rate_lim``,
+                              event moves one within five cycles, the own   in any 21 cycles                          ``a_chk_full_moves``,
+                              place within five, every own event within                                               ``a_source_drop_counted``,
+                              20, the limiter's queue never drops, and                                                ``a_apb_wait_bounded``
+                              every drop of a unit queue sets the drop
+                              flag and is counted in ``EVT_DROPS``
+``reg:evt_queue:drops_min``   the bounds of ``drops`` with ``ECG_ON`` at    as ``drops``, minimum build               ``mbt_reg_sva``:
+                              0, every own event within 20 cycles, at                                                 ``a_apb_wait_bounded``
+                              most 19 wait states
+``reg:ecg_enable:check``      a write that sets the ECG enable is refused   ``mbt_reg_apb`` alone, every APB input    ``mbt_reg_sva``: ECG enable
+                              with code 7 exactly when tol, the refractory  and static value free                     check and lock assertions
+                              time or the loss timeout is invalid, and
+                              ECG static writes with code 6 while it is on
+``reg:ecg_enable:state``      the ECG enable is never on with invalid       whole ``mbt_reg``, every input free       ``mbt_reg_sva``: ECG enable
+                              static values                                                                           invariant
+``lat:ing_latency:stream``    I0 and CLOSE on the stream 6 cycles after     table read data and CRC step free         ``mbt_ing_sva``:
+                              their token, a sample 5 after the next                                                  ``a_token_latency``,
+                              token, the record 1 cycle after TLAST or the                                            ``a_sample_latency``,
+                              cutting timeout                                                                         ``a_record_latency``
+``lat:ing_latency:close``     the CLOSE token of every accepted view comes  as ``stream``, with NCH of 16 to 1,024    ``mbt_ing_sva``: ``a_close_first``,
+                              no later than its record, records are at      and NRG of 1 to 8 held while a packet is  ``a_close_once``, ``a_rec_spacing``,
+                              least 21 cycles apart, and a CLOSE token      in progress                               ``a_close_spacing``
+                              comes at least 20 cycles after the previous
+                              token and the previous record
+``lat:unit_latency:<u>``      output valid equals input valid delayed by    RAM read data, data and configuration     the unit's ``a_latency`` or
+                              the unit's latency constant (``MBT_LOG_LAT``  inputs free, records 16 cycles apart for  ``a_fixed_latency``; ``mbt_ang_sva``:
+                              and so on), the design figure of section 1    the view-path units (the unit's           ``a_attach_armed``, ``a_commit_flag``
+                              of the microarchitecture (log, red, ang,      ``MBT_<U>_II``)
+                              zrf, fit, mod, lim, chk, and log, zrf, fit
+                              and mod with their option left out as
+                              ``<u>_min``), and for the view-path units
+                              the record leaving has the sequence number
+                              of the record that arrived; angle attaches
+                              a commit only in stage s9, one cycle before
+                              the record leaves
+``lat:join_latency:pair``     a view leaves 2 cycles after its later half   each side at most 4 ahead                 ``mbt_view_join_sva``:
+                              with the sequence number of the oldest                                                  ``a_latency``, ``a_no_extra``
+                              record and the oldest metric
+``lat:heat_latency:heat``     limiter and checker as connected in           data and configuration inputs free,       ``mbt_lim_sva``, ``mbt_chk_sva``:
+                              ``mbt_top``: the final setpoint leaves with   records 16 cycles apart, heat load and    ``a_heat_update``,
+                              the record 14 cycles after the limiter's      k_cool unchanged while a record is in     ``a_decay_ready_for_snapshot``;
+                              input, the checker forms its heat from the    flight                                    ``mbt_chk_sva``: ``a_final_with_record``,
+                              final setpoint, and in the fourth cycle                                                 ``a_heat_pipeline_one_use``
+                              after it (``MBT_STAT_HEAT_TAP``, the cycle
+                              in which the register unit reads it) both
+                              heat ports carry that heat added to the
+                              decay of the present H and k_cool
+``lat:top_latency:bound``     ``mbt_top`` with ready held high: the first   ``mbt_top`` with its join and FIFOs,      the latency check of the top-level
+                              byte of every view's frame at most 104        every unit a model of its proved          testbench; ``mbt_heat_margin_sva``:
+                              cycles after its last sample beat (101 in     contract, register outputs free, one      ``a_heat_records``
+                              ``bound_min``), and every record's heat in    view followed, see section 3.2
+                              both heat ports at most 80 cycles after its
+                              cycle in s9 of angle (77)
+============================  ============================================  ========================================  ==================================
 
 The free values can only add behaviour, so each property holds for every
 stored value and operand. The link's causes reach safe state in two steps.
@@ -2497,12 +2506,13 @@ Run                             Property                                    Abst
                                 t = floor(mean x tol / 2^16)
 ``ecg:ecg_rr:refract``          an edge is detected 3 cycles after the      ``mbt_ecg_trig`` and ``mbt_ecg_rr``, pin    ``mbt_ecg_sva``: ``a_refractory``,
                                 pin rises, and accepted exactly when the    and ECG enable free, 64 <= ``ECG_REFRACT``  ``a_ignored_refractory``,
-                                ECG enable is on and no R wave was          < ``ECG_LOSS`` held, set in use, thresholds ``a_edge_enabled``
-                                accepted within ``ECG_REFRACT`` cycles      and switch free in every cycle
-                                before it, otherwise ignored and counted;
+                                ECG enable is on and no R wave was          < ``ECG_LOSS`` held, set in use,            ``a_edge_enabled``
+                                accepted within ``ECG_REFRACT`` cycles      thresholds and switch free in every
+                                before it, otherwise ignored and counted;   cycle
                                 A and T follow the specification, and an
                                 interval that enters the history after an
-                                accepted R wave is at least ``ECG_REFRACT``
+                                accepted R wave is at least
+                                ``ECG_REFRACT``
 ``ecg:ecg_rr:suspend``          every row of the state table for            as ``refract``                              ``mbt_ecg_formal_sva``:
                                 SUSPENDED: return to GATING, absorbed R                                                 ``a_susp_no_add``,
                                 wave, clear by an R wave, by a loss and by                                              ``a_susp_return``,
