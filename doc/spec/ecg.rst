@@ -262,9 +262,10 @@ set in cycle s). The weight enters a queue of ``MBT_ECG_QUEUE_DEPTH`` (8)
 entries, and its head is ``mbt_ecg_weight``. Fit's output record pops the
 queue in the cycle of ``mbt_fit_rec_valid``, and modulation takes the head
 in that cycle as the weight of that record. Records leave angle and fit in
-the same order, and fit's record leaves at least 25 cycles after angle's, so
-the weight is always in the queue before its record needs it and adds
-nothing to the latency. The phase is not used when e does not depend on it,
+the same order, and fit's record leaves at least 25 cycles after angle's
+and before angle's record of the eighth view after it, so the weight is
+always in the queue before its record needs it, the queue never overflows,
+and the weight adds nothing to the latency. The phase is not used when e does not depend on it,
 but it is formed and shown for every record.
 
 10.11.7 Active copies
@@ -273,7 +274,10 @@ but it is formed and shown for every record.
 The unit keeps active copies of G, S, N, W, F and K. They are loaded at
 ``mbt_reg_cfg_load`` and in the sample cycle of a record with
 ``FLAGS.COMMIT`` set, and that record already takes its weight from the new
-copies, like every other unit of the commit. The static fields (enable,
+copies, like every other unit of the commit. A load at
+``mbt_reg_cfg_load`` in the sample cycle of a record without
+``FLAGS.COMMIT`` takes effect from the next cycle, so that record keeps the
+copies it found. The static fields (enable,
 MCODE, tol, ``ECG_REFRACT``, ``ECG_LOSS``, d and ``VIEW_PERIOD``) are used
 directly, because the register unit changes them only while the ECG enable
 is off or the block is disabled and drained.
