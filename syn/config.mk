@@ -68,7 +68,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # missed that balance by up to 39 ps at BC. mbt_lim, mbt_chk, mbt_fit_sums
 # and mbt_glk build one tree for macros and registers, so each macro clock
 # pin is driven from a leaf buffer as the registers are.
-MBT_ONE_CLOCK_TREE = mbt_lim mbt_chk mbt_fit_sums mbt_glk mbt_zrf
+MBT_ONE_CLOCK_TREE = mbt_lim mbt_chk mbt_fit_sums mbt_glk mbt_zrf mbt_fit
 
 ifneq ($(filter $(MBT_TOP),$(MBT_ONE_CLOCK_TREE)),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
@@ -80,7 +80,7 @@ endif
 # mbt_glk, mbt_zrf and mbt_lim that repair takes a hold uncertainty of
 # 110 ps at the macro clock pins in place of the 60 ps of constraints.sdc.
 # signoff.tcl checks the plain constraints.
-MBT_MACRO_HOLD = mbt_chk mbt_fit_sums mbt_glk mbt_zrf mbt_lim
+MBT_MACRO_HOLD = mbt_chk mbt_fit_sums mbt_glk mbt_zrf mbt_lim mbt_fit
 
 ifneq ($(filter $(MBT_TOP),$(MBT_MACRO_HOLD)),)
 export PRE_GLOBAL_ROUTE_TCL       = $(MBT_SYN_DIR)/macro_hold.tcl
@@ -137,6 +137,10 @@ MBT_HOLD_MARGIN_mbt_fit_solve = 20
 MBT_HOLD_MARGIN_mbt_lim       = 20
 MBT_HOLD_MARGIN_mbt_chk       = 20
 MBT_HOLD_MARGIN_mbt_reg       = 20
+
+# mbt_fit in one piece holds the macros of mbt_fit_sums and takes its
+# settings.
+MBT_HOLD_MARGIN_mbt_fit       = 25
 
 ifneq ($(MBT_HOLD_MARGIN_$(MBT_TOP)),)
 export SKIP_CTS_REPAIR_TIMING    = 1
