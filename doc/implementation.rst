@@ -545,11 +545,12 @@ mbt_zrf        03375d6  29,174  yes     0    538.1     1,358.7   75.8     0.7   
 mbt_fit_sums   504dc7b  22,070  yes     0    812.9     1,461.8   90.6     17.8     12.0     PASS
 mbt_fit_solve  e679724  25,009  yes     0    497.5     1,349.3   87.6     17.1     8.4      PASS
 mbt_fit_opp    e61a9bf  3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7      PASS
-mbt_mod        cb91422  25,589  yes     0    847.9     1,676.1   80.3     10.0     6.6      PASS
+mbt_mod        bcfd6d8  25,567  yes     0    865.4     1,703.0   79.2     10.9     6.8      PASS
 mbt_lim        66c574c  35,415  yes     0    190.8     1,185.3   80.8     11.2     18.4     PASS
 mbt_chk        a265b1f  38,179  yes     0    315.5     1,247.6   77.5     11.3     20.8     PASS
 mbt_glk        f71d32c  22,011  yes     0    838.5     995.8     84.6     5.4      8.1      PASS
 mbt_reg        75196a0  56,312  yes     0    159.2     1,116.9   89.1     11.3     15.5     PASS
+mbt_ecg        bcfd6d8  24,177  yes     0    232.0     1,207.3   77.7     3.9      6.9      PASS
 =============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
 
 ``mbt_log`` needed 1,112 hold buffers after clock tree synthesis. The
@@ -703,6 +704,16 @@ inserted 12,444 hold buffers after clock tree synthesis and 13 after global
 routing, routed without a router violation and passes at both corners in
 1 h 23 min in all. Its peak, 15.5 GB, is the largest of a unit without
 macros.
+
+The ``mbt_ecg`` and ``mbt_mod`` rows are of the design with ECG gating
+(commit bcfd6d8, the RTL of commit f7f5e98), laid out side by side with two
+threads each in 45 and 47 min. ``mbt_ecg`` has no macros and runs with the
+default settings. Its repair inserted 2,319 hold buffers after clock tree
+synthesis and 14 after global routing, and it passes with 3.9 ps of hold
+slack at BC. The ``mbt_mod`` row includes the weighted mantissa of the ECG
+weight and inserted 4,875 and 6 hold buffers. Its earlier layout before
+ECG gating (commit cb91422, 25,589 cells, hold 10.0 ps at BC) is described
+below.
 
 ``mbt_mod`` met setup at both corners and hold at WC on its first run and
 ended at -1.2 ps of hold slack at BC on one endpoint
@@ -940,9 +951,8 @@ claimed for them.
 * ``make pnr`` as a whole and ``make gl-red`` on the present design. Each
   unit was laid out with ``make pnr-<u>``. The glue logic of ``mbt_fit``
   and its record FIFOs (``u_queue``, ``u_side``) have no layout target.
-* Layouts of ``mbt_ecg``, and of ``mbt_mod`` and ``mbt_reg`` with their
-  changes for ECG gating. The ``mbt_mod`` row of section 5.3 predates them,
-  and the ``mbt_reg`` row is of the release RTL.
+* The layout of ``mbt_reg`` with its changes for ECG gating. The
+  ``mbt_reg`` row of section 5.3 is of the release RTL.
 * ``mbt_fit`` in one piece. It would need about 20 GB, and no attempt was
   made.
 * Timing of the full design after placement. Section 4 gives the

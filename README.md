@@ -196,7 +196,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default netlist with ECG gating and on the minimum netlist of the release RTL | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | on the default netlist with ECG gating `ecg_commit` (3,000 frames, 1,997 of them reduced) and `axial` (1,800 frames) equal to the model's; on the minimum netlist of the release RTL `short` (48), `axial` (1,800) and `errors` (694) | `make gl-top GL_TOP_CASE=<case>`, with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +13.3 ps with ECG gating left out (182,399 cells, 14 macros), +38.3 ps on the release RTL (182,187 cells) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 13 layout targets of release 1.0 pass at both corners. `mbt_lim` (hold +11.2 ps at BC), `mbt_zrf` (+0.7 ps), `mbt_glk` (+5.4 ps) and `mbt_reg` (+11.3 ps) were laid out on the release RTL, `mbt_chk` (+11.3 ps), `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_mod` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; no unit with the changes of ECG gating (known issue) | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 14 of 14 layout targets pass at both corners. `mbt_ecg` (hold +3.9 ps at BC) and `mbt_mod` (+10.9 ps) were laid out with ECG gating; `mbt_lim` (+11.2 ps), `mbt_zrf` (+0.7 ps), `mbt_glk` (+5.4 ps) and `mbt_reg` (+11.3 ps) on the release RTL, `mbt_chk` (+11.3 ps), `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_reg` not with its ECG registers (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -299,7 +299,8 @@ view and error in the test log.
   M39 equivalent by its renewed record.
 - Layout: every one of the 13 layout targets of release 1.0 passes at both
   corners on the release RTL or on RTL that eqy finds equal to it, `mbt_chk`
-  and `mbt_reg` included. `mbt_zrf` passes hold at BC
+  and `mbt_reg` included, and `mbt_ecg` passes as the fourteenth. `mbt_ecg`
+  passes hold at BC by 3.9 ps. `mbt_zrf` passes hold at BC
   by 0.7 ps on its fourth run, the second with one clock tree and the
   macro hold uncertainty of `syn/macro_hold.tcl`. Detailed routing took up
   to 1.7 hours, and a run up to 20.8 GB (`mbt_chk`, 38,179 cells, four macros), so only
@@ -319,9 +320,11 @@ view and error in the test log.
   `make synth` checks that the six optional blocks are present in the
   default netlist and absent from the minimum one by their instance names
   only.
-- ECG gating is not closed. No layout of `mbt_ecg`, and none of `mbt_mod`
-  and `mbt_reg` with their ECG changes, was run; the `mbt_reg` layout in the
-  table is of the release RTL. The release field stays at 1.0.
+- ECG gating is not closed. `mbt_ecg` and `mbt_mod` pass their layouts
+  with ECG gating, but `mbt_reg` was not laid out with its ECG registers
+  (its layout in the table is of the release RTL), and the minimum netlist
+  with ECG gating left out was not simulated. The release field stays at
+  1.0.
 - ECG tests run on a scaled time base. A heartbeat at 75 beats per minute
   is 2.7e8 cycles at 333 MHz, so the top-level cases take 24 cycles per view
   and a rotation time of 0.28 s (17,136 to 617,136 cycles per beat), and the
