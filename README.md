@@ -157,11 +157,13 @@ cores of the same machine: the whole run passed in 74 minutes, of which
 `make lint` and `make test` took 20, `make elab` and `make formal` (164
 runs) 46, and `make mutants` (50 rows, eqy records reused) and `make
 coverage` 8. That is inside the 120 minutes of CI and above the half
-hour the requirements aim at, which an eight-core machine reaches (30
-minutes from the start of `make ci` to `make coverage` in an earlier CI
-run). The unit simulators are compiled without optimization and the
-top-level simulators at -O1, because compiling takes most of the time of
-`make test`.
+hour the requirements aim at. With ECG gating the run was measured on
+eight cores only, from a clean clone with an empty HOME while two layouts
+ran on the same machine: 23.6 minutes for 281 tests, 180 proofs and 56
+mutant rows. The two-core time with ECG gating was not measured again. The
+unit simulators
+are compiled without optimization and the top-level simulators at -O1,
+because compiling takes most of the time of `make test`.
 
 ## Measured results
 
