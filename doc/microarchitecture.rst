@@ -94,9 +94,10 @@ latency seen over every test (``make test``, test ``top_latency``).
 The ECG weight adds nothing to this figure. The record of view k leaves
 angle in t+12, its weight enters the queue ``MBT_ECG_LAT`` (8) cycles later
 in t+20, and fit pops it in t+56, so the weight waits 36 cycles for its
-record. The top proof replaces ``mbt_ecg`` by a model with free outputs,
-because the weight changes only MAREQ and never a valid. No ``make formal``
-run proves the ECG figure of 8 cycles.
+record. The top proof replaces ``mbt_ecg`` by a model of its weight queue
+and proves that the weight is queued before fit pops it, in both builds
+and in the minimum build with ``ECG_ON`` at 1 (``bound_min_ecg``), and
+``ecg:ecg_weight:queue`` proves the 8 cycles of the unit.
 
 Angle runs on the record that ingest emits with the last beat, not on the
 header words as they arrive. The CRC verdict that decides whether the header
