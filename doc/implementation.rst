@@ -888,7 +888,7 @@ macros) and pass: ``short`` with 48 frames, ``axial`` with 1,800 and
 and 0.9 GB there, the gate-level build 5.9 min and 3.1 GB. The minimum
 netlist of the design with ECG gating (182,399 cells) passes ``make
 gl-reset BUILD_VARIANT=minimum`` and the case ``ecg_inert`` (trigger pulses
-during a scan with no ECG unit, every frame equal to the model's), 5.3 min
+during a scan with no ECG unit, 4,000 frames equal to the model's), 5.3 min
 and 3.1 GB for the gate-level build and run.
 
 The following table lists the results on the minimum netlist of the
