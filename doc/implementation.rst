@@ -85,8 +85,8 @@ flat one, because no logic is optimized across module boundaries (section
 4.1).
 
 ``make pnr`` runs outside CI. It first runs ``make gl-reset`` and then, for
-each unit in ``PNR_UNITS`` (by default every unit, with ``mbt_fit``
-replaced by its three parts of section 5.2), the stock flow from
+each unit in ``PNR_UNITS`` (by default every unit, ``mbt_fit`` in one
+piece), the stock flow from
 synthesis to the final report, followed by ``signoff.tcl`` on the final
 database with the extracted parasitics. It ends with ``make gl-red`` when
 ``mbt_red`` is among the units. A unit passes when every net is
@@ -488,11 +488,12 @@ cells), and every RAM macro adds 2 to 3.5 GB. The largest peak measured is
 that measured the figures below has 24 GB, shared with other jobs, so
 only one unit with four macros can be routed at a time. The full design
 (217,264 cells, 17 macros) would need about 100 GB and cannot be laid out
-in one piece on it. ``mbt_fit`` (50,627 cells and two macros, about 20 GB)
-would take all of that and is laid out in its parts ``mbt_fit_sums``,
-``mbt_fit_solve`` and ``mbt_fit_opp`` (``PNR_UNITS`` lists the parts in
-place of the unit). The glue of ``mbt_fit`` and its two record FIFOs are
-then not laid out.
+in one piece on it. ``mbt_fit`` (50,627 cells and two macros) was first
+laid out in its parts ``mbt_fit_sums``, ``mbt_fit_solve`` and
+``mbt_fit_opp``, which left its glue and its two record FIFOs without a
+layout. It has since been laid out in one piece with 20.2 GB, nearly all of
+the machine, and that is the default of ``PNR_UNITS`` now. The parts keep
+their targets.
 
 5.3 Results
 -----------
@@ -551,6 +552,7 @@ mbt_chk        a265b1f  38,179  yes     0    315.5     1,247.6   77.5     11.3  
 mbt_glk        f71d32c  22,011  yes     0    838.5     995.8     84.6     5.4      8.1      PASS
 mbt_reg        75196a0  56,312  yes     0    159.2     1,116.9   89.1     11.3     15.5     PASS
 mbt_ecg        bcfd6d8  24,177  yes     0    232.0     1,207.3   77.7     3.9      6.9      PASS
+mbt_fit        ceaae5d  60,270  yes     0    424.0     1,474.4   79.3     12.8     20.2     PASS
 =============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
 
 ``mbt_log`` needed 1,112 hold buffers after clock tree synthesis. The
@@ -704,6 +706,13 @@ inserted 12,444 hold buffers after clock tree synthesis and 13 after global
 routing, routed without a router violation and passes at both corners in
 1 h 23 min in all. Its peak, 15.5 GB, is the largest of a unit without
 macros.
+
+The ``mbt_fit`` row is the unit in one piece (commit ceaae5d, whose fit
+RTL equals the release's, 1 h 14 min with four threads) with the settings
+of ``mbt_fit_sums``, which holds its macros: one clock tree, the macro hold
+uncertainty and the repair aimed 25 ps past zero. It inserted 7,194 hold
+buffers after clock tree synthesis and 315 after global routing, and
+detailed routing ended without a violation after four iterations.
 
 The ``mbt_ecg`` and ``mbt_mod`` rows are of the design with ECG gating
 (commit bcfd6d8, the RTL of commit f7f5e98), laid out side by side with two
@@ -951,12 +960,9 @@ The following checks were not run or did not complete, and no result is
 claimed for them.
 
 * ``make pnr`` as a whole and ``make gl-red`` on the present design. Each
-  unit was laid out with ``make pnr-<u>``. The glue logic of ``mbt_fit``
-  and its record FIFOs (``u_queue``, ``u_side``) have no layout target.
+  unit was laid out with ``make pnr-<u>``.
 * The layout of ``mbt_reg`` with its changes for ECG gating. The
   ``mbt_reg`` row of section 5.3 is of the release RTL.
-* ``mbt_fit`` in one piece. It would need about 20 GB, and no attempt was
-  made.
 * Timing of the full design after placement. Section 4 gives the
   pre-placement figures only, without wire load.
 * The cases of section 6 other than ``axial`` on the release netlist.

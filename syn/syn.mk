@@ -10,9 +10,9 @@ PYTHON      ?= python3
 SYN_CONFIG  := $(abspath syn/config.mk)
 SYN_UNITS   := mbt_ing mbt_log mbt_red mbt_ang mbt_zrf mbt_fit mbt_mod \
                mbt_lim mbt_chk mbt_glk mbt_reg mbt_ecg
-# A unit past the memory of one layout run here is laid out in its parts
+# The parts of mbt_fit can also be laid out alone
 SYN_PARTS   := mbt_fit_sums mbt_fit_solve mbt_fit_opp
-PNR_UNITS   ?= $(filter-out mbt_fit,$(SYN_UNITS)) $(SYN_PARTS)
+PNR_UNITS   ?= $(SYN_UNITS)
 
 export TMPDIR := /tmp
 

@@ -198,7 +198,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default and the minimum netlist with ECG gating and on the minimum netlist of the release RTL | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
 | Synthesized netlist, one top-level test | passes | on the default netlist with ECG gating `ecg_commit` (3,000 frames, 1,997 of them reduced) and `axial` (1,800 frames) equal to the model's; on the minimum netlist with ECG gating left out `ecg_inert` (4,000 frames with trigger pulses during the scan, each equal to the model's); on the minimum netlist of the release RTL `short` (48), `axial` (1,800) and `errors` (694) | `make gl-top GL_TOP_CASE=<case>`, with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +13.3 ps with ECG gating left out (182,399 cells, 14 macros), +38.3 ps on the release RTL (182,187 cells) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | 14 of 14 layout targets pass at both corners. `mbt_ecg` (hold +3.9 ps at BC) and `mbt_mod` (+10.9 ps) were laid out with ECG gating; `mbt_lim` (+11.2 ps), `mbt_zrf` (+0.7 ps), `mbt_glk` (+5.4 ps) and `mbt_reg` (+11.3 ps) on the release RTL, `mbt_chk` (+11.3 ps), `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_reg` not with its ECG registers (known issue) | `make pnr-<u>` |
+| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | every layout target passes at both corners. `mbt_ecg` (hold +3.9 ps at BC) and `mbt_mod` (+10.9 ps) were laid out with ECG gating; `mbt_lim` (+11.2 ps), `mbt_zrf` (+0.7 ps), `mbt_glk` (+5.4 ps), `mbt_reg` (+11.3 ps) and `mbt_fit` in one piece (+12.8 ps, 60,270 cells) on the release RTL, `mbt_chk` (+11.3 ps), `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_reg` not with its ECG registers (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -308,9 +308,9 @@ view and error in the test log.
   to 1.7 hours, and a run up to 20.8 GB (`mbt_chk`, 38,179 cells, four macros), so only
   one unit with four macros can be routed at a time on the 24 GB machine.
   The full design (219,759 cells, 17 macros) would need about 100 GB for
-  one layout, so it is laid out unit by unit, and `mbt_fit` (50,627 cells)
-  in its three parts, whose glue and record FIFOs then have no layout; no
-  attempt at `mbt_fit` in one piece was made. Each row of the layout table
+  one layout, so it is laid out unit by unit. `mbt_fit` in one piece
+  (60,270 cells after the flow) passes with 20.2 GB, nearly all of the
+  machine, so no other build may run beside it. Each row of the layout table
   names its commit (`doc/implementation.rst` 5.3).
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
