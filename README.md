@@ -301,8 +301,8 @@ view and error in the test log.
   M39 equivalent by its renewed record.
 - Layout: every one of the 13 layout targets of release 1.0 passes at both
   corners on the release RTL or on RTL that eqy finds equal to it, `mbt_chk`
-  and `mbt_reg` included, and `mbt_ecg` passes as the fourteenth. `mbt_ecg`
-  passes hold at BC by 3.9 ps. `mbt_zrf` passes hold at BC
+  and `mbt_reg` included. `mbt_fit` passes in one piece as well, and
+  `mbt_ecg` passes as a new target, with hold at BC by 3.9 ps. `mbt_zrf` passes hold at BC
   by 0.7 ps on its fourth run, the second with one clock tree and the
   macro hold uncertainty of `syn/macro_hold.tcl`. Detailed routing took up
   to 1.7 hours, and a run up to 20.8 GB (`mbt_chk`, 38,179 cells, four macros), so only
