@@ -158,9 +158,9 @@ cores of the same machine: the whole run passed in 74 minutes, of which
 runs) 46, and `make mutants` (50 rows, eqy records reused) and `make
 coverage` 8. That is inside the 120 minutes of CI and above the half
 hour the requirements aim at. With ECG gating the run was measured on
-eight cores only, from a clean clone with an empty HOME while two layouts
-ran on the same machine: 23.6 minutes for 281 tests, 180 proofs and 56
-mutant rows. The two-core time with ECG gating was not measured again. The
+eight cores only, from a clean clone with an empty HOME: 18.2 minutes on
+an otherwise idle machine for 281 tests, 180 proofs and 56 mutant rows
+(23.6 minutes while two layouts ran beside it). The two-core time with ECG gating was not measured again. The
 unit simulators
 are compiled without optimization and the top-level simulators at -O1,
 because compiling takes most of the time of `make test`.
