@@ -4938,8 +4938,9 @@ module tb_reg;
     end
   end
 
-  // one ECG event in the next cycle, with a new ingest sequence number
-  task automatic ecg_event();
+  // ECG event raised from the next cycle on, with a new ingest sequence
+  // number, left valid for the caller to end
+  task automatic ecg_raise();
     logic [7:0] code;
     @(negedge clk);
     code          = 8'h11 + 8'($urandom_range(2));
@@ -4949,6 +4950,11 @@ module tb_reg;
     ecg_evt_code  = code;
     ecg_evt_data  = $urandom();
     if (ECG != 0) ecg_sent.push_back('{code, ing_seq_next, ecg_evt_data});
+  endtask
+
+  // one ECG event in the next cycle
+  task automatic ecg_event();
+    ecg_raise();
     @(negedge clk);
     ecg_evt_valid = 1'b0;
   endtask
@@ -4956,15 +4962,7 @@ module tb_reg;
   // Two ECG events in consecutive cycles and the next pair 64 cycles after
   // the first, the most the unit raises
   task automatic ecg_pair();
-    logic [7:0] code;
-    @(negedge clk);
-    code          = 8'h11 + 8'($urandom_range(2));
-    ing_seq_next  = ing_seq_next + 16'd1;
-    glk_seq_next  = ing_seq_next;
-    ecg_evt_valid = 1'b1;
-    ecg_evt_code  = code;
-    ecg_evt_data  = $urandom();
-    if (ECG != 0) ecg_sent.push_back('{code, ing_seq_next, ecg_evt_data});
+    ecg_raise();
     @(negedge clk);
     ecg_evt_code = 8'h13;
     ecg_evt_data = $urandom();
