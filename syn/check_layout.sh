@@ -41,9 +41,33 @@ for corner in WC BC; do
   done
 done
 
+# Recovery and removal, and the port paths. Every unit but the reset
+# synchronizer, whose reset input is a false path, has timed reset pins.
+declare -A part_slack
+for part in reset inputs outputs; do
+  for corner in WC BC; do
+    for check in max min; do
+      report=${dir}/${part}_${corner}_${check}.rpt
+      [[ -s ${report} ]] || fail "${part}_${corner}_${check}.rpt missing or empty"
+      value=$(grep -o -- '-\?[0-9]\+\.[0-9]' "${report}" | sort -g | head -1)
+      if [[ -z ${value} ]]; then
+        grep -q 'No paths found' "${report}" || fail "no slack in ${part}_${corner}_${check}.rpt"
+        [[ ${part} != reset || ${top} == mbt_rst_sync ]] || fail "no recovery or removal check in ${part}_${corner}_${check}.rpt"
+        value=none
+      fi
+      part_slack[${part}_${corner}_${check}]=${value}
+    done
+  done
+done
+
 printf '%-10s %s\n' "top" "${top}" "cells" "${cells}" "routed" "${routed}" \
   "drc" "${drc}" "setup_WC" "${corner_slack[WC_max]}" "setup_BC" "${corner_slack[BC_max]}" \
-  "hold_WC" "${corner_slack[WC_min]}" "hold_BC" "${corner_slack[BC_min]}" | tee "${dir}/verdict.txt"
+  "hold_WC" "${corner_slack[WC_min]}" "hold_BC" "${corner_slack[BC_min]}" \
+  "recov_WC" "${part_slack[reset_WC_max]}" "recov_BC" "${part_slack[reset_BC_max]}" \
+  "remov_WC" "${part_slack[reset_WC_min]}" "remov_BC" "${part_slack[reset_BC_min]}" \
+  "in_WC_max" "${part_slack[inputs_WC_max]}" "in_BC_min" "${part_slack[inputs_BC_min]}" \
+  "out_WC_max" "${part_slack[outputs_WC_max]}" "out_BC_min" "${part_slack[outputs_BC_min]}" \
+  | tee "${dir}/verdict.txt"
 
 [[ ${routed} == 1 ]] || fail "unrouted nets"
 [[ ${drc} == 0 ]] || fail "${drc} router DRC violations"

@@ -103,7 +103,14 @@ MBT_CORE_UTILIZATION_mbt_fit_sums = 25
 MBT_CORE_UTILIZATION_mbt_lim      = 30
 MBT_CORE_UTILIZATION_mbt_chk      = 25
 
+# The reset synchronizer has two flops, too few to size a core from, so it
+# takes a fixed core that holds three power straps of M5 and M6.
+ifeq ($(MBT_TOP),mbt_rst_sync)
+export DIE_AREA  = 0 0 16.2 16.2
+export CORE_AREA = 1.08 1.08 15.12 15.12
+else
 export CORE_UTILIZATION ?= $(or $(MBT_CORE_UTILIZATION_$(MBT_TOP)),40)
+endif
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2

@@ -4,19 +4,27 @@
 # ASAP7 libraries are in picoseconds. The same file serves mbt_top (ports
 # mbt_clk, mbt_rst_n) and every unit laid out alone (ports clk, rst_n).
 
-set clk_name   core_clock
-set clk_period 3000
+set clk_name    core_clock
+set clk_period  3000
+set uncertainty 60
 
+# The reset synchronizer, laid out alone, has rst_in_n in place of rst_n
 if {[llength [get_ports -quiet mbt_clk]] > 0} {
   set clk_port [get_ports mbt_clk]
   set rst_port [get_ports mbt_rst_n]
+} elseif {[llength [get_ports -quiet rst_in_n]] > 0} {
+  set clk_port [get_ports clk]
+  set rst_port [get_ports rst_in_n]
 } else {
   set clk_port [get_ports clk]
   set rst_port [get_ports rst_n]
 }
+if {[llength $clk_port] != 1 || [llength $rst_port] != 1} {
+  error "clock or reset port not found"
+}
 
 create_clock -name $clk_name -period $clk_period $clk_port
-set_clock_uncertainty 60 [get_clocks $clk_name]
+set_clock_uncertainty $uncertainty [get_clocks $clk_name]
 
 # ----------------------------------------------------------------------------
 # Clock insertion delay at the boundary
@@ -43,22 +51,34 @@ set reference_pin [get_pins [lindex [lsort $reference_names] 0]]
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
+# Every unit port faces a port of another unit, so the two sides share one
+# budget. The sender's maximum output delay is the period less the
+# receiver's maximum input delay, and the uncertainty is taken on both sides.
+# For hold the sender's minimum output delay is the uncertainty less the
+# receiver's minimum input delay, so that the skew between two trees is
+# counted once on a path across the boundary.
+set input_max   [expr {$clk_period * 0.30}]
+set input_min   $uncertainty
+set output_max  [expr {$clk_period - $input_max}]
+set output_min  [expr {$uncertainty - $input_min}]
+
 set data_inputs  [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 set port_clock   [list -clock $clk_name -reference_pin $reference_pin]
 
-set_input_delay  -max [expr {$clk_period * 0.30}] {*}$port_clock $data_inputs
-set_input_delay  -min [expr {$clk_period * 0.05}] {*}$port_clock $data_inputs
-set_output_delay -max [expr {$clk_period * 0.30}] {*}$port_clock $data_outputs
-set_output_delay -min [expr {$clk_period * 0.05}] {*}$port_clock $data_outputs
+set_input_delay  -max $input_max  {*}$port_clock $data_inputs
+set_input_delay  -min $input_min  {*}$port_clock $data_inputs
+set_output_delay -max $output_max {*}$port_clock $data_outputs
+set_output_delay -min $output_min {*}$port_clock $data_outputs
 
 # ----------------------------------------------------------------------------
 # Reset input
 # ----------------------------------------------------------------------------
 # At the top the reset port only feeds the two-flop reset synchronizer, whose
-# release is asynchronous by design, so the port is a false path there. A
-# unit's rst_n stands for the synchronizer output and keeps its port delays,
-# so that recovery and removal are timed in the unit layout.
-if {[get_name $rst_port] == "mbt_rst_n"} {
+# release is asynchronous by design, so the port is a false path there and
+# in the synchronizer's own layout. A unit's rst_n stands for the
+# synchronizer output and keeps its port delays, so that recovery and
+# removal are timed in the unit layout.
+if {[get_name $rst_port] != "rst_n"} {
   set_false_path -from $rst_port
 }

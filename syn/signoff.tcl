@@ -29,6 +29,23 @@ foreach corner {WC BC} {
       -digits 1 > $report_dir/slack_${corner}_${check}.rpt
   }
 }
+# Recovery and removal of the asynchronous resets, and the port paths
+set async_pins [all_registers -async_pins]
+foreach corner {WC BC} {
+  foreach check {max min} {
+    report_checks -path_delay $check -scenes $corner -to $async_pins \
+      -format slack_only -digits 1 > $report_dir/reset_${corner}_${check}.rpt
+    report_checks -path_delay $check -scenes $corner -from [all_inputs -no_clocks] \
+      -format slack_only -digits 1 > $report_dir/inputs_${corner}_${check}.rpt
+    report_checks -path_delay $check -scenes $corner -to [all_outputs] \
+      -format slack_only -digits 1 > $report_dir/outputs_${corner}_${check}.rpt
+  }
+}
+report_checks -path_delay min -scenes BC -to [all_outputs] -group_path_count 5 \
+  -fields {fanout slew cap} -digits 1 > $report_dir/paths_outputs_BC_min.rpt
+report_checks -path_delay max -scenes WC -to [all_outputs] -group_path_count 5 \
+  -fields {fanout slew cap} -digits 1 > $report_dir/paths_outputs_WC_max.rpt
+
 report_worst_slack -max -digits 1 > $report_dir/worst_setup.rpt
 report_worst_slack -min -digits 1 > $report_dir/worst_hold.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
