@@ -149,6 +149,11 @@ MBT_HOLD_MARGIN_mbt_reg       = 20
 # settings.
 MBT_HOLD_MARGIN_mbt_fit       = 25
 
+# Nearly every flop of the view join holds its value through an enable
+# multiplexer, a short loop that needs hold buffers, and the stock limit of
+# 20 % of the cells was reached before hold was met.
+MBT_HOLD_MARGIN_mbt_view_join = 20
+
 ifneq ($(MBT_HOLD_MARGIN_$(MBT_TOP)),)
 export SKIP_CTS_REPAIR_TIMING    = 1
 export POST_CTS_TCL              = $(MBT_SYN_DIR)/cts_repair.tcl
