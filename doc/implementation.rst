@@ -152,14 +152,37 @@ delay, as listed below.
 ==================  ===========  ===========
 Ports               Maximum      Minimum
 ==================  ===========  ===========
-inputs              900 ps       150 ps
-outputs             900 ps       150 ps
+inputs              900 ps       60 ps
+outputs             2,100 ps     0 ps
 ==================  ===========  ===========
 
 The full design is laid out unit by unit (section 5). A unit reuses the same
 file, with ``clk`` and ``rst_n`` in place of ``mbt_clk`` and ``mbt_rst_n``.
-The delays then stand for the neighbouring units, 30 % of the period on
-each side of the boundary.
+Every output of a unit drives inputs of other units through plain wires of
+``mbt_top``, so the two sides of a boundary share one budget. The sending
+unit must deliver its output by 840 ps after the clock edge (the period less
+the output delay and the uncertainty), and the receiving unit assumes that
+its input arrives at 900 ps. The two maximum delays add up to the period,
+so a boundary path that meets both checks meets the period with the
+uncertainty taken at both ends. The remaining 60 ps are the allowance for
+the wire between the two ports at the top level, which no layout contains.
+
+For hold, the sending unit must keep its output stable until 60 ps after
+the edge (the uncertainty less the minimum output delay), and the receiving
+unit assumes that its input changes no earlier than 60 ps after the edge.
+The minimum output delay equals the uncertainty less the minimum input
+delay, so the hold requirement of a boundary path, with the skew between
+two clock trees counted once, is the sum of the two checks. A register
+output reaches its port 40 ps to 50 ps after its clock edge at BC and needs
+a hold buffer or two, while an input captured straight into a register
+needs none beyond the library hold time. The minimum input delay was chosen
+so, because an output bit is padded once and an input bit may reach many
+registers.
+
+The logic of ``mbt_top`` outside the units is laid out as two more targets,
+the reset synchronizer ``mbt_rst_sync`` and the view join ``mbt_view_join``,
+under the same file. Every other signal between two units is a plain wire
+at the top level.
 
 3.1 Clock insertion delay at the boundary
 -----------------------------------------
@@ -207,10 +230,16 @@ the block on the same chip-level tree.
 
 The timing exceptions and their reasons are as follows.
 
-* ``mbt_rst_n`` is a false path at the top. It only feeds the reset
-  synchronizer, whose release is asynchronous by design. A unit's
-  ``rst_n`` stands for the synchronizer output and is timed like every
-  other port, so recovery and removal are checked in the unit layouts.
+* ``mbt_rst_n`` is a false path at the top, and so is the input
+  ``rst_in_n`` of the synchronizer laid out alone. It only feeds the reset
+  synchronizer, whose release is asynchronous by design.
+* The synchronized reset is timed like a data signal. The output of
+  ``mbt_rst_sync`` meets the output budget, and a unit's ``rst_n`` input
+  carries the input delays, so the reset tree of each unit, with recovery
+  and removal at every asynchronous reset pin, is built and checked in the
+  unit's own layout. ``signoff.tcl`` reports recovery and removal at both
+  corners, and ``check_layout.sh`` fails a unit other than the
+  synchronizer in which no such check is found.
 * Before placement, recovery and removal checks and every path that starts
   at the synchronized reset are left out, because the reset net is not
   buffered yet (it has more than 13,000 loads at the top). These paths are
