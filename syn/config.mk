@@ -150,12 +150,15 @@ MBT_HOLD_MARGIN_mbt_reg       = 20
 MBT_HOLD_MARGIN_mbt_fit       = 25
 
 # Nearly every flop of the view join holds its value through an enable
-# multiplexer, a short loop that needs hold buffers, and the stock limit of
-# 20 % of the cells was reached before hold was met.
-MBT_HOLD_MARGIN_mbt_view_join = 20
+# multiplexer, a loop of about 46 ps at BC that needs two or three hold
+# buffers against the 60 ps uncertainty. The unit is little more than these
+# flops, so its repair reached 40 % of the cells in buffers before hold was
+# met, and it may use as many buffers as it has cells.
+MBT_HOLD_MARGIN_mbt_view_join    = 20
+MBT_BUFFER_PERCENT_mbt_view_join = 100
 
 ifneq ($(MBT_HOLD_MARGIN_$(MBT_TOP)),)
 export SKIP_CTS_REPAIR_TIMING    = 1
 export POST_CTS_TCL              = $(MBT_SYN_DIR)/cts_repair.tcl
-export MBT_REPAIR_BUFFER_PERCENT = 40
+export MBT_REPAIR_BUFFER_PERCENT = $(or $(MBT_BUFFER_PERCENT_$(MBT_TOP)),40)
 endif
