@@ -213,16 +213,18 @@ the end of a packet already in progress at enable, and at every clear, keeps
 a dead stream from going unnoticed after a clear.
 
 A timeout is a safe-state cause when ``mbt_reg_enable`` is high in cycle
-t0 + T − 1, and ``mbt_chk_safe`` is then high in cycle t0 + T. A clear in
-cycle t0 + T then leaves the block in safe state with ``WATCHDOG`` among its
-causes, and raises ``MBT_EVT_SAFE_CLEAR`` followed by ``MBT_EVT_SAFE_ENTRY``
-with the ``WATCHDOG`` bit. A clear in cycle t0 + T − 1 is a restart, so no
-timeout follows in cycle t0 + T. A timeout that follows a disabled cycle
-ends the candidate that ingest still holds as a framing error (section
-10.1.3) and sets no cause. The count keeps running across a disable for that
-reason. Without it, a DAS that stops in mid-packet before a disable would
-leave the candidate open, and the block would never drain until the next
-TLAST or reset.
+t0 + T − 1, and ``mbt_chk_safe`` is then high in cycle t0 + T. The
+``MBT_EVT_SAFE_ENTRY`` of a timeout is raised in cycle t0 + T − 1. Any
+restart in cycle t0 + T, a view record included, leaves the timeout of that
+cycle in place. A clear in cycle t0 + T then leaves the block in safe state
+with ``WATCHDOG`` among its causes, and raises ``MBT_EVT_SAFE_CLEAR``
+followed by ``MBT_EVT_SAFE_ENTRY`` with the ``WATCHDOG`` bit. A clear in
+cycle t0 + T − 1 is a restart, so no timeout follows in cycle t0 + T. A
+timeout that follows a disabled cycle ends the candidate that ingest still
+holds as a framing error (section 10.1.3) and sets no cause. The count keeps
+running across a disable for that reason. Without it, a DAS that stops in
+mid-packet before a disable would leave the candidate open, and the block
+would never drain until the next TLAST or reset.
 
 10.9.6 Backward angle
 ~~~~~~~~~~~~~~~~~~~~~
@@ -240,7 +242,8 @@ gantry may have moved while the block was disabled.
 
 The following table lists the events of the checker. Each takes effect in
 the cycle in which it is raised, which is the cycle of the clear, the verdict
-or the detection.
+or the detection, or for a watchdog timeout the cycle given in section
+10.9.5.
 
 ======================  ===========================================  ==================
 Event                   Raised when                                  Data
