@@ -107,8 +107,9 @@ Code  Name                    Access refused
                               drained, or while a commit is attached
 4     shadow locked           a shadow register write while a commit is armed or
                               attached, or while validation runs
-5     command                 a ``CMD`` write that does not set exactly one bit,
-                              or a command not allowed in the present state
+5     command                 a ``CMD`` write that does not set exactly one of
+                              bits 5:0, or a command not allowed in the present
+                              state
 6     ECG locked              a write of ``ECG_TOL``, ``ECG_REFRACT`` or
                               ``ECG_LOSS``, or of ``ECG_CTRL`` with bit 0 set, while
                               the ECG enable is on
@@ -119,8 +120,9 @@ Code  Name                    Access refused
 ====  ======================  ====================================================
 
 Registers of a feature that is left out (``*_ON`` = 0) read as zero and
-ignore every write, locked or not, without ``PSLVERR``. Reads are refused only
-for codes 0 and 3. ``PSTRB`` is not looked at on reads.
+ignore every write, read-only or not, locked or not and whatever its
+``PSTRB``, without ``PSLVERR``. Reads are refused only for codes 0 and 3.
+``PSTRB`` is not looked at on reads.
 
 11.2.3 Drain
 ~~~~~~~~~~~~
@@ -152,9 +154,9 @@ in both units at once.
 Every register is 32 bits wide at a word address. Bits not listed read as
 zero and ignore writes. Every RW register resets to zero. The access types are
 RO (read only, writes refused), RW, W1C (write one to clear), WO (reads as
-zero) and RP (read pops the event FIFO). Class S marks static registers, D
-shadow registers. The feature column names the build parameter that removes
-the register.
+zero) and RP (read pops the event FIFO, a write is refused as to a read-only
+register). Class S marks static registers, D shadow registers. The feature
+column names the build parameter that removes the register.
 
 ==========  ======================  ======  =====  ==================  ==================================
 Address     Name                    Access  Class  Feature             Fields
@@ -261,9 +263,9 @@ codes 2 and 3.
 Bits 31:24 hold the major and bits 23:16 the minor release number, so
 software can tell this release, 1.0 (0x0100 in bits 31:16), from later ones.
 
-A ``CMD`` write must set exactly one bit. The following table lists the
-commands and the state in which each is allowed. A command written in any
-other state is refused with code 5 and has no effect.
+A ``CMD`` write must set exactly one of bits 5:0. Bits 31:6 are ignored. The
+following table lists the commands and the state in which each is allowed. A
+command written in any other state is refused with code 5 and has no effect.
 
 ===  ==============  ==================================  ===================================
 Bit  Command         Allowed when                        Effect
