@@ -137,8 +137,9 @@ A history clear (``mbt_reg_hist_clear``) sets S = (N − 1)·min, p = 0,
 fill = 0 and ref = min, with the static values present in that cycle. It does
 not change the heat state, because the anode keeps its heat whatever kV or N
 the next scan uses. The register unit pulses it at the first enable after
-reset and whenever N or the active kV entry has changed, so the budget cap is
-at least min from the first view on.
+reset and at every enable at which N or the kV, min or max of the active
+entry differ from those of the previous successful enable (section 11.4), so
+the budget cap is at least min from the first view on.
 
 The heat state is loaded only by ``mbt_reg_heat_init``, which sets
 H = Psnap = ``mbt_reg_cfg_heat_init`` and fsnap = 0. Every
