@@ -183,9 +183,10 @@ Bytes    Word    Content
 =======  ======  =================================================
 
 The sequence number counts accepted views from reset and wraps at 2^16. It
-has no gap and no duplicate among new frames. The target view number is the
-view number of the accepted view plus d, where the view number of a bad view
-is predicted.
+has no gap and no duplicate among new frames, except where a record is
+dropped on a full queue (section 10.10.3), which puts the block in safe
+state. The target view number is the view number of the accepted view plus
+d, where the view number of a bad view is predicted.
 
 5.2 Flags
 ---------
@@ -298,9 +299,11 @@ outcome of every refused access.
 
 From the last sample beat of view k at the preview port to the first byte of
 its frame at the command port, with ``mbt_cmd_tready`` held high, the latency
-is at most 192 cycles in every build. It includes waiting for at most one
-frame or resend already on the link. The units' fixed latencies are given in
-their sections and summed in the microarchitecture document.
+is at most 192 cycles in every build. For a view whose TLAST comes after its
+trailer position, the latency counts from its TLAST beat. It includes waiting
+for at most one frame or resend already on the link. The units' fixed
+latencies are given in their sections and summed in the microarchitecture
+document.
 
 9 Concurrent requests
 =====================

@@ -101,6 +101,22 @@ queue then holds 4 records and none leaves in r. Such a record does not fit.
 It is dropped, and ``MBT_CAUSE_OVERFLOW`` is pulsed in cycle r+1. A dropped
 record still counts for ``mbt_glk_seq_next`` and for the commit rules.
 
+A record leaves the queue only when it starts as a frame, so while
+``mbt_cmd_tready`` is low the queue fills behind the frame held on the link.
+With the queue empty when ready falls, the first four records that arrive
+from then on always fit, and the fifth is the first that can be dropped. The
+fifth fits when the frame held on the link has sent its last byte in or
+before the arrival cycle of the fifth record. At most 16 bytes of that frame
+are left at the fall, so 16 cycles with ready high from the fall up to that
+cycle are enough. Each record already queued at the fall takes one of the
+four places. With q records queued at the fall and records at least s cycles
+apart, ready can therefore stay low for (4 − q)·s − 15 cycles without a
+drop. For an empty queue that is 65 cycles at the shortest record spacing of
+20 cycles, and four view periods less 15 cycles for records one view period
+apart. A resend that starts on an idle link holds it like any frame. When
+the link is idle at the fall and no resend starts, the first record to
+arrive starts as a frame at once, and one more record fits.
+
 A dropped record was limited and checked, so its setpoint took its place in
 the slew history. The next new frame can therefore exceed the last one sent
 by the up slew of every view between them, which is the slew limit per view
