@@ -41,8 +41,9 @@ for corner in WC BC; do
   done
 done
 
-# Recovery and removal, and the port paths. Every unit but the reset
-# synchronizer, whose reset input is a false path, has timed reset pins.
+# Recovery and removal, and the port paths. Every unit has timed reset pins,
+# inputs and outputs, except the reset synchronizer, whose one input is a
+# false path.
 declare -A part_slack
 for part in reset inputs outputs; do
   for corner in WC BC; do
@@ -52,7 +53,7 @@ for part in reset inputs outputs; do
       value=$(grep -o -- '-\?[0-9]\+\.[0-9]' "${report}" | sort -g | head -1)
       if [[ -z ${value} ]]; then
         grep -q 'No paths found' "${report}" || fail "no slack in ${part}_${corner}_${check}.rpt"
-        [[ ${part} != reset || ${top} == mbt_rst_sync ]] || fail "no recovery or removal check in ${part}_${corner}_${check}.rpt"
+        [[ ${top} == mbt_rst_sync && ${part} != outputs ]] || fail "no timed path in ${part}_${corner}_${check}.rpt"
         value=none
       fi
       part_slack[${part}_${corner}_${check}]=${value}

@@ -71,6 +71,12 @@ set_input_delay  -min $input_min  {*}$port_clock $data_inputs
 set_output_delay -max $output_max {*}$port_clock $data_outputs
 set_output_delay -min $output_min {*}$port_clock $data_outputs
 
+# Port drive and load. An input is driven as if by the output buffer of the
+# sending unit, and an output drives 4 fF, about 20 um of wire and the input
+# buffers of a few units.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4.0 $data_outputs
+
 # ----------------------------------------------------------------------------
 # Reset input
 # ----------------------------------------------------------------------------
@@ -81,4 +87,14 @@ set_output_delay -min $output_min {*}$port_clock $data_outputs
 # removal are timed in the unit layout.
 if {[get_name $rst_port] != "rst_n"} {
   set_false_path -from $rst_port
+}
+
+# ----------------------------------------------------------------------------
+# ECG trigger input
+# ----------------------------------------------------------------------------
+# The R-wave trigger is asynchronous to the clock and enters the first flop
+# of a two-flop synchronizer, so no timing is required of it.
+set trigger_port [get_ports -quiet mbt_ecg_trigger]
+if {[llength $trigger_port] > 0} {
+  set_false_path -from $trigger_port
 }
