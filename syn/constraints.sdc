@@ -78,15 +78,27 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4.0 $data_outputs
 
 # ----------------------------------------------------------------------------
-# Reset input
+# Reset
 # ----------------------------------------------------------------------------
 # At the top the reset port only feeds the two-flop reset synchronizer, whose
 # release is asynchronous by design, so the port is a false path there and
 # in the synchronizer's own layout. A unit's rst_n stands for the
-# synchronizer output and keeps its port delays, so that recovery and
-# removal are timed in the unit layout.
+# synchronizer output, so that recovery and removal are timed in the unit
+# layout. The synchronized reset also leaves mbt_ing and mbt_glk as the
+# ready of their stream inputs, a path from port to port. It therefore has
+# a budget of its own, with the synchronizer delivering by 540 ps and every
+# unit taking it at 600 ps.
+set reset_input_max  600
+set reset_output_max [expr {$clk_period - $reset_input_max}]
+
 if {[get_name $rst_port] != "rst_n"} {
   set_false_path -from $rst_port
+} else {
+  set_input_delay -max $reset_input_max {*}$port_clock $rst_port
+}
+set reset_output [get_ports -quiet rst_out_n]
+if {[llength $reset_output] > 0} {
+  set_output_delay -max $reset_output_max {*}$port_clock $reset_output
 }
 
 # ----------------------------------------------------------------------------
