@@ -149,12 +149,18 @@ The clock ``core_clock`` has a period of 3,000 ps and an uncertainty of
 60 ps. Every input and output port carries a maximum and a separate minimum
 delay, as listed below.
 
-==================  ===========  ===========
-Ports               Maximum      Minimum
-==================  ===========  ===========
-inputs              900 ps       60 ps
-outputs             2,100 ps     0 ps
-==================  ===========  ===========
+=======================================  ===========  ===========
+Ports                                    Maximum      Minimum
+=======================================  ===========  ===========
+inputs                                   900 ps       60 ps
+outputs                                  2,100 ps     0 ps
+``rst_n`` of a unit                      600 ps       60 ps
+``rst_out_n`` of ``mbt_rst_sync``        2,400 ps     0 ps
+=======================================  ===========  ===========
+
+Every input is driven by a ``BUFx2_ASAP7_75t_R``, as if by the output
+buffer of the sending unit, and every output drives 4 fF, about 20 µm of
+wire and the input buffers of a few units.
 
 The full design is laid out unit by unit (section 5). A unit reuses the same
 file, with ``clk`` and ``rst_n`` in place of ``mbt_clk`` and ``mbt_rst_n``.
@@ -182,7 +188,23 @@ registers.
 The logic of ``mbt_top`` outside the units is laid out as two more targets,
 the reset synchronizer ``mbt_rst_sync`` and the view join ``mbt_view_join``,
 under the same file. Every other signal between two units is a plain wire
-at the top level.
+at the top level, apart from the constant ties of the ECG weight in the
+minimum build.
+
+The synchronized reset has a budget of its own. It reaches the stream ready
+outputs of ``mbt_ing`` and ``mbt_glk`` (``mbt_das_tready``,
+``mbt_rb_tready``) through no logic, a path from port to port that the
+budget of an ordinary port cannot hold. The synchronizer must deliver its
+output by 540 ps after the edge and every unit takes its ``rst_n`` at
+600 ps, which leaves the units 240 ps from ``rst_n`` to those outputs and
+the whole rest of the cycle for recovery at their reset pins.
+
+The budgets hold only when the clock arrives at the registers of every unit
+at the same time, within the uncertainty. The clock trees of the units are
+of different depth (``mbt_rst_sync`` 31 ps at BC, ``mbt_ing`` about
+190 ps), so the chip-level clock distribution must give each unit's clock
+port the delay that aligns its registers with the others at both corners.
+That distribution is not part of any layout here.
 
 3.1 Clock insertion delay at the boundary
 -----------------------------------------
@@ -233,9 +255,11 @@ The timing exceptions and their reasons are as follows.
 * ``mbt_rst_n`` is a false path at the top, and so is the input
   ``rst_in_n`` of the synchronizer laid out alone. It only feeds the reset
   synchronizer, whose release is asynchronous by design.
+* ``mbt_ecg_trigger`` is a false path. It is asynchronous to the clock and
+  enters the first flop of a two-flop synchronizer.
 * The synchronized reset is timed like a data signal. The output of
-  ``mbt_rst_sync`` meets the output budget, and a unit's ``rst_n`` input
-  carries the input delays, so the reset tree of each unit, with recovery
+  ``mbt_rst_sync`` meets its output budget, and a unit's ``rst_n`` input
+  carries the input delays of the reset, so the reset tree of each unit, with recovery
   and removal at every asynchronous reset pin, is built and checked in the
   unit's own layout. ``signoff.tcl`` reports recovery and removal at both
   corners, and ``check_layout.sh`` fails a unit other than the
