@@ -13,6 +13,7 @@ random choice uses a fixed seed.
 
 import copy
 import json
+import math
 import os
 import sys
 
@@ -1215,10 +1216,10 @@ def case_prediction16(t):
     prediction_scans(t, 16)
 
 
-def prediction_values(nch):
+def prediction_values(nch, ma_ref=1600):
     """Registers of the prediction scans. The study of the prediction forms
     (prediction_study.py) uses the same values."""
-    return wide_limits(GEOMETRY=(1 << 16) | nch, NVIEWS=1200, LOOKAHEAD=8, MA_REF=1600,
+    return wide_limits(GEOMETRY=(1 << 16) | nch, NVIEWS=1200, LOOKAHEAD=8, MA_REF=ma_ref,
                        GAMMA=0x8000, P_REF=0x3000, BLEND=0x8000,
                        KV0_LIMITS=(0xFFFF << 16) | 16, FALLBACK=16, VIEW_PERIOD=20000)
 
@@ -1230,23 +1231,68 @@ def prediction_scan(nch, i, ratio, centre, seed=None):
 
 
 def prediction_scans(t, nch):
-    t.config["prediction"] = {"window": 600, "lookahead": 8, "limit": 0.05,
-                              "required": 0.95 if t.build_name == "default" else None}
-    values = prediction_values(nch)
     phantoms = [(ratio, centre) for ratio in PREDICTION_RATIOS for centre in PREDICTION_CENTRES]
     scans = [prediction_scan(nch, i, ratio, centre) for i, (ratio, centre) in enumerate(phantoms)]
+    segments = [(ratio, centre, None) for ratio, centre in phantoms]
+    play_prediction(t, prediction_values(nch), scans, segments)
+
+
+def play_prediction(t, values, scans, segments):
+    """One enable per scan, 1,800 views each. ``segments`` gives the ratio,
+    centre and label of each scan for the check."""
+    t.config["prediction"] = {"window": 600, "lookahead": 8, "limit": 0.05,
+                              "required": 0.95 if t.build_name == "default" else None}
     start_with_weight(t, values, scans[0], 0x8000)
-    segments = []
+    t.config["segments"] = []
     for i, scan in enumerate(scans):
         if i:
             t.disable()
             t.enable()
         start = len(t.frames)
         t.play(packets(scan.views(0, 1800)))
-        ratio, centre = phantoms[i]
-        segments.append([start, len(t.frames), ratio, list(centre), True])
-    t.config["segments"] = segments
+        ratio, centre, text = segments[i]
+        segment = [start, len(t.frames), ratio, list(centre), True]
+        if text:
+            segment.append({"phantom": text})
+        t.config["segments"].append(segment)
     t.finish()
+
+
+# Semi-axes along x and y (mm), centre (mm) and I0 of the 32-channel scans
+PREDICTION32_PHANTOMS = [((150.0, 60.0), (34.0, -20.0), 1 << 20),
+                         ((60.0, 150.0), (34.0, -20.0), 1 << 20),
+                         ((150.0, 60.0), (-28.0, 28.0), 1 << 20),
+                         ((60.0, 150.0), (-28.0, 28.0), 1 << 20),
+                         ((170.0, 68.0), (34.0, -20.0), 1 << 20),
+                         ((68.0, 170.0), (34.0, -20.0), 1 << 20),
+                         ((170.0, 68.0), (-28.0, 28.0), 1 << 20),
+                         ((68.0, 170.0), (-28.0, 28.0), 1 << 20)]
+
+
+def ellipse_scan(nch, axes, centre, i0, seed):
+    """Scan of a water ellipse with the given semi-axes along x and y, from
+    gantry angle 0. A longer y axis is the same ellipse turned by 90 degrees."""
+    major = max(axes)
+    phi = math.pi / 2 if axes[1] > axes[0] else 0.0
+    phantom = axis_ratio_phantom(major / min(axes), major=major, off_centre=centre, phi=phi)
+    return Scan(nch=nch, nrg=1, nviews=1200, phantom=phantom, seed=seed, i0=i0)
+
+
+def ellipse_label(axes, centre, i0):
+    return "%g x %g mm at (%g, %g) mm, I0 2^%d" % (axes[0], axes[1], centre[0], centre[1],
+                                                   i0.bit_length() - 1)
+
+
+def case_prediction32(t):
+    """Off-centre ellipses of ratio 2.5, semi-axes of 150 and 170 mm along
+    either axis, at I0 of 2^20 on a detector of 32 channels, with a
+    reference current of 200 mA. Each phantom must reach the target in the
+    default build, as in ``case_prediction``."""
+    scans = [ellipse_scan(32, axes, centre, i0, 300 + i)
+             for i, (axes, centre, i0) in enumerate(PREDICTION32_PHANTOMS)]
+    segments = [(max(axes) / min(axes), centre, ellipse_label(axes, centre, i0))
+                for axes, centre, i0 in PREDICTION32_PHANTOMS]
+    play_prediction(t, prediction_values(32, ma_ref=3200), scans, segments)
 
 
 LONG_LOOKAHEADS = [8, 64, 128, 256]
@@ -1601,6 +1647,7 @@ CASES = {
     "random3": lambda t: case_random_regs(t, 303),
     "prediction": case_prediction,
     "prediction16": case_prediction16,
+    "prediction32": case_prediction32,
     "prediction_long": case_prediction_long,
     "dr11_opposite": case_dr11_opposite,
     "opposite_random1": lambda t: case_opposite_random(t, 404),

@@ -179,14 +179,16 @@ def check_prediction(config, new):
                 misses.append((expected["view"], round(p - measured, 3)))
         share = hits / count if count else 0.0
         label = ""
-        if setting:
+        if "weight" in setting:
             label = "d %d, OPP_WEIGHT 0x%04x, " % (lookahead, setting["weight"])
             group = groups.setdefault((lookahead, setting["weight"]), [0, 0, 0.0])
             group[0] += hits
             group[1] += count
             group[2] += error_sum
-        lines.append("%sratio %.1f centre (%g, %g) mm: %d of %d views within %.2f (%.1f %%)%s" % (
-            label, ratio, off[0], off[1], hits, count, pred["limit"], 100.0 * share,
+        phantom = setting.get("phantom", "ratio %.1f" % ratio)
+        place = setting.get("phantom", "ratio %.1f centre (%g, %g) mm" % (ratio, off[0], off[1]))
+        lines.append("%s%s: %d of %d views within %.2f (%.1f %%)%s" % (
+            label, place, hits, count, pred["limit"], 100.0 * share,
             "" if required and pred["required"] is not None else ", reported only"))
         if misses and setting.get("list_misses", True):
             lines.append("  misses (view, error): " + " ".join("%d:%+.3f" % m for m in misses))
@@ -196,9 +198,9 @@ def check_prediction(config, new):
             total_hits += hits
             total += count
         if count == 0:
-            fail("no views measured at ratio %.1f" % ratio)
+            fail("no views measured at %s" % phantom)
         if required and pred["required"] is not None and share < pred["required"]:
-            fail("prediction target missed at %sratio %.1f: %.1f %%" % (label, ratio, 100.0 * share))
+            fail("prediction target missed at %s%s: %.1f %%" % (label, phantom, 100.0 * share))
     for line in lines:
         print(line)
     for (lookahead, weight), (hits, count, error_sum) in groups.items():

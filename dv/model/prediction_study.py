@@ -6,8 +6,8 @@
 
 usage: prediction_study.py [PART ...]
 
-PART is ``decompose``, ``forms``, ``grid``, ``widths`` or ``held-out``, all
-of them when none is given.
+PART is ``decompose``, ``forms``, ``grid``, ``widths``, ``held-out`` or
+``reach``, all of them when none is given.
 """
 
 import math
@@ -75,10 +75,13 @@ class Records:
 def run_scans(nch, phantoms, blend=0x8000):
     """The prediction scans as the prediction tests run them, one enable per
     phantom, through the block model."""
-    values = cases.prediction_values(nch)
-    values["BLEND"] = blend
     scans = [cases.prediction_scan(nch, i, ratio, centre, seed)
              for i, (ratio, centre, seed) in enumerate(phantoms)]
+    return scan_records(cases.prediction_values(nch), scans, phantoms, blend)
+
+
+def scan_records(values, scans, phantoms, blend=0x8000):
+    values = dict(values, BLEND=blend)
     block = Block(DEFAULT_BUILD)
     block.gtab = scans[0].table()
     for name in cases.ORDER:
@@ -115,8 +118,7 @@ class Scorer:
     """Share of views within the limit, with the prediction taken back from
     the setpoint as the check of the prediction tests does."""
 
-    def __init__(self, nch):
-        values = cases.prediction_values(nch)
+    def __init__(self, values):
         self.ma_ref = values["MA_REF"]
         self.p_ref = values["P_REF"]
         self.floor = values["KV0_LIMITS"] & 0xFFFF
@@ -340,12 +342,13 @@ def fit_residual(scan):
     return float(np.mean(residuals))
 
 
-def decompose(nch, scans, scorer):
+def decompose(nch, scans, scorer, names=None):
     print("\nError sources of the design form, %d channels" % nch)
-    print("%-18s %6s %6s %6s %6s %6s %6s %6s %6s %6s %6s" % (
-        "phantom", "share", "range", "step", "events", "fitres", "offset", "error",
+    width = max(len(name) for name in names) if names else 18
+    print("%-*s %6s %6s %6s %6s %6s %6s %6s %6s %6s %6s" % (
+        width, "phantom", "share", "range", "step", "events", "fitres", "offset", "error",
         "clean", "missev", "allev"))
-    for scan in scans:
+    for i, scan in enumerate(scans):
         m = np.array(scan.metric, dtype=float) / Q12
         ks = np.arange(W, len(m) - D)
         share = scorer.share(scan, scan.setpoint)
@@ -360,8 +363,8 @@ def decompose(nch, scans, scorer):
         clean = np.abs(2 * odd[ks] - odd[ks - D] - odd[ks + D])
         clean[ks < W + D] = np.abs(odd[ks + D])[ks < W + D]
         one = m[W:W + 2 * W]
-        print("%-18s %6.1f %6.2f %6.3f %6d %6.3f %6.3f %6.3f %6.3f %6.1f %6.1f" % (
-            label(scan.phantom), 100 * share, one.max() - one.min(),
+        print("%-*s %6.1f %6.2f %6.3f %6d %6.3f %6.3f %6.3f %6.3f %6.1f %6.1f" % (
+            width, names[i] if names else label(scan.phantom), 100 * share, one.max() - one.min(),
             np.abs(np.diff(one)).max(), int(events[W:W + 2 * W].sum()), fit_residual(scan),
             np.percentile(offset, 95), np.percentile(errors, 95), np.percentile(clean, 95),
             100 * near[miss].mean() if miss.any() else 0.0, 100 * near.mean()))
@@ -437,12 +440,58 @@ def grid_part(nch, scans):
         print("%7.3f %7.3f %7.3f %7.1f %7.1f" % (a, b, c, 100 * share, 100 * mean))
 
 
+def reach_phantoms():
+    """Channels, semi-axes along x and y, centre, I0 and seed of each phantom
+    of the reach part. The 32-channel scans at 2^20 are those of the test,
+    and each one at 2^22 keeps the seed of its scan at 2^20."""
+    rows = [(32, axes, centre, i0, 300 + i)
+            for i, (axes, centre, i0) in enumerate(cases.PREDICTION32_PHANTOMS)]
+    rows += [(32, axes, centre, 1 << 22, seed) for _, axes, centre, _, seed in rows
+             if max(axes) == 170.0]
+    rows.append((16, (150.0, 150.0), (-28.0, 28.0), 1 << 20, 320))
+    rows += [(64, (150.0, 150.0 / ratio), centre, 1 << 20, 330 + i)
+             for i, (ratio, centre) in enumerate(
+                 (ratio, centre) for ratio in cases.PREDICTION_RATIOS
+                 for centre in cases.PREDICTION_CENTRES)]
+    return rows
+
+
+def reach_part():
+    """The design form on ellipses of 150 and 170 mm at 16, 32 and 64
+    channels, with a reference current of 200 mA, scored as the test does."""
+    print("\nDesign form, MA_REF 200 mA, views %d to %d" % (W, VIEWS - D - 1))
+    print("%8s  %-40s %6s %6s %7s %10s" % ("channels", "phantom", "within", "views", "share",
+                                          "max mA"))
+    rows = reach_phantoms()
+    sources = None
+    for nch in sorted({row[0] for row in rows}):
+        group = [row for row in rows if row[0] == nch]
+        values = cases.prediction_values(nch, ma_ref=3200)
+        scorer = Scorer(values)
+        scans = [cases.ellipse_scan(nch, axes, centre, i0, seed)
+                 for _, axes, centre, i0, seed in group]
+        phantoms = [(max(axes) / min(axes), centre, seed) for _, axes, centre, _, seed in group]
+        records = scan_records(values, scans, phantoms)
+        check_design(records, scorer)
+        names = [cases.ellipse_label(axes, centre, i0) for _, axes, centre, i0, _ in group]
+        for name, scan in zip(names, records):
+            errors = np.abs(scorer.errors(scan, scan.setpoint))
+            within = int(np.count_nonzero(errors <= LIMIT))
+            print("%8d  %-40s %6d %6d %6.1f%% %10.1f%s" % (
+                nch, name, within, len(errors),
+                100.0 * within / len(errors), max(scan.setpoint) / 16.0,
+                "" if within >= 0.95 * len(errors) else "  below 95 %"))
+        if nch == 32:
+            sources = (records, scorer, names)
+    decompose(32, *sources)
+
+
 def legend(phantoms):
     print("\nLegend: " + ", ".join("%d %s" % (i, label(p)) for i, p in enumerate(phantoms)))
 
 
 def main():
-    known = ["decompose", "forms", "grid", "widths", "held-out"]
+    known = ["decompose", "forms", "grid", "widths", "held-out", "reach"]
     parts = sys.argv[1:] or known
     if set(parts) - set(known):
         print(__doc__)
@@ -450,7 +499,7 @@ def main():
     if set(parts) & {"decompose", "forms", "grid"}:
         legend(TEST_PHANTOMS)
         for nch in (16, 64):
-            scorer = Scorer(nch)
+            scorer = Scorer(cases.prediction_values(nch))
             scans = load(nch, TEST_PHANTOMS, with_fit="forms" in parts)
             check_design(scans, scorer)
             if "decompose" in parts:
@@ -464,7 +513,7 @@ def main():
     if "widths" in parts:
         rows = []
         for nch in WIDTHS:
-            scorer = Scorer(nch)
+            scorer = Scorer(cases.prediction_values(nch))
             scans = load(nch, TEST_PHANTOMS)
             check_design(scans, scorer)
             for name, form in WIDTH_FORMS:
@@ -476,7 +525,7 @@ def main():
         legend(HELD_OUT_PHANTOMS)
         rows = []
         for nch in (16, 64):
-            scorer = Scorer(nch)
+            scorer = Scorer(cases.prediction_values(nch))
             scans = load(nch, HELD_OUT_PHANTOMS)
             check_design(scans, scorer)
             for name, form in (FORMS[0], FORMS[-1]):
@@ -484,6 +533,8 @@ def main():
                              [share_of(scorer, s, form) for s in scans]))
         table("Share within %.2f on held-out phantoms" % LIMIT,
               ["%d" % i for i in range(len(HELD_OUT_PHANTOMS))], rows)
+    if "reach" in parts:
+        reach_part()
     return 0
 
 

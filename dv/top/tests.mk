@@ -7,7 +7,7 @@ TOP_CASES    := axial helical large errors ring_wrap lookahead_wrap ack_deadline
                 safe_queue watchdog_idle halt_timeout reset_traffic enable_disable \
                 commit commit_budget dr1_budget dr6_readback dr7_heat heat_cooling \
                 dr8_slew disable_drain zref_bad_view apb_map random1 random2 random3 \
-                prediction prediction16
+                prediction prediction16 prediction32
 TOP_CASES    += stats_axial stats_errors stats_acks stats_caps stats_dr12 stats_dr13 \
                 stats_dr14 stats_reset stats_saturate stats_edges stats_helical
 TOP_BUILDS   := default minimum
