@@ -26,13 +26,16 @@ the error stays small wherever the odd part bends little over 2d views.
 The requirement is met at 64 channels (``top_prediction_default``) and missed
 off centre at 16 channels (``top_prediction16_default``, a known issue). At
 16 channels the error comes from kinks of the boxcar maximum, and none of the
-other forms measured in the reference model reaches the figure there.
+other forms measured in the reference model reaches the figure there. At 32
+channels it is missed on off-centre ellipses of ratio 2.5 with a semi-major
+axis of 150 mm, and on one of 170 mm (``top_prediction32_default``, a known
+issue, section 6).
 
 2 Method
 ========
 
 Every figure below comes from ``make prediction-study``, which runs
-``dv/model/prediction_study.py`` outside CI in about three minutes. The script
+``dv/model/prediction_study.py`` outside CI in about five minutes. The script
 drives the block model with the registers, phantoms, seeds and view counts of
 the prediction tests (1,800 views per phantom, N = 1,200, W = 600, d = 8) and
 takes the metric, PPRED and setpoint of every record. Other forms are computed
@@ -246,7 +249,9 @@ Channels  Design       Damped       Weights
 64        99.2         41.0         66.6
 ========  ===========  ===========  ========================
 
-The design form meets the figure from 32 channels on. Below that, the best
+On the twelve test phantoms the design form meets the figure from 32 channels
+on, but section 6 gives smaller ellipses on which it misses the figure at 32
+channels. Below 32 channels, the best
 form depends on the width, and none meets the figure. Weights that software
 sets from NCH would give 88.2 % at 16 channels, 88.1 % at 24 and the design
 figures from 32 on, at the cost of the three-weight form of section 4.2.
@@ -265,7 +270,87 @@ Channels  Design       Damped
 64        99.2         40.8
 ========  ===========  ===========
 
-6 Conclusion
+6 Ellipses of 150 and 170 mm
+============================
+
+6.1 Scans
+---------
+
+The twelve test phantoms have a semi-major axis of 170 mm along x and I0 of
+2^22. Part ``reach`` of the script (``dv/model/prediction_study.py reach``,
+also run by ``make prediction-study``) measures the design form on ellipses
+of 150 and 170 mm with either axis along x, at I0 of 2^20 and 2^22. Its scans
+use the registers of the prediction tests with ``MA_REF`` at 200 mA, start at
+gantry angle 0 and have their own seeds. An ellipse is written as its
+semi-axes along x and y. One whose y axis is the longer is the ellipse of
+the other orientation turned by 90 degrees.
+
+The scanner model spaces the channels evenly in ray distance from the
+isocentre, with the source 570 mm from it and a 500 mm field. A detector
+with its channels spaced evenly in fan angle is not modelled, and the
+reference detector sees a Poisson draw of I0, as the other channels do.
+Every share is taken over the 1,192 records from k = W on, as in section 2.
+
+6.2 At 32 channels
+------------------
+
+At 32 channels the 9-channel boxcar is 141 mm wide. An ellipse of 150 x 60 mm
+is 120 mm wide across its minor axis, so the boxcar covers all of it when
+the rays run along its major axis, as at 16 channels (section 3.1).
+
+The following table gives the share within 0.05 at 32 channels. The scans at
+2^20 are those of ``top_prediction32_default``, whose check reports the same
+counts on the frames of the design, and each scan at 2^22 keeps the seed of
+the same ellipse at 2^20.
+
+===============  ============  =====  ==============  ======  ======================================
+Ellipse          Centre        I0     Within 0.05     Share   Measured by
+mm               mm                   (of 1,192)      %
+===============  ============  =====  ==============  ======  ======================================
+150 x 60         (34, -20)     2^20   1,034           86.7    ``top_prediction32_default``, reach
+60 x 150         (34, -20)     2^20   1,112           93.3    ``top_prediction32_default``, reach
+150 x 60         (-28, 28)     2^20   1,070           89.8    ``top_prediction32_default``, reach
+60 x 150         (-28, 28)     2^20   1,071           89.8    ``top_prediction32_default``, reach
+170 x 68         (34, -20)     2^20   1,136           95.3    ``top_prediction32_default``, reach
+68 x 170         (34, -20)     2^20   1,114           93.5    ``top_prediction32_default``, reach
+170 x 68         (-28, 28)     2^20   1,174           98.5    ``top_prediction32_default``, reach
+68 x 170         (-28, 28)     2^20   1,177           98.7    ``top_prediction32_default``, reach
+170 x 68         (34, -20)     2^22   1,140           95.6    reach
+68 x 170         (34, -20)     2^22   1,116           93.6    reach
+170 x 68         (-28, 28)     2^22   1,181           99.1    reach
+68 x 170         (-28, 28)     2^22   1,177           98.7    reach
+===============  ============  =====  ==============  ======  ======================================
+
+The figure is missed on every ellipse of 150 mm and on the 68 x 170 mm
+ellipse at (34, -20) mm, at both values of I0. Raising I0 to 2^22 moves the
+share of a 170 mm ellipse by at most 0.6 points. Part ``reach`` also gives
+the error sources of section 3.1 for these scans. On the ellipses of 150 mm,
+79 % to 89 % of the misses lie within d views of a kink event, against 32 %
+to 35 % of all views, and the 95th percentile error of the noise-free boxcar
+maximum (0.070 to 0.102) is within 0.003 of the measured one. The misses are
+therefore caused by the kinks and not by noise, as at 16 channels.
+
+6.3 At 16 and 64 channels
+-------------------------
+
+At 16 channels the circle of 150 x 150 mm at (-28, 28) mm and I0 2^20
+reaches 1,163 of 1,192 records (97.6 %).
+
+The following table gives the share within 0.05 at 64 channels for ellipses
+with a semi-major axis of 150 mm along x at I0 2^20, as counts of 1,192
+records with the share in parentheses.
+
+===============  ==================  ==================  ==================
+Ellipse          Centred             (34, -20) mm        (-28, 28) mm
+mm
+===============  ==================  ==================  ==================
+150 x 150        1,174 (98.5 %)      1,183 (99.2 %)      1,175 (98.6 %)
+150 x 100        1,192 (100.0 %)     1,189 (99.7 %)      1,189 (99.7 %)
+150 x 75         1,192 (100.0 %)     1,192 (100.0 %)     1,190 (99.8 %)
+150 x 60         1,192 (100.0 %)     1,190 (99.8 %)      1,190 (99.8 %)
+===============  ==================  ==================  ==================
+
+7 Conclusion
 ============
 
 No form of the prediction that stays within the architecture reaches 95 %
@@ -277,4 +362,6 @@ the best weights measured 88.1 %.
 A per-view maximum over half a rotation does not carry the timing of the next
 kink, so even a 41-weight least-squares fit to each phantom stops at 90.7 %.
 The design form is therefore kept, and ``top_prediction16_default`` stays a
-known issue.
+known issue. At 32 channels the design form misses the figure on the
+off-centre ellipses of section 6.2, and ``top_prediction32_default`` is a
+known issue as well.

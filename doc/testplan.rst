@@ -287,7 +287,10 @@ prediction                               within 0.05 for 95 % of views after the
                                          first half rotation, 1,200 views, d = 8,      twelve ellipses),
                                          axis ratio 1.0 to 2.5, anywhere in the field  ``top_prediction_long_default`` (four
                                                                                        of them, section 2.1),
-                                                                                       ``full_prediction_1024`` (section 2.2)
+                                                                                       ``full_prediction_1024`` (section 2.2),
+                                                                                       ``top_prediction16_default`` and
+                                                                                       ``top_prediction32_default`` (16 and
+                                                                                       32 channels, known issues)
 ingest ready                             never low at one sample per cycle             ``ing_full``, every top-level test
 =======================================  ============================================  ==========================================
 

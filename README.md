@@ -182,7 +182,7 @@ are cycle counts, taken from simulation or proved.
 | Prediction, ellipses of ratio 1.0, 1.5, 2.0 and 2.5, each centred and at (34, −20) and (−28, 28) mm, 1,200 views, lookahead 8, 64 channels, default build | 95 % within 0.05 on each | 99.2 % to 100 % on each, 99.8 % in all (14,270 of 14,304 views) | `make test`, `top_prediction_default` |
 | Prediction, same twelve phantoms on a 1,024-channel detector, default build | 95 % within 0.05 on each | 99.3 % to 100 % on each, 99.8 % in all (14,274 of 14,304 views) | `make test-full`, `full_prediction_1024` |
 | Full-size scans, 1,024 × 8 channels, axial and helical at 600 and 4,800 views per rotation and the minimum build at 4,800, 1.5 rotations each | every frame equal to the model's | 900 to 7,200 frames a scan, all equal, with the fit window full, the opposite view and its correction in use (default build) and the budget ring wrapped | `make test-full` |
-| Prediction, same phantoms at 16 channels, default build | 95 % within 0.05 on each | 99.3 % to 100 % centred and at ratio 1.0, 73.7 % to 89.7 % off centre at ratio 1.5 to 2.5 (known issue) | `make test`, `top_prediction16_default` |
+| Prediction, same phantoms at 16 channels (semi-major axis 170 mm, I0 2^22), default build; a circle of 150 mm at (−28, 28) mm and I0 2^20 in the model | 95 % within 0.05 on each | centred and at ratio 1.0, 1,184 of 1,192 views (99.3 %) to 100 %; off centre at ratio 1.5 to 2.5, 878 to 1,069 of 1,192 (73.7 % to 89.7 %, known issue); the 150 mm circle 1,163 of 1,192 (97.6 %) | `make test`, `top_prediction16_default`; `make prediction-study`, part `reach` |
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Prediction at lookaheads 8 to 256, four ellipses, `OPP_WEIGHT` 1.0 and 0 | 95 % within 0.05 at lookahead 8, others reported | 99.5 % at 8 with weight 1.0; 57.2 % to 65.1 % from 64 views (table in `doc/testplan.rst` 2.1) | `make test`, `top_prediction_long_default` |
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, 77 in the minimum build, proved on `mbt_top` | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
@@ -218,7 +218,21 @@ view and error in the test log.
   prediction-study`, `doc/prediction.rst`) found no form within the
   architecture that reaches 95 % at 16 channels: the best, a damped
   extrapolation, reaches 88.2 % there and falls to 41.0 % at 64 channels.
-  The present design meets 95 % from 32 channels.
+  At 32 channels the design meets 95 % on those twelve phantoms
+  (semi-major axis 170 mm, I0 2^22), but not on every ellipse of the
+  requirement (next item).
+- Prediction on a 32-channel detector (`top_prediction32_default`, listed
+  in `dv/known_issues.txt`): off-centre ellipses of ratio 2.5 miss 95 %
+  within 0.05. At I0 2^20 the ellipses of 150 × 60 and 60 × 150 mm at
+  (34, −20) and (−28, 28) mm reach 86.7 % to 93.3 % (1,034 to 1,112 of
+  1,192 views), and the 68 × 170 mm ellipse at (34, −20) mm reaches 93.5 %.
+  That ellipse also misses at I0 2^22 with 93.6 % (`make
+  prediction-study`, part `reach`). The other 170 mm ellipses of the test,
+  170 × 68 mm at both centres and 68 × 170 mm at (−28, 28) mm, reach 95.3 %
+  to 98.7 % at 2^20 and 95.6 % to 99.1 % at 2^22. The misses come from the
+  kinks of the boxcar maximum, as at 16 channels (`doc/prediction.rst`
+  section 6). At 64 channels, ellipses of 150 mm at ratio 1.0 to 2.5 and
+  I0 2^20 reach 98.5 % to 100 % in the model.
 - The correction assumes a short lookahead. At 1,200 views per rotation
   (`top_prediction_long_default`, four of the twelve ellipses) the full
   weight reaches 99.5 % within 0.05 at a lookahead of 8, 65.1 % at 64
