@@ -232,7 +232,16 @@ view and error in the test log.
   to 98.7 % at 2^20 and 95.6 % to 99.1 % at 2^22. The misses come from the
   kinks of the boxcar maximum, as at 16 channels (`doc/prediction.rst`
   section 6). At 64 channels, ellipses of 150 mm at ratio 1.0 to 2.5 and
-  I0 2^20 reach 98.5 % to 100 % in the model.
+  I0 2^20 reach 98.5 % to 100 % in the model. The model's detector spaces
+  its channels evenly in ray distance, and a detector with channels evenly
+  spaced in fan angle is not modelled. Runs outside the project's scripts
+  with that spacing and the header I0 equal to the mean found further
+  misses at 32 channels, on 170 × 68 mm at (−28, 28) mm (93.7 % to 94.5 %
+  at both doses) and at (40, 0) mm (93.0 %), and put the 150 mm circle at
+  16 channels at 1,134 to 1,150 of 1,192 views over five seeds. Register
+  settings (`OPP_WEIGHT`, `BLEND` from 0 to 1.0) and the other forms of the
+  prediction measured in the model reach at most 92.7 % on the worst
+  32-channel ellipse, so the figure is met from 64 channels only.
 - The correction assumes a short lookahead. At 1,200 views per rotation
   (`top_prediction_long_default`, four of the twelve ellipses) the full
   weight reaches 99.5 % within 0.05 at a lookahead of 8, 65.1 % at 64
