@@ -240,7 +240,7 @@ view and error in the test log.
   at both doses) and at (40, 0) mm (93.0 %), and put the 150 mm circle at
   16 channels at 1,134 to 1,150 of 1,192 views over five seeds. Register
   settings (`OPP_WEIGHT`, `BLEND` from 0 to 1.0) and the other forms of the
-  prediction measured in the model reach at most 92.7 % on the worst
+  prediction tried in the same way reach at most 92.7 % on the worst
   32-channel ellipse, so the figure is met from 64 channels only.
 - The correction assumes a short lookahead. At 1,200 views per rotation
   (`top_prediction_long_default`, four of the twelve ellipses) the full
