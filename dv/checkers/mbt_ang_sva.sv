@@ -8,7 +8,8 @@ module mbt_ang_sva (
     mbt_reg_cfg_load,
     mbt_reg_cfg_lookahead,
     mbt_reg_commit_armed,
-    mbt_ang_commit_attached,
+    mbt_ang_commit_slot,
+    mbt_ang_attach,
     mbt_ing_rec_valid,
     mbt_ing_rec,
     mbt_ang_rec_valid,
@@ -32,7 +33,8 @@ module mbt_ang_sva (
   input logic mbt_reg_cfg_load;
   input logic [MBT_LOOKAHEAD_W-1:0] mbt_reg_cfg_lookahead;
   input logic mbt_reg_commit_armed;
-  input logic mbt_ang_commit_attached;
+  input logic mbt_ang_commit_slot;
+  input logic mbt_ang_attach;
   input logic mbt_ing_rec_valid;
   input logic [MBT_REC_W-1:0] mbt_ing_rec;
   input logic mbt_ang_rec_valid;
@@ -132,22 +134,34 @@ module mbt_ang_sva (
   // --------------------------------------------------------------------------
   // Commit
   // --------------------------------------------------------------------------
+  // The register unit attaches the commit when the slot meets its armed
+  // signal, so angle must mark the record on exactly that AND.
+  a_slot_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_ang_commit_slot == (mbt_ang_valid_s9 && mbt_ang_rot_s9 && !mbt_ang_attach_block))
+  else $error("commit slot is not the rotation start in s9");
+
+  a_attach_is_slot_and_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_ang_attach == (mbt_ang_commit_slot && mbt_reg_commit_armed))
+  else $error("angle attaches apart from the slot and the armed commit");
+
   a_attach_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_ang_commit_attached |-> mbt_reg_commit_armed && mbt_ang_rot_s9 && mbt_ang_valid_s9 &&
+      mbt_ang_attach |-> mbt_reg_commit_armed && mbt_ang_rot_s9 && mbt_ang_valid_s9 &&
       !mbt_ang_attach_block)
   else $error("commit attached without an armed commit at a rotation start");
 
   a_attach_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_ang_commit_attached && mbt_reg_commit_armed |=> !mbt_ang_commit_attached)
+      mbt_ang_attach && mbt_reg_commit_armed |=> !mbt_ang_attach)
   else $error("commit attached twice");
 
   a_commit_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
       mbt_ang_rec_valid |-> mbt_ang_rec[MBT_REC_FLAGS_LSB+MBT_FLG_COMMIT] ==
       $past(
-      mbt_ang_commit_attached
+      mbt_ang_attach
   ))
   else $error("commit flag and attach pulse disagree");
 
@@ -171,7 +185,7 @@ module mbt_ang_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
       mbt_ang_rec_valid && mbt_ang_rec[MBT_REC_FLAGS_LSB+MBT_FLG_PRED_ONLY]);
   c_commit_attached :
-  cover property (@(posedge clk) disable iff (!rst_n) mbt_ang_commit_attached);
+  cover property (@(posedge clk) disable iff (!rst_n) mbt_ang_attach);
 
 endmodule
 
@@ -181,7 +195,8 @@ bind mbt_ang mbt_ang_sva u_mbt_ang_sva (
     .mbt_reg_cfg_load       (mbt_reg_cfg_load),
     .mbt_reg_cfg_lookahead  (mbt_reg_cfg_lookahead),
     .mbt_reg_commit_armed   (mbt_reg_commit_armed),
-    .mbt_ang_commit_attached(mbt_ang_commit_attached),
+    .mbt_ang_commit_slot    (mbt_ang_commit_slot),
+    .mbt_ang_attach         (mbt_ang_attach),
     .mbt_ing_rec_valid      (mbt_ing_rec_valid),
     .mbt_ing_rec            (mbt_ing_rec),
     .mbt_ang_rec_valid      (mbt_ang_rec_valid),

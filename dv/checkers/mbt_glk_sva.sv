@@ -11,6 +11,8 @@ module mbt_glk_sva (
     mbt_cmd_tready,
     mbt_cmd_tdata,
     mbt_cmd_tlast,
+    mbt_glk_frame_new_offer,
+    mbt_glk_resend_offer,
     mbt_rb_tready,
     mbt_glk_cause,
     mbt_glk_evt_valid,
@@ -48,6 +50,8 @@ module mbt_glk_sva (
   input logic mbt_cmd_tready;
   input logic [7:0] mbt_cmd_tdata;
   input logic mbt_cmd_tlast;
+  input logic mbt_glk_frame_new_offer;
+  input logic mbt_glk_resend_offer;
   input logic mbt_rb_tready;
   input logic [MBT_CAUSE_W-1:0] mbt_glk_cause;
   input logic mbt_glk_evt_valid;
@@ -100,6 +104,18 @@ module mbt_glk_sva (
   end
   a_frame_len :
   assert property (mbt_cmd_tvalid |-> (mbt_cmd_tlast == (bytes_in_frame == MBT_GLK_BYTES - 1)));
+
+  // the first byte is offered as new or resend by the kind of its start
+  logic frame_is_resend;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) frame_is_resend <= 1'b0;
+    else if (mbt_glk_start_new || mbt_glk_start_resend) frame_is_resend <= mbt_glk_start_resend;
+  end
+  a_new_offer :
+  assert property (mbt_glk_frame_new_offer ==
+                   (mbt_cmd_tvalid && bytes_in_frame == 0 && !frame_is_resend));
+  a_resend_offer :
+  assert property (mbt_glk_resend_offer == (mbt_cmd_tvalid && bytes_in_frame == 0 && frame_is_resend));
 
   // ==========================================================================
   // Queue and start

@@ -26,7 +26,8 @@ module mbt_reg_sva #(
     input logic         mbt_reg_heat_init,
     input logic         mbt_reg_gtab_req,
     input logic         mbt_reg_ztab_req,
-    input logic         mbt_ang_commit_attached,
+    input logic         mbt_ang_commit_slot,
+    input logic         commit_attach,
     input logic         mbt_glk_commit_done,
     input logic         attached,
     input logic         val_busy,
@@ -165,9 +166,13 @@ module mbt_reg_sva #(
       val_done
   ));
 
-  a_attach_only_armed :
+  // the attach is formed here from angle's slot and the unit's own armed
+  a_attach_form :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_ang_commit_attached |-> mbt_reg_commit_armed);
+      commit_attach == (mbt_ang_commit_slot && mbt_reg_commit_armed));
+
+  a_attach_only_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_attach |-> mbt_reg_commit_armed);
 
   a_done_only_attached :
   assert property (@(posedge clk) disable iff (!rst_n) mbt_glk_commit_done |-> attached);
@@ -239,7 +244,7 @@ module mbt_reg_sva #(
       force_limit_q <= '0;
       first_enable  <= 1'b1;
     end else begin
-      force_limit_q <= mbt_ang_commit_attached ? shd_heat_limit : force_limit;
+      force_limit_q <= commit_attach ? shd_heat_limit : force_limit;
       if (mbt_reg_cfg_load) first_enable <= 1'b0;
     end
   end
@@ -267,7 +272,7 @@ module mbt_reg_sva #(
   // An attach is decided by the check of the cycle before it
   a_attach_heat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbt_ang_commit_attached |-> !$past(heat_check_fails));
+      commit_attach |-> !$past(heat_check_fails));
 
   a_armed_heat :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -279,7 +284,7 @@ module mbt_reg_sva #(
 
   a_heat_refusal_not_attached :
   assert property (@(posedge clk) disable iff (!rst_n)
-      heat_refused |-> !mbt_reg_commit_armed && !mbt_ang_commit_attached);
+      heat_refused |-> !mbt_reg_commit_armed && !commit_attach);
 
   // a commit refused by the heat check stays dropped until a new one passes
   bit dropped_by_heat;
@@ -296,7 +301,7 @@ module mbt_reg_sva #(
 
   a_refused_never_attaches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dropped_by_heat |-> !mbt_ang_commit_attached && !mbt_reg_commit_armed && !attached);
+      dropped_by_heat |-> !commit_attach && !mbt_reg_commit_armed && !attached);
 
   // The margin is taken from the validation multiplier once and then held,
   // so it is compared with the registers wherever the check uses it.
@@ -325,7 +330,7 @@ module mbt_reg_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) heat_refused && limit_lowered);
   c_check_fails_at_attach :
   cover property (@(posedge clk) disable iff (!rst_n)
-      mbt_ang_commit_attached && heat_check_fails);
+      commit_attach && heat_check_fails);
 
   // --------------------------------------------------------------------------
   // Events and interrupt
@@ -496,7 +501,7 @@ module mbt_reg_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) mbt_glk_commit_done);
   c_disable_at_attach :
   cover property (@(posedge clk) disable iff (!rst_n)
-      $fell(mbt_reg_enable) && $past(mbt_ang_commit_attached));
+      $fell(mbt_reg_enable) && $past(commit_attach));
   c_event_overflow :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(int_status[MBT_INT_EVT_OVERFLOW]));
 
@@ -526,7 +531,8 @@ bind mbt_reg mbt_reg_sva #(
     .mbt_reg_heat_init(mbt_reg_heat_init),
     .mbt_reg_gtab_req(mbt_reg_gtab_req),
     .mbt_reg_ztab_req(mbt_reg_ztab_req),
-    .mbt_ang_commit_attached(mbt_ang_commit_attached),
+    .mbt_ang_commit_slot(mbt_ang_commit_slot),
+    .commit_attach(mbt_reg_commit_attach),
     .mbt_glk_commit_done(mbt_glk_commit_done),
     .attached(mbt_reg_attached),
     .val_busy(mbt_reg_val_busy),

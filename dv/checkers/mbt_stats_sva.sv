@@ -14,8 +14,10 @@ module mbt_stats_sva (
     mbt_cmd_tvalid,
     mbt_cmd_tready,
     mbt_cmd_tlast,
-    mbt_glk_frame_new,
-    mbt_glk_frame_resend,
+    mbt_glk_frame_new_offer,
+    mbt_glk_resend_offer,
+    mbt_reg_frame_new,
+    mbt_reg_frame_resend,
     mbt_glk_ack_late,
     mbt_glk_ack_unknown,
     mbt_glk_evt_valid,
@@ -40,8 +42,10 @@ module mbt_stats_sva (
   input logic mbt_cmd_tvalid;
   input logic mbt_cmd_tready;
   input logic mbt_cmd_tlast;
-  input logic mbt_glk_frame_new;
-  input logic mbt_glk_frame_resend;
+  input logic mbt_glk_frame_new_offer;
+  input logic mbt_glk_resend_offer;
+  input logic mbt_reg_frame_new;
+  input logic mbt_reg_frame_resend;
   input logic mbt_glk_ack_late;
   input logic mbt_glk_ack_unknown;
   input logic mbt_glk_evt_valid;
@@ -51,7 +55,8 @@ module mbt_stats_sva (
   // Link facts
   // --------------------------------------------------------------------------
   // A frame fact marks the transfer of a first byte, and an ack fact the
-  // cycle its event leaves the link.
+  // cycle its event leaves the link. The link offers the first byte and the
+  // register unit forms the fact with the serializer's ready.
   logic first_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -62,12 +67,25 @@ module mbt_stats_sva (
     end
   end
 
+  a_frame_offer_first_byte :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mbt_glk_frame_new_offer || mbt_glk_resend_offer) == (mbt_cmd_tvalid && first_due));
+
+  a_frame_offer_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mbt_glk_frame_new_offer && mbt_glk_resend_offer));
+
+  a_frame_fact_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbt_reg_frame_new == (mbt_glk_frame_new_offer && mbt_cmd_tready) &&
+      mbt_reg_frame_resend == (mbt_glk_resend_offer && mbt_cmd_tready));
+
   a_frame_fact_first_byte :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mbt_glk_frame_new || mbt_glk_frame_resend) == (mbt_cmd_tvalid && mbt_cmd_tready && first_due));
+      (mbt_reg_frame_new || mbt_reg_frame_resend) == (mbt_cmd_tvalid && mbt_cmd_tready && first_due));
 
   a_frame_fact_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mbt_glk_frame_new && mbt_glk_frame_resend));
+  assert property (@(posedge clk) disable iff (!rst_n) !(mbt_reg_frame_new && mbt_reg_frame_resend));
 
   a_ack_late_fact :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -126,8 +144,10 @@ bind mbt_top mbt_stats_sva u_mbt_stats_sva (
     .mbt_cmd_tvalid      (mbt_cmd_tvalid),
     .mbt_cmd_tready      (mbt_cmd_tready),
     .mbt_cmd_tlast       (mbt_cmd_tlast),
-    .mbt_glk_frame_new   (mbt_glk_frame_new),
-    .mbt_glk_frame_resend(mbt_glk_frame_resend),
+    .mbt_glk_frame_new_offer(mbt_glk_frame_new_offer),
+    .mbt_glk_resend_offer(mbt_glk_resend_offer),
+    .mbt_reg_frame_new   (u_reg.mbt_reg_frame_new),
+    .mbt_reg_frame_resend(u_reg.mbt_reg_frame_resend),
     .mbt_glk_ack_late    (mbt_glk_ack_late),
     .mbt_glk_ack_unknown (mbt_glk_ack_unknown),
     .mbt_glk_evt_valid   (mbt_glk_evt_valid),

@@ -171,6 +171,7 @@ module unit_latency_formal #(
 `ifdef UNIT_ANG
   assign in_counted = in_valid;
   assign out_kind   = delay_kind[LAT];
+  wire                 ang_slot;
   wire                 ang_attached;
   wire [MBT_REC_W-1:0] ang_rec;
   assign out_rec = ang_rec;
@@ -183,7 +184,7 @@ module unit_latency_formal #(
       .mbt_reg_cfg_lookahead  (free[MBT_LOOKAHEAD_W+31:32]),
       .mbt_reg_drv_nom_incr   (free[MBT_INCR_W+63:64]),
       .mbt_reg_commit_armed   (free[1]),
-      .mbt_ang_commit_attached(ang_attached),
+      .mbt_ang_commit_slot    (ang_slot),
       .mbt_ing_rec_valid      (in_valid),
       .mbt_ing_rec            (in_rec),
       .mbt_ang_rec_valid      (out_valid),
@@ -453,10 +454,14 @@ module unit_latency_formal #(
   // ==========================================================================
   // Attach stage
   // ==========================================================================
-  // A commit is attached in stage s9, one cycle before the record leaves
+  // A commit is attached in stage s9, one cycle before the record leaves.
+  // The register unit attaches it when the slot meets its armed signal.
+  assign ang_attached = ang_slot && free[1];
+
   always @(posedge clk) begin
     if (rst_n) begin
       assert (u_unit.mbt_ang_valid_s9 == delay_valid[LAT-1]);
+      if (ang_slot) assert (u_unit.mbt_ang_valid_s9);
       if (ang_attached) assert (u_unit.mbt_ang_valid_s9);
     end
   end

@@ -15,7 +15,7 @@ module ecg_enable_formal (
     armed,
     attached,
     drained,
-    ang_attached,
+    commit_attach,
     evt_free,
     evt_empty,
     ecg_enable,
@@ -44,7 +44,7 @@ module ecg_enable_formal (
   input wire armed;
   input wire attached;
   input wire drained;
-  input wire ang_attached;
+  input wire commit_attach;
   input wire evt_free;
   input wire evt_empty;
   input wire ecg_enable;
@@ -88,7 +88,7 @@ module ecg_enable_formal (
       .mbt_reg_ecg_tol        (ecg_tol),
       .mbt_reg_ecg_refract    (ecg_refract),
       .mbt_reg_ecg_loss       (ecg_loss),
-      .mbt_ang_commit_attached(ang_attached),
+      .mbt_reg_commit_attach  (commit_attach),
       .mbt_reg_apb_evt_free   (evt_free),
       .mbt_reg_rdata          (32'd0),
       .mbt_reg_evt_empty      (evt_empty),

@@ -10,7 +10,7 @@ module mbt_ang (
     mbt_reg_cfg_lookahead,
     mbt_reg_drv_nom_incr,
     mbt_reg_commit_armed,
-    mbt_ang_commit_attached,
+    mbt_ang_commit_slot,
     mbt_ing_rec_valid,
     mbt_ing_rec,
     mbt_ang_rec_valid,
@@ -33,7 +33,7 @@ module mbt_ang (
   input wire [MBT_LOOKAHEAD_W-1:0] mbt_reg_cfg_lookahead;
   input wire [MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
   input wire mbt_reg_commit_armed;
-  output wire mbt_ang_commit_attached;
+  output wire mbt_ang_commit_slot;
   input wire mbt_ing_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_ing_rec;
   output reg mbt_ang_rec_valid;
@@ -397,11 +397,13 @@ module mbt_ang (
   // ==========================================================================
   // Commit attachment
   // ==========================================================================
+  // The slot goes out without the armed term, so that the armed input
+  // reaches registers only. The register unit forms the same AND for its
+  // own state.
   wire mbt_ang_attach;
 
-  assign mbt_ang_attach = mbt_ang_valid_s9 && mbt_ang_rot_s9 && mbt_reg_commit_armed &&
-      !mbt_ang_attach_block;
-  assign mbt_ang_commit_attached = mbt_ang_attach;
+  assign mbt_ang_commit_slot = mbt_ang_valid_s9 && mbt_ang_rot_s9 && !mbt_ang_attach_block;
+  assign mbt_ang_attach = mbt_ang_commit_slot && mbt_reg_commit_armed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

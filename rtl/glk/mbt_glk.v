@@ -27,8 +27,8 @@ module mbt_glk #(
     mbt_glk_cause,
     mbt_glk_commit_done,
     mbt_glk_seq_next,
-    mbt_glk_frame_new,
-    mbt_glk_frame_resend,
+    mbt_glk_frame_new_offer,
+    mbt_glk_resend_offer,
     mbt_glk_ack_late,
     mbt_glk_ack_unknown,
     mbt_glk_rb_mismatch,
@@ -69,8 +69,8 @@ module mbt_glk #(
   output reg [MBT_CAUSE_W-1:0] mbt_glk_cause;
   output reg mbt_glk_commit_done;
   output reg [MBT_SEQ_W-1:0] mbt_glk_seq_next;
-  output wire mbt_glk_frame_new;
-  output wire mbt_glk_frame_resend;
+  output wire mbt_glk_frame_new_offer;
+  output wire mbt_glk_resend_offer;
   output reg mbt_glk_ack_late;
   output reg mbt_glk_ack_unknown;
   output reg mbt_glk_rb_mismatch;
@@ -235,7 +235,7 @@ module mbt_glk #(
   reg [MBT_GLK_SLOT_W-1:0] mbt_glk_tx_slot;
   reg mbt_glk_tx_resend;
   wire mbt_glk_tx_done;
-  wire mbt_glk_tx_first;
+  wire mbt_glk_tx_first_offer;
   wire [MBT_SEQ_W-1:0] mbt_glk_start_seq;
   wire [MBT_VIEW_W-1:0] mbt_glk_start_target;
   wire [MBT_FLAGS_W-1:0] mbt_glk_start_flags_src;
@@ -277,19 +277,19 @@ module mbt_glk #(
   end
 
   mbt_glk_tx u_tx (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mbt_glk_tx_load (mbt_glk_start_new || mbt_glk_start_resend),
-      .mbt_glk_tx_word0({mbt_glk_start_flags, mbt_glk_start_seq}),
-      .mbt_glk_tx_word1(mbt_glk_start_target),
-      .mbt_glk_tx_word2({{(MBT_GLK_WORD_W - MBT_MA_W) {1'b0}}, mbt_glk_start_sp}),
-      .mbt_glk_tx_free (mbt_glk_tx_free),
-      .mbt_glk_tx_done (mbt_glk_tx_done),
-      .mbt_glk_tx_first(mbt_glk_tx_first),
-      .mbt_cmd_tvalid  (mbt_cmd_tvalid),
-      .mbt_cmd_tready  (mbt_cmd_tready),
-      .mbt_cmd_tdata   (mbt_cmd_tdata),
-      .mbt_cmd_tlast   (mbt_cmd_tlast)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mbt_glk_tx_load       (mbt_glk_start_new || mbt_glk_start_resend),
+      .mbt_glk_tx_word0      ({mbt_glk_start_flags, mbt_glk_start_seq}),
+      .mbt_glk_tx_word1      (mbt_glk_start_target),
+      .mbt_glk_tx_word2      ({{(MBT_GLK_WORD_W - MBT_MA_W) {1'b0}}, mbt_glk_start_sp}),
+      .mbt_glk_tx_free       (mbt_glk_tx_free),
+      .mbt_glk_tx_done       (mbt_glk_tx_done),
+      .mbt_glk_tx_first_offer(mbt_glk_tx_first_offer),
+      .mbt_cmd_tvalid        (mbt_cmd_tvalid),
+      .mbt_cmd_tready        (mbt_cmd_tready),
+      .mbt_cmd_tdata         (mbt_cmd_tdata),
+      .mbt_cmd_tlast         (mbt_cmd_tlast)
   );
 
   // ==========================================================================
@@ -462,10 +462,13 @@ module mbt_glk #(
   // ==========================================================================
   // Statistics facts
   // ==========================================================================
-  // A frame counts when its first byte is transferred. The ack and readback
-  // strobes are registered like the events and the cause they go with.
-  assign mbt_glk_frame_new    = mbt_glk_tx_first && !mbt_glk_tx_resend;
-  assign mbt_glk_frame_resend = mbt_glk_tx_first && mbt_glk_tx_resend;
+  // A frame counts when its first byte is transferred. The link only offers
+  // the first byte, and the register unit ANDs the offer with the
+  // serializer's ready, so that ready reaches registers only. The ack and
+  // readback strobes are registered like the events and the cause they go
+  // with.
+  assign mbt_glk_frame_new_offer    = mbt_glk_tx_first_offer && !mbt_glk_tx_resend;
+  assign mbt_glk_resend_offer = mbt_glk_tx_first_offer && mbt_glk_tx_resend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,7 +11,7 @@ module mbt_glk_tx (
     mbt_glk_tx_word2,
     mbt_glk_tx_free,
     mbt_glk_tx_done,
-    mbt_glk_tx_first,
+    mbt_glk_tx_first_offer,
     mbt_cmd_tvalid,
     mbt_cmd_tready,
     mbt_cmd_tdata,
@@ -32,7 +32,7 @@ module mbt_glk_tx (
   input wire [MBT_GLK_WORD_W-1:0] mbt_glk_tx_word2;
   output wire mbt_glk_tx_free;
   output wire mbt_glk_tx_done;
-  output wire mbt_glk_tx_first;
+  output wire mbt_glk_tx_first_offer;
   output reg mbt_cmd_tvalid;
   input wire mbt_cmd_tready;
   output reg [MBT_GLK_BYTE_W-1:0] mbt_cmd_tdata;
@@ -51,12 +51,12 @@ module mbt_glk_tx (
   wire [MBT_GLK_BYTE_IDX_W-1:0] mbt_glk_byte_next;
   wire [MBT_GLK_FRAME_W-1:0] mbt_glk_frame;
 
-  assign mbt_glk_transfer  = mbt_cmd_tvalid && mbt_cmd_tready;
-  assign mbt_glk_tx_done   = mbt_glk_transfer && mbt_cmd_tlast;
-  assign mbt_glk_tx_first  = mbt_glk_transfer && (mbt_glk_byte_idx == {MBT_GLK_BYTE_IDX_W{1'b0}});
-  assign mbt_glk_tx_free   = !mbt_cmd_tvalid || mbt_glk_tx_done;
+  assign mbt_glk_transfer = mbt_cmd_tvalid && mbt_cmd_tready;
+  assign mbt_glk_tx_done = mbt_glk_transfer && mbt_cmd_tlast;
+  assign mbt_glk_tx_first_offer = mbt_cmd_tvalid && (mbt_glk_byte_idx == {MBT_GLK_BYTE_IDX_W{1'b0}});
+  assign mbt_glk_tx_free = !mbt_cmd_tvalid || mbt_glk_tx_done;
   assign mbt_glk_byte_next = mbt_glk_byte_idx + 1'b1;
-  assign mbt_glk_frame     = {~mbt_glk_crc, mbt_glk_payload};
+  assign mbt_glk_frame = {~mbt_glk_crc, mbt_glk_payload};
 
   // --------------------------------------------------------------------------
   // CRC, one payload word per cycle after the load

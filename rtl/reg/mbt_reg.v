@@ -89,7 +89,7 @@ module mbt_reg (
     mbt_ing_busy,
     mbt_ing_seq_next,
     mbt_glk_seq_next,
-    mbt_ang_commit_attached,
+    mbt_ang_commit_slot,
     mbt_glk_commit_done,
     mbt_lim_heat,
     mbt_chk_heat,
@@ -97,8 +97,9 @@ module mbt_reg (
     mbt_chk_cause,
     mbt_chk_rec_valid,
     mbt_chk_rec,
-    mbt_glk_frame_new,
-    mbt_glk_frame_resend,
+    mbt_glk_frame_new_offer,
+    mbt_glk_resend_offer,
+    mbt_cmd_tready,
     mbt_glk_ack_late,
     mbt_glk_ack_unknown,
     mbt_glk_rb_mismatch,
@@ -249,7 +250,7 @@ module mbt_reg (
   input wire mbt_ing_busy;
   input wire [MBT_SEQ_W-1:0] mbt_ing_seq_next;
   input wire [MBT_SEQ_W-1:0] mbt_glk_seq_next;
-  input wire mbt_ang_commit_attached;
+  input wire mbt_ang_commit_slot;
   input wire mbt_glk_commit_done;
   input wire [MBT_HEAT_W-1:0] mbt_lim_heat;
   input wire [MBT_HEAT_W-1:0] mbt_chk_heat;
@@ -259,8 +260,9 @@ module mbt_reg (
   // statistics facts
   input wire mbt_chk_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_chk_rec;
-  input wire mbt_glk_frame_new;
-  input wire mbt_glk_frame_resend;
+  input wire mbt_glk_frame_new_offer;
+  input wire mbt_glk_resend_offer;
+  input wire mbt_cmd_tready;
   input wire mbt_glk_ack_late;
   input wire mbt_glk_ack_unknown;
   input wire mbt_glk_rb_mismatch;
@@ -316,6 +318,9 @@ module mbt_reg (
   wire                          mbt_reg_enabled;
   wire                          mbt_reg_armed;
   wire                          mbt_reg_attached;
+  wire                          mbt_reg_commit_attach;
+  wire                          mbt_reg_frame_new;
+  wire                          mbt_reg_frame_resend;
   wire                          mbt_reg_drained;
   wire                          mbt_reg_not_drained;
 
@@ -649,6 +654,16 @@ module mbt_reg (
   assign mbt_reg_commit_armed      = mbt_reg_armed;
 
   // ==========================================================================
+  // Attach and frame starts
+  // ==========================================================================
+  // Angle and link leave this unit's armed and the serializer's ready out of
+  // their strobes, so that no unit has a path from an input port to an
+  // output port. The ANDs are formed here once and shared by the blocks.
+  assign mbt_reg_commit_attach     = mbt_ang_commit_slot && mbt_reg_armed;
+  assign mbt_reg_frame_new         = mbt_glk_frame_new_offer && mbt_cmd_tready;
+  assign mbt_reg_frame_resend      = mbt_glk_resend_offer && mbt_cmd_tready;
+
+  // ==========================================================================
   // Read multiplexer
   // ==========================================================================
   wire [MBT_REG_WA_W-1:0] mbt_reg_read_word = mbt_paddr[MBT_REG_WA_W+1:2];
@@ -794,47 +809,47 @@ module mbt_reg (
       .READBACK_ON      (READBACK_ON),
       .ECG_ON           (ECG_ON)
   ) u_apb (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .mbt_psel               (mbt_psel),
-      .mbt_penable            (mbt_penable),
-      .mbt_pwrite             (mbt_pwrite),
-      .mbt_paddr              (mbt_paddr),
-      .mbt_pwdata             (mbt_pwdata),
-      .mbt_pstrb              (mbt_pstrb),
-      .mbt_prdata             (mbt_prdata),
-      .mbt_pready             (mbt_pready),
-      .mbt_pslverr            (mbt_pslverr),
-      .mbt_reg_enabled        (mbt_reg_enabled),
-      .mbt_reg_vbusy          (mbt_reg_val_busy),
-      .mbt_reg_armed          (mbt_reg_armed),
-      .mbt_reg_attached       (mbt_reg_attached),
-      .mbt_reg_drained        (mbt_reg_drained),
-      .mbt_reg_ecg_enable     (mbt_reg_cfg_ecg_enable),
-      .mbt_reg_ecg_tol        (mbt_reg_cfg_ecg_tol),
-      .mbt_reg_ecg_refract    (mbt_reg_cfg_ecg_refract),
-      .mbt_reg_ecg_loss       (mbt_reg_cfg_ecg_loss),
-      .mbt_ang_commit_attached(mbt_ang_commit_attached),
-      .mbt_reg_apb_evt_free   (mbt_reg_apb_evt_free),
-      .mbt_reg_rdata          (mbt_reg_rdata),
-      .mbt_reg_evt_empty      (mbt_reg_evt_empty),
-      .mbt_ing_gtab_rdata     (mbt_ing_gtab_rdata),
-      .mbt_zrf_ztab_rdata     (mbt_zrf_ztab_rdata),
-      .mbt_reg_we             (mbt_reg_we),
-      .mbt_reg_waddr          (mbt_reg_waddr),
-      .mbt_reg_wdata          (mbt_reg_wdata),
-      .mbt_reg_cmd            (mbt_reg_cmd),
-      .mbt_reg_evt_pop        (mbt_reg_evt_pop),
-      .mbt_reg_apb_evt_push   (mbt_reg_apb_evt_push),
-      .mbt_reg_apb_evt_data   (mbt_reg_apb_evt_data),
-      .mbt_reg_gtab_req       (mbt_reg_gtab_req),
-      .mbt_reg_gtab_we        (mbt_reg_gtab_we),
-      .mbt_reg_gtab_addr      (mbt_reg_gtab_addr),
-      .mbt_reg_gtab_wdata     (mbt_reg_gtab_wdata),
-      .mbt_reg_ztab_req       (mbt_reg_ztab_req),
-      .mbt_reg_ztab_we        (mbt_reg_ztab_we),
-      .mbt_reg_ztab_addr      (mbt_reg_ztab_addr),
-      .mbt_reg_ztab_wdata     (mbt_reg_ztab_wdata)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mbt_psel             (mbt_psel),
+      .mbt_penable          (mbt_penable),
+      .mbt_pwrite           (mbt_pwrite),
+      .mbt_paddr            (mbt_paddr),
+      .mbt_pwdata           (mbt_pwdata),
+      .mbt_pstrb            (mbt_pstrb),
+      .mbt_prdata           (mbt_prdata),
+      .mbt_pready           (mbt_pready),
+      .mbt_pslverr          (mbt_pslverr),
+      .mbt_reg_enabled      (mbt_reg_enabled),
+      .mbt_reg_vbusy        (mbt_reg_val_busy),
+      .mbt_reg_armed        (mbt_reg_armed),
+      .mbt_reg_attached     (mbt_reg_attached),
+      .mbt_reg_drained      (mbt_reg_drained),
+      .mbt_reg_ecg_enable   (mbt_reg_cfg_ecg_enable),
+      .mbt_reg_ecg_tol      (mbt_reg_cfg_ecg_tol),
+      .mbt_reg_ecg_refract  (mbt_reg_cfg_ecg_refract),
+      .mbt_reg_ecg_loss     (mbt_reg_cfg_ecg_loss),
+      .mbt_reg_commit_attach(mbt_reg_commit_attach),
+      .mbt_reg_apb_evt_free (mbt_reg_apb_evt_free),
+      .mbt_reg_rdata        (mbt_reg_rdata),
+      .mbt_reg_evt_empty    (mbt_reg_evt_empty),
+      .mbt_ing_gtab_rdata   (mbt_ing_gtab_rdata),
+      .mbt_zrf_ztab_rdata   (mbt_zrf_ztab_rdata),
+      .mbt_reg_we           (mbt_reg_we),
+      .mbt_reg_waddr        (mbt_reg_waddr),
+      .mbt_reg_wdata        (mbt_reg_wdata),
+      .mbt_reg_cmd          (mbt_reg_cmd),
+      .mbt_reg_evt_pop      (mbt_reg_evt_pop),
+      .mbt_reg_apb_evt_push (mbt_reg_apb_evt_push),
+      .mbt_reg_apb_evt_data (mbt_reg_apb_evt_data),
+      .mbt_reg_gtab_req     (mbt_reg_gtab_req),
+      .mbt_reg_gtab_we      (mbt_reg_gtab_we),
+      .mbt_reg_gtab_addr    (mbt_reg_gtab_addr),
+      .mbt_reg_gtab_wdata   (mbt_reg_gtab_wdata),
+      .mbt_reg_ztab_req     (mbt_reg_ztab_req),
+      .mbt_reg_ztab_we      (mbt_reg_ztab_we),
+      .mbt_reg_ztab_addr    (mbt_reg_ztab_addr),
+      .mbt_reg_ztab_wdata   (mbt_reg_ztab_wdata)
   );
 
   // ==========================================================================
@@ -853,7 +868,7 @@ module mbt_reg (
       .mbt_reg_val_reasons    (mbt_reg_val_reasons),
       .mbt_reg_val_clear      (mbt_reg_val_clear),
       .mbt_reg_val_heat_over  (mbt_reg_val_heat_over),
-      .mbt_ang_commit_attached(mbt_ang_commit_attached),
+      .mbt_reg_commit_attach  (mbt_reg_commit_attach),
       .mbt_glk_commit_done    (mbt_glk_commit_done),
       .mbt_chk_safe           (mbt_chk_safe),
       .mbt_reg_evt_empty      (mbt_reg_evt_empty),
@@ -1028,8 +1043,8 @@ module mbt_reg (
       .mbt_chk_heat         (mbt_chk_heat),
       .mbt_ing_evt_valid    (mbt_ing_evt_valid),
       .mbt_ing_evt_code     (mbt_ing_evt_code),
-      .mbt_glk_frame_new    (mbt_glk_frame_new),
-      .mbt_glk_frame_resend (mbt_glk_frame_resend),
+      .mbt_reg_frame_new    (mbt_reg_frame_new),
+      .mbt_reg_frame_resend (mbt_reg_frame_resend),
       .mbt_glk_ack_late     (mbt_glk_ack_late),
       .mbt_glk_ack_unknown  (mbt_glk_ack_unknown),
       .mbt_glk_rb_mismatch  (mbt_glk_rb_mismatch),

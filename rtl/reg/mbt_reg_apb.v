@@ -23,7 +23,7 @@ module mbt_reg_apb (
     mbt_reg_ecg_tol,
     mbt_reg_ecg_refract,
     mbt_reg_ecg_loss,
-    mbt_ang_commit_attached,
+    mbt_reg_commit_attach,
     mbt_reg_apb_evt_free,
     mbt_reg_rdata,
     mbt_reg_evt_empty,
@@ -84,7 +84,7 @@ module mbt_reg_apb (
   input wire [MBT_ECG_TOL_W-1:0] mbt_reg_ecg_tol;
   input wire [MBT_ECG_TIME_W-1:0] mbt_reg_ecg_refract;
   input wire [MBT_ECG_TIME_W-1:0] mbt_reg_ecg_loss;
-  input wire mbt_ang_commit_attached;
+  input wire mbt_reg_commit_attach;
   input wire mbt_reg_apb_evt_free;
   input wire [MBT_WORD_W-1:0] mbt_reg_rdata;
   input wire mbt_reg_evt_empty;
@@ -215,7 +215,7 @@ module mbt_reg_apb (
     mbt_reg_cmd_allowed[MBT_CMD_DISABLE] = 1'b1;
     mbt_reg_cmd_allowed[MBT_CMD_COMMIT]     = mbt_reg_enabled && !mbt_reg_vbusy && !mbt_reg_armed &&
         !mbt_reg_attached;
-    mbt_reg_cmd_allowed[MBT_CMD_CANCEL] = mbt_reg_armed && !mbt_ang_commit_attached;
+    mbt_reg_cmd_allowed[MBT_CMD_CANCEL] = mbt_reg_armed && !mbt_reg_commit_attach;
     mbt_reg_cmd_allowed[MBT_CMD_HIST_CLEAR] = !mbt_reg_enabled && !mbt_reg_vbusy && mbt_reg_drained &&
         !mbt_reg_attached;
     mbt_reg_cmd_allowed[MBT_CMD_SAFE_CLEAR] = 1'b1;

@@ -12,7 +12,7 @@ module mbt_reg_ctl (
     mbt_reg_val_reasons,
     mbt_reg_val_clear,
     mbt_reg_val_heat_over,
-    mbt_ang_commit_attached,
+    mbt_reg_commit_attach,
     mbt_glk_commit_done,
     mbt_chk_safe,
     mbt_reg_evt_empty,
@@ -77,7 +77,7 @@ module mbt_reg_ctl (
   input wire [MBT_REF_W-1:0] mbt_reg_val_reasons;
   input wire mbt_reg_val_clear;
   input wire mbt_reg_val_heat_over;
-  input wire mbt_ang_commit_attached;
+  input wire mbt_reg_commit_attach;
   input wire mbt_glk_commit_done;
   input wire mbt_chk_safe;
   input wire mbt_reg_evt_empty;
@@ -154,7 +154,6 @@ module mbt_reg_ctl (
   wire mbt_reg_pass_enable = mbt_reg_result && mbt_reg_val_pass && !mbt_reg_val_is_commit;
   wire mbt_reg_pass_commit = mbt_reg_result && mbt_reg_val_pass && mbt_reg_val_is_commit;
   wire mbt_reg_refused = mbt_reg_result && !mbt_reg_val_pass;
-  wire mbt_reg_attach = mbt_ang_commit_attached && mbt_reg_commit_armed;
   wire mbt_reg_complete = mbt_glk_commit_done && mbt_reg_attached;
 
   // The heat check of the previous cycle withdraws the armed commit in this
@@ -201,7 +200,7 @@ module mbt_reg_ctl (
         mbt_reg_enable <= 1'b1;
       end
 
-      if (mbt_reg_attach) begin
+      if (mbt_reg_commit_attach) begin
         mbt_reg_armed_state <= 1'b0;
       end else if (mbt_reg_cmd_disable || mbt_reg_cmd_cancel || mbt_reg_heat_refused) begin
         mbt_reg_armed_state <= 1'b0;
@@ -209,7 +208,7 @@ module mbt_reg_ctl (
         mbt_reg_armed_state <= 1'b1;
       end
 
-      if (mbt_reg_attach) begin
+      if (mbt_reg_commit_attach) begin
         mbt_reg_attached <= 1'b1;
       end else if (mbt_reg_complete) begin
         mbt_reg_attached <= 1'b0;
@@ -240,7 +239,7 @@ module mbt_reg_ctl (
         mbt_reg_last_max    <= mbt_reg_cfg_ma_max;
       end else if (mbt_reg_cmd_hist_clear) begin
         mbt_reg_hist_kept <= 1'b0;
-      end else if (mbt_reg_attach) begin
+      end else if (mbt_reg_commit_attach) begin
         mbt_reg_hist_budget <= mbt_reg_shd_budget;
       end
     end
@@ -250,7 +249,7 @@ module mbt_reg_ctl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mbt_reg_limit_in_force <= {MBT_HEAT_W{1'b0}};
-    end else if (mbt_reg_pass_enable || mbt_reg_attach) begin
+    end else if (mbt_reg_pass_enable || mbt_reg_commit_attach) begin
       mbt_reg_limit_in_force <= mbt_reg_shd_heat_limit;
     end
   end

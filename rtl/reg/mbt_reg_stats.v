@@ -15,8 +15,8 @@ module mbt_reg_stats (
     mbt_chk_heat,
     mbt_ing_evt_valid,
     mbt_ing_evt_code,
-    mbt_glk_frame_new,
-    mbt_glk_frame_resend,
+    mbt_reg_frame_new,
+    mbt_reg_frame_resend,
     mbt_glk_ack_late,
     mbt_glk_ack_unknown,
     mbt_glk_rb_mismatch,
@@ -58,8 +58,8 @@ module mbt_reg_stats (
   // per-cycle facts
   input wire mbt_ing_evt_valid;
   input wire [MBT_EVT_CODE_W-1:0] mbt_ing_evt_code;
-  input wire mbt_glk_frame_new;
-  input wire mbt_glk_frame_resend;
+  input wire mbt_reg_frame_new;
+  input wire mbt_reg_frame_resend;
   input wire mbt_glk_ack_late;
   input wire mbt_glk_ack_unknown;
   input wire mbt_glk_rb_mismatch;
@@ -175,8 +175,8 @@ module mbt_reg_stats (
   assign mbt_reg_count_inc[MBT_STAT_CRC_BAD] = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_CRC_BAD];
   assign mbt_reg_count_inc[MBT_STAT_FRAME_ERR]    = mbt_reg_rec_valid_s1 && mbt_reg_flags_s1[MBT_FLG_FRAME_ERR];
   assign mbt_reg_count_inc[MBT_STAT_RUNTS]        = mbt_ing_evt_valid && (mbt_ing_evt_code == MBT_EVT_RUNT);
-  assign mbt_reg_count_inc[MBT_STAT_FRAMES_NEW] = mbt_glk_frame_new;
-  assign mbt_reg_count_inc[MBT_STAT_RESENDS] = mbt_glk_frame_resend;
+  assign mbt_reg_count_inc[MBT_STAT_FRAMES_NEW] = mbt_reg_frame_new;
+  assign mbt_reg_count_inc[MBT_STAT_RESENDS] = mbt_reg_frame_resend;
   assign mbt_reg_count_inc[MBT_STAT_ACKS_LATE] = mbt_glk_ack_late;
   assign mbt_reg_count_inc[MBT_STAT_ACKS_UNKNOWN] = mbt_glk_ack_unknown;
   assign mbt_reg_count_inc[MBT_STAT_RB_MISMATCH] = mbt_glk_rb_mismatch;

@@ -189,15 +189,15 @@ module mbt_top #(
   wire                        mbt_ing_skip_end;
 
   // commit and history
-  wire                        mbt_ang_commit_attached;
+  wire                        mbt_ang_commit_slot;
   wire                        mbt_glk_commit_done;
   wire [       MBT_SEQ_W-1:0] mbt_glk_seq_next;
   wire [      MBT_HEAT_W-1:0] mbt_lim_heat;
   wire [      MBT_HEAT_W-1:0] mbt_chk_heat;
 
   // statistics facts
-  wire                        mbt_glk_frame_new;
-  wire                        mbt_glk_frame_resend;
+  wire                        mbt_glk_frame_new_offer;
+  wire                        mbt_glk_resend_offer;
   wire                        mbt_glk_ack_late;
   wire                        mbt_glk_ack_unknown;
   wire                        mbt_glk_rb_mismatch;
@@ -343,7 +343,7 @@ module mbt_top #(
       .mbt_ing_busy             (mbt_ing_busy),
       .mbt_ing_seq_next         (mbt_ing_seq_next),
       .mbt_glk_seq_next         (mbt_glk_seq_next),
-      .mbt_ang_commit_attached  (mbt_ang_commit_attached),
+      .mbt_ang_commit_slot      (mbt_ang_commit_slot),
       .mbt_glk_commit_done      (mbt_glk_commit_done),
       .mbt_lim_heat             (mbt_lim_heat),
       .mbt_chk_heat             (mbt_chk_heat),
@@ -351,8 +351,9 @@ module mbt_top #(
       .mbt_chk_cause            (mbt_chk_cause),
       .mbt_chk_rec_valid        (mbt_chk_rec_valid),
       .mbt_chk_rec              (mbt_chk_rec),
-      .mbt_glk_frame_new        (mbt_glk_frame_new),
-      .mbt_glk_frame_resend     (mbt_glk_frame_resend),
+      .mbt_glk_frame_new_offer  (mbt_glk_frame_new_offer),
+      .mbt_glk_resend_offer     (mbt_glk_resend_offer),
+      .mbt_cmd_tready           (mbt_cmd_tready),
       .mbt_glk_ack_late         (mbt_glk_ack_late),
       .mbt_glk_ack_unknown      (mbt_glk_ack_unknown),
       .mbt_glk_rb_mismatch      (mbt_glk_rb_mismatch),
@@ -461,18 +462,18 @@ module mbt_top #(
   // View path
   // ==========================================================================
   mbt_ang u_ang (
-      .clk                    (mbt_clk),
-      .rst_n                  (mbt_rst_sync_n),
-      .mbt_reg_cfg_load       (mbt_reg_cfg_load),
-      .mbt_reg_cfg_nviews     (mbt_reg_cfg_nviews),
-      .mbt_reg_cfg_lookahead  (mbt_reg_cfg_lookahead),
-      .mbt_reg_drv_nom_incr   (mbt_reg_drv_nom_incr),
-      .mbt_reg_commit_armed   (mbt_reg_commit_armed),
-      .mbt_ang_commit_attached(mbt_ang_commit_attached),
-      .mbt_ing_rec_valid      (mbt_ing_rec_valid),
-      .mbt_ing_rec            (mbt_ing_rec),
-      .mbt_ang_rec_valid      (mbt_ang_rec_valid),
-      .mbt_ang_rec            (mbt_ang_rec)
+      .clk                  (mbt_clk),
+      .rst_n                (mbt_rst_sync_n),
+      .mbt_reg_cfg_load     (mbt_reg_cfg_load),
+      .mbt_reg_cfg_nviews   (mbt_reg_cfg_nviews),
+      .mbt_reg_cfg_lookahead(mbt_reg_cfg_lookahead),
+      .mbt_reg_drv_nom_incr (mbt_reg_drv_nom_incr),
+      .mbt_reg_commit_armed (mbt_reg_commit_armed),
+      .mbt_ang_commit_slot  (mbt_ang_commit_slot),
+      .mbt_ing_rec_valid    (mbt_ing_rec_valid),
+      .mbt_ing_rec          (mbt_ing_rec),
+      .mbt_ang_rec_valid    (mbt_ang_rec_valid),
+      .mbt_ang_rec          (mbt_ang_rec)
   );
 
   mbt_zrf #(
@@ -729,8 +730,8 @@ module mbt_top #(
       .mbt_glk_cause           (mbt_glk_cause),
       .mbt_glk_commit_done     (mbt_glk_commit_done),
       .mbt_glk_seq_next        (mbt_glk_seq_next),
-      .mbt_glk_frame_new       (mbt_glk_frame_new),
-      .mbt_glk_frame_resend    (mbt_glk_frame_resend),
+      .mbt_glk_frame_new_offer (mbt_glk_frame_new_offer),
+      .mbt_glk_resend_offer    (mbt_glk_resend_offer),
       .mbt_glk_ack_late        (mbt_glk_ack_late),
       .mbt_glk_ack_unknown     (mbt_glk_ack_unknown),
       .mbt_glk_rb_mismatch     (mbt_glk_rb_mismatch),

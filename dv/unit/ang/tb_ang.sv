@@ -27,6 +27,7 @@ module tb_ang;
   logic [       8:0] lookahead = 9'd1;
   logic [      31:0] nom_incr = 32'd0;
   logic              armed = 1'b0;
+  logic              slot;
   logic              attached;
   logic              in_valid = 1'b0;
   logic [ REC_W-1:0] in_rec = '0;
@@ -56,7 +57,7 @@ module tb_ang;
       .mbt_reg_cfg_lookahead  (lookahead),
       .mbt_reg_drv_nom_incr   (nom_incr),
       .mbt_reg_commit_armed   (armed),
-      .mbt_ang_commit_attached(attached),
+      .mbt_ang_commit_slot    (slot),
       .mbt_ing_rec_valid      (in_valid),
       .mbt_ing_rec            (in_rec),
       .mbt_ang_rec_valid      (out_valid),
@@ -68,6 +69,8 @@ module tb_ang;
   // --------------------------------------------------------------------------
   // Register unit stand-in for the commit handshake
   // --------------------------------------------------------------------------
+  assign attached = slot && armed;
+
   always @(posedge clk) begin
     attached_q <= attached && rst_n;
     if (attached && rst_n) begin

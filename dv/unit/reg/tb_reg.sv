@@ -247,7 +247,7 @@ module tb_reg;
   logic         ing_busy;
   logic [ 15:0] ing_seq_next;
   logic [ 15:0] glk_seq_next;
-  logic         ang_attached;
+  logic         ang_slot;
   logic         glk_done;
   logic [ 31:0] lim_heat;
   logic [ 31:0] chk_heat;
@@ -256,8 +256,9 @@ module tb_reg;
   logic [  3:0] src_valid;
   logic         rec_valid;
   logic [295:0] rec;
-  logic         frame_new;
-  logic         frame_resend;
+  logic         new_offer;
+  logic         resend_offer;
+  logic         cmd_tready;
   logic         ack_late;
   logic         ack_unknown;
   logic         rb_mismatch;
@@ -371,7 +372,7 @@ module tb_reg;
       .mbt_ing_busy             (ing_busy),
       .mbt_ing_seq_next         (ing_seq_next),
       .mbt_glk_seq_next         (glk_seq_next),
-      .mbt_ang_commit_attached  (ang_attached),
+      .mbt_ang_commit_slot      (ang_slot),
       .mbt_glk_commit_done      (glk_done),
       .mbt_lim_heat             (lim_heat),
       .mbt_chk_heat             (chk_heat),
@@ -379,8 +380,9 @@ module tb_reg;
       .mbt_chk_cause            (chk_cause),
       .mbt_chk_rec_valid        (rec_valid),
       .mbt_chk_rec              (rec),
-      .mbt_glk_frame_new        (frame_new),
-      .mbt_glk_frame_resend     (frame_resend),
+      .mbt_glk_frame_new_offer  (new_offer),
+      .mbt_glk_resend_offer     (resend_offer),
+      .mbt_cmd_tready           (cmd_tready),
       .mbt_glk_ack_late         (ack_late),
       .mbt_glk_ack_unknown      (ack_unknown),
       .mbt_glk_rb_mismatch      (rb_mismatch),
@@ -577,7 +579,7 @@ module tb_reg;
       if (hook_src_setup != 4'h0) src_valid = 4'h0;
       penable = 1'b1;
       xfer_ws = 0;
-      if (hook_attach_access) ang_attached = 1'b1;
+      if (hook_attach_access) ang_slot = 1'b1;
       if (hook_done_access) glk_done = 1'b1;
       if (hook_heat_at == 0) begin
         lim_heat = hook_heat_lim;
@@ -587,7 +589,7 @@ module tb_reg;
       while (!pready) begin
         xfer_ws++;
         @(negedge clk);
-        if (hook_attach_access) ang_attached = 1'b0;
+        if (hook_attach_access) ang_slot = 1'b0;
         if (hook_done_access) glk_done = 1'b0;
         if (xfer_ws > 64) begin
           $display("FAIL APB transfer never completed at 0x%04h", xfer_a);
@@ -1123,9 +1125,9 @@ module tb_reg;
   task automatic attach_now();
     @(negedge clk);
     check(commit_armed, "attach while not armed");
-    ang_attached = 1'b1;
+    ang_slot = 1'b1;
     @(negedge clk);
-    ang_attached = 1'b0;
+    ang_slot = 1'b0;
     model_attached();
   endtask
 
@@ -1152,7 +1154,7 @@ module tb_reg;
     ing_busy     = 1'b0;
     ing_seq_next = 16'h0123;
     glk_seq_next = 16'h0123;
-    ang_attached = 1'b0;
+    ang_slot     = 1'b0;
     glk_done     = 1'b0;
     lim_heat     = 32'h0;
     chk_heat     = 32'h0;
@@ -1161,8 +1163,9 @@ module tb_reg;
     src_valid    = 4'h0;
     rec_valid    = 1'b0;
     rec          = '0;
-    frame_new    = 1'b0;
-    frame_resend = 1'b0;
+    new_offer    = 1'b0;
+    resend_offer = 1'b0;
+    cmd_tready   = 1'b1;
     ack_late     = 1'b0;
     ack_unknown  = 1'b0;
     rb_mismatch  = 1'b0;
@@ -2267,10 +2270,10 @@ module tb_reg;
     @(negedge clk);
     chk_heat = 32'(ceiling) + 1;
     @(negedge clk);
-    ang_attached = commit_armed;
+    ang_slot = 1'b1;
     check(!commit_armed, "angle sees an armed commit in the refusal cycle");
     @(negedge clk);
-    ang_attached = 1'b0;
+    ang_slot = 1'b0;
     expect_heat_refusal("checker heat crossing");
     set_heat(0, 0);
 
@@ -2279,9 +2282,9 @@ module tb_reg;
     @(negedge clk);
     chk_heat = 32'(ceiling) + 1;
     check(commit_armed, "armed in the attach cycle");
-    ang_attached = commit_armed;
+    ang_slot = 1'b1;
     @(negedge clk);
-    ang_attached = 1'b0;
+    ang_slot = 1'b0;
     model_attached();
     idle(3);
     rd(A_STATUS, r);
@@ -3203,8 +3206,8 @@ module tb_reg;
 
       // facts of this cycle
       if (src_valid[0] && src_code[0] == EV_RUNT) count_up(N_RUNTS);
-      if (frame_new) count_up(N_FRAMES_NEW);
-      if (frame_resend) count_up(N_RESENDS);
+      if (new_offer && cmd_tready) count_up(N_FRAMES_NEW);
+      if (resend_offer && cmd_tready) count_up(N_RESENDS);
       if (ack_late) count_up(N_ACKS_LATE);
       if (ack_unknown) count_up(N_ACKS_UNKNOWN);
       if (rb_mismatch && RB != 0) count_up(N_RB_MISMATCH);
@@ -3250,8 +3253,9 @@ module tb_reg;
       ecg_r_accepted   = ecg_force || (ecg_facts_on && ($urandom_range(fact_rate - 1) == 0));
       ecg_edge_ignored = ecg_force || (ecg_facts_on && ($urandom_range(2 * fact_rate - 1) == 0));
       ecg_suspend      = ecg_force || (ecg_facts_on && ($urandom_range(2 * fact_rate - 1) == 0));
-      frame_new    = facts_on && ($urandom_range(fact_rate - 1) == 0);
-      frame_resend = facts_on && !frame_new && ($urandom_range(4 * fact_rate - 1) == 0);
+      new_offer    = facts_on && ($urandom_range(fact_rate - 1) == 0);
+      resend_offer = facts_on && !new_offer && ($urandom_range(4 * fact_rate - 1) == 0);
+      cmd_tready   = !facts_on || ($urandom_range(3) != 0);
       ack_late     = facts_on && ($urandom_range(4 * fact_rate - 1) == 0);
       ack_unknown  = facts_on && ($urandom_range(4 * fact_rate - 1) == 0);
       rb_mismatch  = facts_on && RB != 0 && ($urandom_range(2 * fact_rate - 1) == 0);

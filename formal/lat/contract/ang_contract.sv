@@ -10,7 +10,7 @@ module mbt_ang (
     mbt_reg_cfg_lookahead,
     mbt_reg_drv_nom_incr,
     mbt_reg_commit_armed,
-    mbt_ang_commit_attached,
+    mbt_ang_commit_slot,
     mbt_ing_rec_valid,
     mbt_ing_rec,
     mbt_ang_rec_valid,
@@ -27,15 +27,15 @@ module mbt_ang (
   input wire [MBT_LOOKAHEAD_W-1:0] mbt_reg_cfg_lookahead;
   input wire [MBT_INCR_W-1:0] mbt_reg_drv_nom_incr;
   input wire mbt_reg_commit_armed;
-  output wire mbt_ang_commit_attached;
+  output wire mbt_ang_commit_slot;
   input wire mbt_ing_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_ing_rec;
   output wire mbt_ang_rec_valid;
   output wire [MBT_REC_W-1:0] mbt_ang_rec;
 
   // Records MBT_ANG_II cycles apart or more leave MBT_ANG_LAT cycles later
-  // with their sequence number, and a commit is attached only in stage s9,
-  // one cycle before the record leaves (lat:unit_latency:ang)
+  // with their sequence number, and the commit slot is offered only in stage
+  // s9, one cycle before the record leaves (lat:unit_latency:ang)
   wire [MBT_REC_W-1:0] rec_free;
   wire [MBT_SEQ_W-1:0] out_seq;
   reg  [MBT_REC_W-1:0] rec_out;
@@ -66,6 +66,6 @@ module mbt_ang (
   wire                 s9_valid = u_delay.valid[MBT_ANG_LAT-1];
   wire [MBT_SEQ_W-1:0] s9_seq = u_delay.seq[MBT_ANG_LAT-1];
 
-  assign mbt_ang_commit_attached = attach_free && s9_valid;
+  assign mbt_ang_commit_slot = attach_free && s9_valid;
 
 endmodule

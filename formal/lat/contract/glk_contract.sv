@@ -27,8 +27,8 @@ module mbt_glk #(
     mbt_glk_cause,
     mbt_glk_commit_done,
     mbt_glk_seq_next,
-    mbt_glk_frame_new,
-    mbt_glk_frame_resend,
+    mbt_glk_frame_new_offer,
+    mbt_glk_resend_offer,
     mbt_glk_ack_late,
     mbt_glk_ack_unknown,
     mbt_glk_rb_mismatch,
@@ -63,8 +63,8 @@ module mbt_glk #(
   output wire [MBT_CAUSE_W-1:0] mbt_glk_cause;
   output wire mbt_glk_commit_done;
   output wire [MBT_SEQ_W-1:0] mbt_glk_seq_next;
-  output wire mbt_glk_frame_new;
-  output wire mbt_glk_frame_resend;
+  output wire mbt_glk_frame_new_offer;
+  output wire mbt_glk_resend_offer;
   output wire mbt_glk_ack_late;
   output wire mbt_glk_ack_unknown;
   output wire mbt_glk_rb_mismatch;

@@ -96,7 +96,7 @@ module mbt_reg #(
     mbt_ing_busy,
     mbt_ing_seq_next,
     mbt_glk_seq_next,
-    mbt_ang_commit_attached,
+    mbt_ang_commit_slot,
     mbt_glk_commit_done,
     mbt_lim_heat,
     mbt_chk_heat,
@@ -104,8 +104,9 @@ module mbt_reg #(
     mbt_chk_cause,
     mbt_chk_rec_valid,
     mbt_chk_rec,
-    mbt_glk_frame_new,
-    mbt_glk_frame_resend,
+    mbt_glk_frame_new_offer,
+    mbt_glk_resend_offer,
+    mbt_cmd_tready,
     mbt_glk_ack_late,
     mbt_glk_ack_unknown,
     mbt_glk_rb_mismatch,
@@ -229,7 +230,7 @@ module mbt_reg #(
   input wire mbt_ing_busy;
   input wire [MBT_SEQ_W-1:0] mbt_ing_seq_next;
   input wire [MBT_SEQ_W-1:0] mbt_glk_seq_next;
-  input wire mbt_ang_commit_attached;
+  input wire mbt_ang_commit_slot;
   input wire mbt_glk_commit_done;
   input wire [MBT_HEAT_W-1:0] mbt_lim_heat;
   input wire [MBT_HEAT_W-1:0] mbt_chk_heat;
@@ -237,8 +238,9 @@ module mbt_reg #(
   input wire [MBT_CAUSE_W-1:0] mbt_chk_cause;
   input wire mbt_chk_rec_valid;
   input wire [MBT_REC_W-1:0] mbt_chk_rec;
-  input wire mbt_glk_frame_new;
-  input wire mbt_glk_frame_resend;
+  input wire mbt_glk_frame_new_offer;
+  input wire mbt_glk_resend_offer;
+  input wire mbt_cmd_tready;
   input wire mbt_glk_ack_late;
   input wire mbt_glk_ack_unknown;
   input wire mbt_glk_rb_mismatch;
