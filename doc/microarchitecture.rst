@@ -125,6 +125,21 @@ Signals carry the unit prefix (``mbt_fit_``) and a stage suffix (``_s1``,
 ``_s2``) where they belong to a pipeline stage. Every valid is a one-cycle
 pulse. No interface between units has backpressure, except the command link.
 
+No unit output depends on an input of the same unit in the same cycle,
+because the units are laid out one by one with port budgets that leave no
+time for a path through a unit (Maybole-ATCM implementation, section 3).
+Where a decision needs signals of two units in one cycle, each unit sends
+what follows from its own registers and the register unit forms the AND.
+The following table lists these strobes.
+
+=========================  =================================================  =============================
+Strobe in ``mbt_reg``      AND of                                             Used for
+=========================  =================================================  =============================
+``mbt_reg_commit_attach``  ``mbt_ang_commit_slot``, ``mbt_reg_commit_armed``  commit state, ``CANCEL`` rule
+``mbt_reg_frame_new``      ``mbt_glk_frame_new_offer``, ``mbt_cmd_tready``    ``STAT_FRAMES.FRAMES_NEW``
+``mbt_reg_frame_resend``   ``mbt_glk_resend_offer``, ``mbt_cmd_tready``       ``STAT_FRAMES.RESENDS``
+=========================  =================================================  =============================
+
 3 View record
 =============
 
@@ -196,9 +211,10 @@ checker and link therefore switch to a new fallback in the same cycle, which
 keeps the safe setpoints of the checker and the frames lowered in the link
 on one fallback.
 
-Angle sets the commit flag on the first view of a rotation while
-``mbt_reg_commit_armed`` is high and pulses ``mbt_ang_commit_attached``. The
-link pulses ``mbt_glk_commit_done`` when that record enters its queue.
+Angle offers the first view of each rotation on ``mbt_ang_commit_slot`` and
+sets the commit flag on it while ``mbt_reg_commit_armed`` is high. The
+register unit forms the same AND as ``mbt_reg_commit_attach`` (section 2).
+The link pulses ``mbt_glk_commit_done`` when that record enters its queue.
 
 6 Tables
 ========

@@ -21,9 +21,9 @@ is modulo 2^20 and all arithmetic on view numbers modulo 2^32.
 ~~~~~~~~~~~~
 
 The following table lists the ports of ``mbt_ang`` beyond ``clk`` and
-``rst_n``. Every output is driven from a register, except
-``mbt_ang_commit_attached``, which is the AND of a register and
-``mbt_reg_commit_armed`` (section 10.4.7).
+``rst_n``. Every output is a function of registers of the unit alone.
+``mbt_ang_commit_slot`` is decoded from three of them, and every other output
+is driven from a register.
 
 ============================  ====  =====  ========================================
 Port                          Dir   Width  Description
@@ -33,7 +33,7 @@ Port                          Dir   Width  Description
 ``mbt_reg_cfg_lookahead``     in    9      lookahead d, 1 to 256, static
 ``mbt_reg_drv_nom_incr``      in    32     nominal increment, 12 fraction bits
 ``mbt_reg_commit_armed``      in    1      a validated commit is armed
-``mbt_ang_commit_attached``   out   1      the commit was attached, one cycle
+``mbt_ang_commit_slot``       out   1      a rotation start can take the commit
 ``mbt_ing_rec_valid``         in    1      input record, one-cycle pulse
 ``mbt_ing_rec``               in    296    input record
 ``mbt_ang_rec_valid``         out   1      output record, one-cycle pulse
@@ -185,14 +185,19 @@ flag is written for it.
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The record of a rotation start is in stage s9 in cycle c + 9, where c is its
-input cycle. In that cycle ``mbt_ang_commit_attached`` is high when
-``mbt_reg_commit_armed`` is high in the same cycle and no attach has been
-made since ``mbt_reg_commit_armed`` was last low. The record then leaves in
-cycle c + ``MBT_ANG_LAT`` with its ``COMMIT`` flag set. The register unit
-lowers ``mbt_reg_commit_armed`` at the edge that ends the attach cycle, so
-each commit is attached to exactly one record. A rotation start that meets a
-low ``mbt_reg_commit_armed`` gets no ``COMMIT`` flag, and an armed commit
-waits for the next rotation start.
+input cycle. In that cycle ``mbt_ang_commit_slot`` is high unless an attach
+has been made since ``mbt_reg_commit_armed`` was last low. The commit is
+attached in a cycle in which ``mbt_ang_commit_slot`` and
+``mbt_reg_commit_armed`` are both high. Angle and the register unit each form
+this AND, angle to mark the record and the register unit for its own state
+(section 11.5). The record then leaves in cycle c + ``MBT_ANG_LAT`` with its
+``COMMIT`` flag set. The register unit lowers ``mbt_reg_commit_armed`` at the
+edge that ends the attach cycle, so each commit is attached to exactly one
+record. A rotation start that meets a low ``mbt_reg_commit_armed`` gets no
+``COMMIT`` flag, and an armed commit waits for the next rotation start.
+
+``mbt_ang_commit_slot`` does not depend on ``mbt_reg_commit_armed``, so that
+no path runs from an input of the unit to an output.
 
 The commit flag of the input record is overwritten. Angle itself uses no
 shadow register, so a commit changes nothing inside it.

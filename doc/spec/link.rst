@@ -27,8 +27,12 @@ sequence arithmetic is modulo 2^16.
 ~~~~~~~~~~~~~
 
 The following table lists the ports of ``mbt_glk`` beyond ``clk`` and
-``rst_n``. Every output is driven from a register, ``mbt_rb_tready`` by the
-reset synchronizer.
+``rst_n``. Every output except the two offers is driven from a register,
+``mbt_rb_tready`` by the reset synchronizer. The offers are decoded from
+registers of the unit and are high while the first byte of a frame is
+offered, whether or not ``mbt_cmd_tready`` is high. The register unit counts
+a frame in a cycle in which an offer and ``mbt_cmd_tready`` are both high
+(section 11.13.2).
 
 ============================  ====  =====  ==============================================
 Port                          Dir   Width  Description
@@ -53,6 +57,11 @@ Port                          Dir   Width  Description
 ``mbt_glk_cause``             out   8      safe-state causes, one-cycle pulses
 ``mbt_glk_commit_done``       out   1      commit record reached the link
 ``mbt_glk_seq_next``          out   16     sequence after the last record received
+``mbt_glk_frame_new_offer``   out   1      first byte of a new frame offered
+``mbt_glk_resend_offer``      out   1      first byte of a resend offered
+``mbt_glk_ack_late``          out   1      ``MBT_EVT_ACK_LATE`` raised, one cycle
+``mbt_glk_ack_unknown``       out   1      ``MBT_EVT_ACK_UNKNOWN`` raised, one cycle
+``mbt_glk_rb_mismatch``       out   1      readback word out of tolerance, one cycle
 ``mbt_glk_evt_valid``         out   1      event, one-cycle pulse
 ``mbt_glk_evt_code``          out   8      ``MBT_EVT_*``
 ``mbt_glk_evt_seq``           out   16     sequence number of the event

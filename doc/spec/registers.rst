@@ -353,13 +353,14 @@ constants and ``mbt_reg_commit_armed`` rises at the same edge. When it
 refuses, nothing is armed, ``INT_STATUS.COMMIT_REF`` is set and
 ``MBT_EVT_COMMIT_REF`` is logged with the reasons.
 
-Angle attaches the armed commit to the first view of the next rotation and
-pulses ``mbt_ang_commit_attached`` in a cycle in which
-``mbt_reg_commit_armed`` is high. Angle must decide to mark the record from
-``mbt_reg_commit_armed`` in that same cycle, not from an earlier one, so that
-no record is marked after a cancel or disable has dropped the commit. At the
-edge that ends that cycle ``mbt_reg_commit_armed`` falls and the commit
-becomes attached. The link
+Angle offers the first view of each rotation on ``mbt_ang_commit_slot``
+(section 10.4.7). The armed commit is attached to it in a cycle in which
+``mbt_ang_commit_slot`` and ``mbt_reg_commit_armed`` are both high, called
+the attach below. The register unit forms this AND itself, and angle marks
+the record from the same AND in the same cycle, not from an earlier one, so
+that no record is marked after a cancel or disable has dropped the commit.
+At the edge that ends the attach cycle ``mbt_reg_commit_armed`` falls and the
+commit becomes attached. The link
 pulses ``mbt_glk_commit_done`` when the marked record enters its queue. At the
 edge that ends that cycle the commit completes: ``STATUS.ATTACHED`` falls, the
 shadow set and the derived constants are unlocked, ``COMMIT_COUNT`` advances,
@@ -393,7 +394,7 @@ The check applies only to a commit that lowers the limit, where L is below
 the limit in force. The limit in force is ``HEAT_LIMIT`` of the latest
 passing enable or of the latest attached commit, whichever came last, and
 the unit keeps a copy of it, loaded at the edge that ends the cycle in which
-an enable passes or ``mbt_ang_commit_attached`` is high. A commit whose L is
+an enable passes or the attach takes place. A commit whose L is
 at or above the limit in force needs no check, because limiter and checker
 keep H at or below the limit in force on every record ahead of the marked
 one, so H <= L holds at the marked record. Without this rule no commit could
@@ -411,8 +412,8 @@ check formed in cycle y − 1 acts in cycle y. When that check holds and a commi
 that passed its validation was neither attached nor dropped before cycle y,
 the commit is refused as follows:
 
-* ``mbt_reg_commit_armed`` and ``STATUS.ARMED`` are low in cycle y, so angle
-  cannot attach the commit in that cycle, and every APB decision of cycle y
+* ``mbt_reg_commit_armed`` and ``STATUS.ARMED`` are low in cycle y, so the
+  commit cannot be attached in that cycle, and every APB decision of cycle y
   sees no armed commit.
 * At the edge that ends cycle y nothing stays armed, ``VAL_RESULT`` becomes
   0x0003_0800 (reason bit 11 alone, commit, ended),
@@ -429,13 +430,13 @@ validation refusal is always free at such a refusal, because it was last
 filled before the passing validation started, at least 152 cycles earlier.
 
 The margin counts the records ahead of the marked one whose heat can still be
-missing from P when the check that lets angle attach is formed, and each adds
+missing from P when the check that allows the attach is formed, and each adds
 at most heat(max). It is M = ``MBT_REG_HEAT_RECORDS`` · heat(max) with
 heat(max) = (kV * max * k_heat) >> s for the active kV entry. The count
 follows from the design latencies, with the last sample beat of a view in
 cycle t (microarchitecture section 1):
 
-* angle attaches in stage s9 of the record, in cycle t + 11;
+* the attach takes place in stage s9 of the record, in cycle t + 11;
 * the record leaves the checker in t + 87 in the default build and in t + 83
   in the minimum build, where the z reference takes 1 cycle and the join
   waits for the metric;
@@ -469,8 +470,8 @@ refusal of section 11.5.1, decided from the check of cycle y − 1.
 ===============================================  ===============================================
 Requests in one cycle                            Outcome
 ===============================================  ===============================================
-``CANCEL`` and ``mbt_ang_commit_attached``       the attach wins, the cancel is refused (code 5)
-``DISABLE`` and ``mbt_ang_commit_attached``      the block is disabled and the commit stays
+``CANCEL`` and the attach                        the attach wins, the cancel is refused (code 5)
+``DISABLE`` and the attach                       the block is disabled and the commit stays
                                                  attached
 ``DISABLE`` and a commit validation passing      the disable wins, nothing is armed, no event
 ``DISABLE`` and an enable validation passing     the disable wins, the block stays disabled
@@ -478,10 +479,10 @@ shadow write or ``COMMIT`` and                   refused, the unlock takes effec
 ``mbt_glk_commit_done``                          cycle
 ``HIST_CLEAR`` or static write and               decided on the state before the edge
 a drain condition change
-heat refusal and ``mbt_ang_commit_attached``     cannot meet, angle sees no armed commit in
+heat refusal and the attach                      cannot meet, no commit is armed in
                                                  cycle y
 failing check of cycle y and                     the attach wins, the commit is attached and
-``mbt_ang_commit_attached`` in cycle y           the check has no effect
+the attach in cycle y                            the check has no effect
 heat refusal and ``CANCEL``                      the heat refusal stands, the cancel is
                                                  refused (code 5)
 heat refusal and ``DISABLE``                     the disable wins, the block is disabled and
