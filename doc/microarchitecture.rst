@@ -125,12 +125,14 @@ Signals carry the unit prefix (``mbt_fit_``) and a stage suffix (``_s1``,
 ``_s2``) where they belong to a pipeline stage. Every valid is a one-cycle
 pulse. No interface between units has backpressure, except the command link.
 
-No unit output depends on an input of the same unit in the same cycle,
+No unit output depends on a data input of the same unit in the same cycle,
 because the units are laid out one by one with port budgets that leave no
 time for a path through a unit (Maybole-ATCM implementation, section 3).
-Where a decision needs signals of two units in one cycle, each unit sends
-what follows from its own registers and the register unit forms the AND.
-The following table lists these strobes.
+The synchronized reset is the one exception. It leaves ``mbt_ing`` and
+``mbt_glk`` as ``mbt_das_tready`` and ``mbt_rb_tready`` and has a budget of
+its own. Where a decision needs signals of two units in one cycle, each
+unit sends what follows from its own registers and the register unit forms
+the AND. The following table lists these strobes.
 
 =========================  =================================================  =============================
 Strobe in ``mbt_reg``      AND of                                             Used for
