@@ -279,152 +279,156 @@ The timing exceptions and their reasons are as follows.
 =======================================
 
 The figures below were measured by ``make synth`` (``mbt_top``) and by
-``make synth-unit`` (each unit) on the default build, at WC with data pins
-only, with the constraints of section 3. Cells include the macros, and WNS
-is the worst setup slack. Every path met its setup time, so no failing
-path is listed.
+``make synth-unit`` (each unit and the two targets of the top-level logic)
+on the default build of commit cb2415d, at WC with data pins only, with the
+constraints of section 3. Cells include the macros, and WNS is the worst
+setup slack. Every path met its setup time.
 
 The following table lists the results.
 
-=======  ===================  =======  ======  ========  ======
-Top      Target               Cells    Macros  WNS (ps)  Levels
-=======  ===================  =======  ======  ========  ======
-mbt_top  ``make synth``       242,100  17      235.8     not counted
-mbt_ing  ``make synth-unit``  6,049    4       1,123.2   17
-mbt_log  ``make synth-unit``  11,768   0       832.9     27
-mbt_red  ``make synth-unit``  4,651    0       1,722.0   8
-mbt_ang  ``make synth-unit``  12,763   0       798.3     24
-mbt_zrf  ``make synth-unit``  19,688   2       773.1     31
-mbt_fit  ``make synth-unit``  50,627   2       982.5     43
-mbt_mod  ``make synth-unit``  19,275   0       1,231.6   38
-mbt_lim  ``make synth-unit``  29,073   4       581.8     32
-mbt_chk  ``make synth-unit``  29,930   4       504.2     33
-mbt_glk  ``make synth-unit``  17,411   1       1,011.1   3
-mbt_reg  ``make synth-unit``  38,131   0       554.0     29
-=======  ===================  =======  ======  ========  ======
+=============  ===================  =======  ======  ========
+Top            Target               Cells    Macros  WNS (ps)
+=============  ===================  =======  ======  ========
+mbt_top        ``make synth``       240,527  17      292.6
+mbt_rst_sync   ``make synth-unit``  5        0       423.6
+mbt_ing        ``make synth-unit``  6,049    4       683.9
+mbt_log        ``make synth-unit``  11,768   0       708.2
+mbt_red        ``make synth-unit``  4,651    0       706.0
+mbt_ang        ``make synth-unit``  13,138   0       650.3
+mbt_zrf        ``make synth-unit``  19,688   2       706.0
+mbt_view_join  ``make synth-unit``  7,239    0       704.3
+mbt_fit        ``make synth-unit``  50,381   2       706.0
+mbt_ecg        ``make synth-unit``  20,786   0       444.1
+mbt_mod        ``make synth-unit``  19,168   0       718.4
+mbt_lim        ``make synth-unit``  29,060   4       530.0
+mbt_chk        ``make synth-unit``  30,231   4       235.1
+mbt_glk        ``make synth-unit``  16,542   1       504.7
+mbt_reg        ``make synth-unit``  42,990   0       152.2
+=============  ===================  =======  ======  ========
 
-The ``mbt_top`` row was measured on the design with ECG gating (commit
-f7f5e98, 17.4 min and 1.2 GB). On the release RTL (commit dc6c887) the
-same target gave 219,759 cells and 422.0 ps over 35 cells, so ECG gating
-adds 22,341 cells. ``make synth-unit UNIT=mbt_ecg`` gave 20,786 cells and
-469.7 ps, its worst path running from ``ECG_REFRACT`` through the
-refractory test to the R-wave count. The unit rows of ``mbt_lim``, ``mbt_chk``, ``mbt_glk`` and
-``mbt_reg`` were measured before the safe-state rules and the renaming of
-the style pass, ``mbt_reg`` also before the second write of its event FIFO
-and the own-event place of its round robin, and were not run again. The
-worst path of ``mbt_top`` runs from the APB address (``mbt_paddr[7]``)
-through the register decode to the event drop counter in ``mbt_reg_evt``,
-with 235.8 ps to spare before placement and without wire load. On the
-release RTL the same path had 422.0 ps. Before the
-safe-state rules the same target gave 217,264 cells and 314.6 ps on the
-same path, and before the event changes of the release 218,083 cells and
-359.5 ps.
+In most units the worst path is a register output, which must reach its
+port by 840 ps and does so after about 100 ps. The paths that come closest
+run through logic after a register, and are listed below.
 
-Levels counts the cells on the worst path. In a unit run the inputs
-arrive 900 ps into the cycle, so paths from configuration inputs, which
-are flops in ``mbt_reg`` at the top, are timed with more pessimism than in
-``mbt_top``. The worst paths are listed below.
+=======  =====================================  ====================================
+Top      Start                                  End
+=======  =====================================  ====================================
+mbt_top  ``mbt_paddr[10]``                      ``u_reg.u_evt.mbt_reg_evt_drops[9]``
+mbt_reg  ``mbt_reg_cfg_kv_sel_q[0]``            ``mbt_reg_cfg_ma_max[13]`` (output)
+mbt_chk  ``mbt_chk_fin_valid``                  ``mbt_chk_rec_valid`` (output)
+mbt_ecg  ``u_queue.rd_ptr[1]``                  ``mbt_ecg_weight[10]`` (output)
+mbt_glk  ``u_tx.mbt_glk_byte_idx[0]``           ``mbt_glk_frame_new_offer`` (output)
+mbt_lim  ``mbt_reg_cfg_nviews[5]`` (input)      ``u_hist.mbt_lim_pre_sum[29]``
+mbt_ang  ``u_sincos.mbt_ang_sincos_out_valid``  ``mbt_ang_commit_slot`` (output)
+=======  =====================================  ====================================
 
-=======  =======================================  ===================================================
-Top      Start                                    End
-=======  =======================================  ===================================================
-mbt_top  ``mbt_paddr[4]``                         ``u_reg.u_evt.mbt_reg_evt_drops[28]$_DFFE_PN0P_``
-mbt_ing  ``mbt_das_tdata[1]``                     ``u_frame.mbt_ing_crc_q[19]$_DFFE_PN1P_``
-mbt_log  ``mbt_reg_cfg_bhc_c3[9]``                ``u_bhc.g_horner.mbt_log_a_s7[29]$_DFF_P_``
-mbt_red  ``mbt_reg_cfg_lead_last``                ``mbt_red_lead_s3[10]$_DFF_P_``
-mbt_ang  ``mbt_reg_cfg_lookahead[0]``             ``mbt_ang_target_s6[31]$_DFF_PN0_``
-mbt_zrf  ``mbt_reg_cfg_lookahead[1]``             ``g_zref.u_core.u_step_mul.pp_dl_s1[24]$_DFF_PN0_``
-mbt_fit  ``u_solve.mbt_fit_step[3]$_DFFE_PN0P_``  ``u_solve.mbt_fit_prod0[34]$_DFFE_PP_``
-mbt_mod  ``mbt_mod_valid_pipe[4]$_DFF_PN0_``      ``mbt_mod_pp_low_s15[32]$_DFFE_PN0P_``
-mbt_lim  ``mbt_mod_rec_valid``                    ``mbt_lim_headroom_s1[15]$_DFFE_PN0P_``
-mbt_chk  ``mbt_reg_cfg_heat_kcool[18]``           ``u_hist.u_decay.part_top_s1[31]$_DFF_PN0_``
-mbt_glk  ``mbt_cmd_tready``                       ``mbt_glk_frame_new``
-mbt_reg  ``mbt_paddr[5]``                         ``u_evt.mbt_reg_evt_drops[0]$_DFFE_PN0P_``
-=======  =======================================  ===================================================
+The outputs of ``mbt_reg`` that select the limits of the active kV
+(``mbt_reg_cfg_kv``, ``mbt_reg_cfg_ma_min``, ``mbt_reg_cfg_ma_max``) are a
+multiplexer on ``mbt_reg_cfg_kv_sel_q``, which synthesis buffers as a chain
+of fanout-10 buffers before placement. The worst path of ``mbt_top`` runs
+from the APB address through the register decode to the event drop counter
+in ``mbt_reg_evt``, without wire load.
+
+A path from an input port of a unit to one of its output ports cannot meet
+these budgets (3,000 - 900 - 2,100 - 60 = -60 ps), so ``make synth-unit``
+fails on it before any layout is run. The synchronized reset is the one
+such path, and it has its own budget (section 3).
 
 4.1 Cells per submodule
 -----------------------
 
 The following table lists the cells of every instance below each unit, as
-printed by ``make synth-unit`` from its hierarchical run (section 2).
-Cells counts the instance with everything below it, and Own the cells of
-the module itself. A unit's total is up to 14 % above its flat count in the
-table above (``mbt_mod``), and slightly below it for ``mbt_log`` and
-``mbt_glk``.
+printed by ``make synth-unit`` from its hierarchical run (section 2) on the
+commit of section 4. Cells counts the instance with everything below it,
+and Own the cells of the module itself. A unit's total lies a few percent
+above its flat count in the table above, because no logic is optimized
+across module boundaries.
 
-=======  ============================  =================  ======  ======
-Unit     Instance                      Module             Cells   Own
-=======  ============================  =================  ======  ======
-mbt_ing                                mbt_ing            6,320   169
-         u_corr                        mbt_ing_corr       2,815   2,815
-         u_frame                       mbt_ing_frame      2,133   1,842
-         u_frame.u_crc                 mbt_crc32_step     291     291
-         u_repl                        mbt_ing_repl       940     940
-         u_gtab                        mbt_ram_sp         263     263
-mbt_log                                mbt_log            11,606  2,200
-         u_bhc                         mbt_log_bhc        5,916   5,916
-         u_lntab                       mbt_log_lntab      3,490   3,490
-mbt_red                                mbt_red            4,651   4,651
-mbt_ang                                mbt_ang            13,943  5,401
-         u_step_mul                    mbt_step_mul       4,607   4,607
-         u_sincos                      mbt_sincos         3,090   1,372
-         u_sincos.u_mirror_rom         mbt_sincos_rom     862     862
-         u_sincos.u_direct_rom         mbt_sincos_rom     856     856
-         u_div                         mbt_ang_div        845     845
-mbt_zrf                                mbt_zrf            21,335  0
-         g_zref.u_core                 mbt_zrf_core       21,335  12,996
-         g_zref.u_core.u_step_mul      mbt_step_mul       4,553   4,553
-         g_zref.u_core.u_fifo          mbt_fifo           3,743   3,743
-         g_zref.u_core.u_ram           mbt_ram_sp         43      43
-mbt_fit                                mbt_fit            54,259  4,125
-         u_solve                       mbt_fit_solve      24,102  23,339
-         u_solve.u_recip_rom           mbt_fit_recip_rom  763     763
-         u_sums                        mbt_fit_sums       18,630  15,478
-         u_sums.u_sincos               mbt_sincos         3,062   1,398
-         u_sums.u_sincos.u_mirror_rom  mbt_sincos_rom     842     842
-         u_sums.u_sincos.u_direct_rom  mbt_sincos_rom     822     822
-         u_sums.u_ring                 mbt_ram_sp         90      90
-         u_queue                       mbt_fifo           4,146   4,146
-         g_opposite.u_opp              mbt_fit_opp        3,003   3,003
-         u_side                        mbt_fifo           253     253
-mbt_mod                                mbt_mod            21,900  9,045
-         g_window.u_window             mbt_mod_window     4,979   4,979
-         u_exp2                        mbt_mod_exp2       4,133   3,893
-         u_exp2.u_rom                  mbt_mod_exp2_rom   240     240
-         u_fifo                        mbt_fifo           3,743   3,743
-mbt_lim                                mbt_lim            30,169  5,724
-         u_hist                        mbt_lim_hist       13,695  6,784
-         u_hist.u_decay                mbt_lim_decay      6,771   6,771
-         u_hist.u_ring                 mbt_ram_sp         140     140
-         u_bound                       mbt_lim_bound      10,750  10,750
-mbt_chk                                mbt_chk            32,607  6,711
-         u_hist                        mbt_chk_hist       14,679  7,616
-         u_hist.u_decay                mbt_chk_decay      6,923   6,923
-         u_hist.u_ring                 mbt_ram_sp         140     140
-         u_bound                       mbt_chk_bound      10,513  10,513
-         u_safe                        mbt_chk_safe       704     704
-mbt_glk                                mbt_glk            17,381  3,170
-         u_acktab                      mbt_glk_acktab     11,702  11,702
-         g_rbmon.u_rbmon               mbt_glk_rbmon      1,338   736
-         g_rbmon.u_rbmon.u_wait        mbt_fifo           600     600
-         g_rbmon.u_rbmon.u_hist        mbt_ram_sp         2       2
-         u_tx                          mbt_glk_tx         1,171   889
-         u_tx.u_crc_step               mbt_crc32_step     282     282
-mbt_reg                                mbt_reg            40,558  5,012
-         u_evt                         mbt_reg_evt        16,994  1,628
-         u_evt.u_fifo                  mbt_fifo           9,707   9,707
-         u_evt.g_src[0].u_queue        mbt_fifo           1,232   1,232
-         u_evt.g_src[1].u_queue        mbt_fifo           1,232   1,232
-         u_evt.g_src[2].u_queue        mbt_fifo           1,232   1,232
-         u_evt.g_src[3].u_queue        mbt_fifo           1,232   1,232
-         u_evt.u_rot_queue             mbt_fifo           731     731
-         u_valid                       mbt_reg_valid      10,969  9,067
-         u_valid.u_div                 mbt_reg_div        967     967
-         u_valid.u_mul                 mbt_reg_mul        935     935
-         u_stats                       mbt_reg_stats      5,775   5,775
-         u_ctl                         mbt_reg_ctl        958     958
-         u_apb                         mbt_reg_apb        850     850
-=======  ============================  =================  ======  ======
+=============  =============================  =================  ======  ======
+Unit           Instance                       Module             Cells   Own
+=============  =============================  =================  ======  ======
+mbt_ing                                       mbt_ing            6,320   169
+               u_corr                         mbt_ing_corr       2,815   2,815
+               u_frame                        mbt_ing_frame      2,133   1,842
+               u_frame.u_crc                  mbt_crc32_step     291     291
+               u_repl                         mbt_ing_repl       940     940
+               u_gtab                         mbt_ram_sp         263     263
+mbt_log                                       mbt_log            11,606  2,200
+               u_bhc                          mbt_log_bhc        5,916   5,916
+               u_lntab                        mbt_log_lntab      3,490   3,490
+mbt_red                                       mbt_red            4,651   4,651
+mbt_ang                                       mbt_ang            14,050  5,508
+               u_step_mul                     mbt_step_mul       4,607   4,607
+               u_sincos                       mbt_sincos         3,090   1,372
+               u_sincos.u_mirror_rom          mbt_sincos_rom     862     862
+               u_sincos.u_direct_rom          mbt_sincos_rom     856     856
+               u_div                          mbt_ang_div        845     845
+mbt_zrf                                       mbt_zrf            21,335  0
+               g_zref.u_core                  mbt_zrf_core       21,335  12,996
+               g_zref.u_core.u_step_mul       mbt_step_mul       4,553   4,553
+               g_zref.u_core.u_fifo           mbt_fifo           3,743   3,743
+               g_zref.u_core.u_ram            mbt_ram_sp         43      43
+mbt_view_join                                 mbt_view_join      7,943   1,284
+               u_rec_fifo                     mbt_fifo           6,271   6,271
+               u_met_fifo                     mbt_fifo           388     388
+mbt_fit                                       mbt_fit            54,259  4,125
+               u_solve                        mbt_fit_solve      24,102  23,339
+               u_solve.u_recip_rom            mbt_fit_recip_rom  763     763
+               u_sums                         mbt_fit_sums       18,630  15,478
+               u_sums.u_sincos                mbt_sincos         3,062   1,398
+               u_sums.u_sincos.u_mirror_rom   mbt_sincos_rom     842     842
+               u_sums.u_sincos.u_direct_rom   mbt_sincos_rom     822     822
+               u_sums.u_ring                  mbt_ram_sp         90      90
+               u_queue                        mbt_fifo           4,146   4,146
+               g_opposite.u_opp               mbt_fit_opp        3,003   3,003
+               u_side                         mbt_fifo           253     253
+mbt_ecg                                       mbt_ecg            21,737  13
+               u_phase                        mbt_ecg_phase      13,403  13,403
+               u_set                          mbt_ecg_set        3,403   3,403
+               u_hist                         mbt_ecg_hist       2,315   2,315
+               u_rr                           mbt_ecg_rr         1,832   1,832
+               u_queue                        mbt_fifo           762     762
+               u_trig                         mbt_ecg_trig       9       4
+               u_trig.u_sync                  mbt_sync           5       5
+mbt_mod                                       mbt_mod            21,933  9,002
+               g_window.u_window              mbt_mod_window     5,200   5,200
+               u_exp2                         mbt_mod_exp2       3,988   3,737
+               u_exp2.u_rom                   mbt_mod_exp2_rom   251     251
+               u_fifo                         mbt_fifo           3,743   3,743
+mbt_lim                                       mbt_lim            30,427  5,732
+               u_hist                         mbt_lim_hist       13,903  6,992
+               u_hist.u_decay                 mbt_lim_decay      6,771   6,771
+               u_hist.u_ring                  mbt_ram_sp         140     140
+               u_bound                        mbt_lim_bound      10,792  10,792
+mbt_chk                                       mbt_chk            32,535  6,699
+               u_hist                         mbt_chk_hist       14,678  7,615
+               u_hist.u_decay                 mbt_chk_decay      6,923   6,923
+               u_hist.u_ring                  mbt_ram_sp         140     140
+               u_bound                        mbt_chk_bound      10,513  10,513
+               u_safe                         mbt_chk_safe       645     645
+mbt_glk                                       mbt_glk            17,276  3,002
+               u_acktab                       mbt_glk_acktab     11,759  11,759
+               g_rbmon.u_rbmon                mbt_glk_rbmon      1,318   716
+               g_rbmon.u_rbmon.u_wait         mbt_fifo           600     600
+               g_rbmon.u_rbmon.u_hist         mbt_ram_sp         2       2
+               u_tx                           mbt_glk_tx         1,197   915
+               u_tx.u_crc_step                mbt_crc32_step     282     282
+mbt_reg                                       mbt_reg            46,034  6,012
+               u_evt                          mbt_reg_evt        19,777  13,387
+               u_evt.g_src[0].u_queue         mbt_fifo           1,232   1,232
+               u_evt.g_src[1].u_queue         mbt_fifo           1,232   1,232
+               u_evt.g_src[2].u_queue         mbt_fifo           1,232   1,232
+               u_evt.g_src[3].u_queue         mbt_fifo           1,232   1,232
+               u_evt.g_ecg_queue.u_ecg_queue  mbt_fifo           731     731
+               u_evt.u_rot_queue              mbt_fifo           731     731
+               u_valid                        mbt_reg_valid      11,987  9,604
+               u_valid.u_div                  mbt_reg_div        967     967
+               u_valid.u_mul                  mbt_reg_mul        935     935
+               u_valid.g_slope.u_slope_div    mbt_reg_div        481     481
+               u_stats                        mbt_reg_stats      6,326   6,326
+               u_ctl                          mbt_reg_ctl        980     980
+               u_apb                          mbt_reg_apb        952     952
+=============  =============================  =================  ======  ======
 
 4.2 Minimum build
 -----------------
