@@ -433,46 +433,29 @@ mbt_reg                                       mbt_reg            46,034  6,012
 4.2 Minimum build
 -----------------
 
-``make synth BUILD_VARIANT=minimum`` synthesizes ``mbt_top`` with all build
-parameters at 0 (section 2.1). The following table compares it with the
-default build. The first two rows were measured on the design with ECG
-gating (commit f7f5e98), where the minimum build has six parameters at 0,
-the third on the release RTL (commit 75196a0) and the last two on the
-design before the safe-state rules. Flops counts the flip-flop cells of
-each netlist.
+``make synth BUILD_VARIANT=minimum`` synthesizes ``mbt_top`` with all six
+build parameters at 0 (section 2.1). The following table compares it with
+the default build, both on commit cb2415d. Flops counts the flip-flop cells
+of each netlist.
 
-=======  ======================================  =======  ======  ======  ========  ======
-Build    Target                                  Cells    Macros  Flops   WNS (ps)  Levels
-=======  ======================================  =======  ======  ======  ========  ======
-default  ``make synth``                          242,100  17      24,108  235.8     ..
-minimum  ``make synth BUILD_VARIANT=minimum``    182,399  14      18,310  13.3      ..
-minimum  release RTL                             182,187  14      ..      38.3      ..
-default  before the safe-state rules             217,264  17      21,722  314.6     34
-minimum  before the safe-state rules             181,726  14      18,227  214.6     39
-=======  ======================================  =======  ======  ======  ========  ======
+=======  ======================================  =======  ======  ======  ========
+Build    Target                                  Cells    Macros  Flops   WNS (ps)
+=======  ======================================  =======  ======  ======  ========
+default  ``make synth``                          240,527  17      24,108  292.6
+minimum  ``make synth BUILD_VARIANT=minimum``    182,544  14      18,310  190.3
+=======  ======================================  =======  ======  ======  ========
 
-Two dots mark a figure that was not counted. The worst path of the minimum
-build with ECG gating runs from ``mbt_paddr[11]`` to
-``u_reg.u_evt.mbt_reg_evt_drops[23]``, the path of the rows below, with
-13.3 ps to spare before placement. The register unit alone passes its
-layout with 159.2 ps of setup slack (section 5.3).
-
-The minimum netlist has 35,538 cells, 3,495 flops and three macros fewer.
+The minimum netlist has 57,983 cells, 5,798 flops and three macros fewer.
 The macros left out are the two of the z reference table and the one of
 the readback history. ``features.txt`` names no generate block of section
 2.1 in the minimum netlist, while the default netlist names them on 302
-(``g_opposite``) to 4,475 (``g_zref``) lines.
+(``g_opposite``) to 4,444 (``g_zref``) lines.
 
 The worst path of the minimum build runs from ``mbt_paddr[11]`` to
-``u_reg.u_evt.mbt_reg_evt_drops[17]``, the same register decode and event
-drop counter as in the default build, over 39 cells. Its slack is 100 ps
-lower although the netlist is smaller. The APB decode depends on the
-build parameters (the z reference window and the registers of a feature
-left out are decoded differently), so the two paths are not the same
-logic. The mapping of this path was not analysed further.
-
-Synthesis took 10.2 min and 0.9 GB for the minimum build and 17.4 min and
-1.2 GB for the default build with ECG gating, on the shared machine.
+``u_reg.u_evt.mbt_reg_evt_drops[15]``, the same register decode and event
+drop counter as in the default build. The APB decode depends on the build
+parameters (the z reference window and the registers of a feature left out
+are decoded differently), so the two paths are not the same logic.
 
 5 Layout
 ========
