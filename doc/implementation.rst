@@ -460,9 +460,10 @@ are decoded differently), so the two paths are not the same logic.
 5 Layout
 ========
 
-The full design has 217,264 cells at synthesis (section 4), so it is laid out unit
-by unit with ``syn/config.mk`` and ``syn/constraints.sdc``, the same files
-as synthesis. The floorplan is sized from a core utilization of 40 % with an
+The full design has 240,527 cells and 17 macros at synthesis (section 4),
+so it is laid out unit by unit, with the two targets of the top-level
+logic, from ``syn/config.mk`` and ``syn/constraints.sdc``, the same files as
+synthesis. The floorplan is sized from a core utilization of 40 % with an
 aspect ratio of 1, and the macros keep a halo of 2 µm. A RAM macro is
 166.6 µm tall, which is more than the side of a 40 % core in units with few
 cells per macro, so ``mbt_glk`` is sized from 15 %, ``mbt_zrf``,
@@ -517,266 +518,87 @@ constraints of section 3.
 5.2 Memory
 ----------
 
-Detailed routing sets the peak memory of a layout run, and every run
-below routed with two threads, except the last of ``mbt_fit_solve`` with
-five, the second of ``mbt_fit_sums`` and the third of ``mbt_glk`` with
-three, and ``mbt_reg`` and the third of ``mbt_lim`` with four. A unit without macros
-needs about 0.27 GB per 1,000 cells (``mbt_mod``, 6.6 GB for 25,589
-cells), and every RAM macro adds 2 to 3.5 GB. The largest peak measured is
-19.5 GB, for ``mbt_chk`` (37,841 cells with its four macros), and
-``mbt_lim`` took 19.0 GB with two routing threads and 18.4 GB with four. The machine
-that measured the figures below has 24 GB, shared with other jobs, so
-only one unit with four macros can be routed at a time. The full design
-(217,264 cells, 17 macros) would need about 100 GB and cannot be laid out
-in one piece on it. ``mbt_fit`` (50,627 cells and two macros) was first
-laid out in its parts ``mbt_fit_sums``, ``mbt_fit_solve`` and
-``mbt_fit_opp``, which left its glue and its two record FIFOs without a
-layout. It has since been laid out in one piece with 20.2 GB, nearly all of
-the machine, and that is the default of ``PNR_UNITS`` now. The parts keep
-their targets.
+Detailed routing sets the peak memory of a layout run. A unit without
+macros needs about 0.3 GB per 1,000 cells (``mbt_mod``, 7.7 GB for 25,764
+cells with six routing threads), and every RAM macro adds 2 to 3.5 GB. The
+units with four macros (``mbt_lim``, ``mbt_chk``) and ``mbt_fit`` in one
+piece took 18.4 GB to 20.8 GB on the earlier constraints, so only one of
+them can be routed at a time on a machine of 24 GB, with nothing else large
+beside it. The full design would need about 100 GB and cannot be laid out
+in one piece there. ``mbt_fit`` is laid out in one piece by default
+(``PNR_UNITS``), and its parts ``mbt_fit_sums``, ``mbt_fit_solve`` and
+``mbt_fit_opp`` keep their own targets.
 
 5.3 Results
 -----------
 
-The following table lists the layouts that were run, each with
-``make pnr-<u>`` on the constraints of section 3. The RTL column names the
-commit of the copy of the repository that the layout ran on, for the
-``mbt_lim`` row and every row laid out after it, and the commit that
-recorded the result for the older rows, whose copy was taken from the
-branch shortly before it. The runs of ``mbt_chk``, ``mbt_fit_solve`` and
-``mbt_reg`` were stopped when detailed routing began and resumed there, the
-same flow call with ``NUM_CORES`` set, so that each routed when the machine
-had the memory for it: ``mbt_chk`` with two threads, ``mbt_fit_solve``
-finally with five, ``mbt_reg`` with four and ``mbt_glk`` with three. Slack is in
-picoseconds. Cells include the buffers inserted by the flow and exclude
-filler and tap cells. Peak is the largest resident memory of one process of
-the run, measured with GNU ``time -v`` around the make call.
+The following table lists the layouts on the constraints of section 3. Each
+was run with ``make pnr-<u> SYN_CORES=6`` on a copy of the repository at the
+commit in the RTL column, one layout at a time. Slack is in picoseconds.
+Recovery is the worst recovery slack at WC and removal the worst removal
+slack at BC, both at the asynchronous reset pins. Cells include the buffers
+inserted by the flow and exclude filler and tap cells. Peak is the largest
+resident memory of one process of the run, measured with GNU ``time -v``
+around the make call. A unit passes when every net is routed, the router
+reports no violation, and setup, hold, recovery and removal are met at WC
+and BC.
 
-The ``mbt_lim`` row is of the release RTL. The ``mbt_chk`` row is of the
-release RTL with the named pad widths of the checker, which eqy finds
-equal to it (commit a265b1f, 47 min with four threads, the one-tree and
-macro hold settings of section 5.1). Its earlier layout, on commit d0b07a5
-before the cooling timer and the watchdog cause took their present form,
-before the safe-state rules and its event queue, also passed (37,841
-cells, hold 40.7 ps at WC and 11.7 ps at BC). The ``mbt_reg`` row is of
-the release RTL (commit 75196a0, 1 h 23 min with four threads). Its
-earlier layout, on commit ef4e637 before the renaming of the unit, the
-release field, the second write of its event FIFO and the own-event place
-of its round robin, also passed (57,139 cells, setup 207.7 ps and hold
-10.4 ps at BC). Neither layout includes the ECG registers. The
-``mbt_glk`` row is its fourth run, on the release RTL, with one clock tree
-and the macro hold uncertainty (4,002 hold buffers after clock tree
-synthesis and 192 after global routing, three routing threads, the run
-held for 30 minutes at the start of detailed routing while another layout
-routed). Its worst hold path at BC (5.4 ps) runs between two registers of
-the ack table timers. The
-``mbt_zrf`` row is its fourth run, the second with one clock tree for
-macros and registers and the macro hold uncertainty of section 5.1, on the
-release RTL. Every other row is of the release RTL up to the renaming of
-the style pass, which eqy found equal.
+=============  =======  ======  ===  ========  ========  =======  =======  ========  ========  =======  ======
+Unit           RTL      Cells   DRC  Setup WC  Setup BC  Hold WC  Hold BC  Recov WC  Remov BC  Peak GB  Result
+=============  =======  ======  ===  ========  ========  =======  =======  ========  ========  =======  ======
+mbt_rst_sync   60ec518  17      0    368.7     463.0     96.2     13.7     none      none      1.4      PASS
+mbt_view_join  60ec518  12,355  0    618.4     743.5     35.0     16.3     1,801.4   27.6      4.4      PASS
+mbt_ing        cb2415d  8,673   0    119.5     184.8     26.9     5.8      1,892.2   23.6      11.3     PASS
+mbt_log        60ec518  12,773  0    648.6     752.0     29.4     4.4      2,036.8   19.6      5.3      PASS
+mbt_red        60ec518  5,490   0    670.2     764.2     30.1     6.4      1,862.4   13.8      4.1      PASS
+mbt_mod        cb2415d  25,764  0    608.6     736.9     35.5     12.3     1,513.6   31.4      7.7      PASS
+=============  =======  ======  ===  ========  ========  =======  =======  ========  ========  =======  ======
 
-=============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
-Unit           RTL      Cells   Routed  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Peak GB  Result
-=============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
-mbt_ing        081aa3d  8,402   yes     0    1,001.3   1,092.8   83.2     3.7      9.5      PASS
-mbt_log        081aa3d  12,641  yes     0    638.2     1,397.4   71.4     5.6      4.4      PASS
-mbt_red        38af838  5,435   yes     0    1,528.5   1,812.9   72.9     5.7      2.3      PASS
-mbt_ang        812a2d6  19,140  yes     0    598.1     1,096.2   80.0     12.8     4.9      PASS
-mbt_zrf        03375d6  29,174  yes     0    538.1     1,358.7   75.8     0.7      14.6     PASS
-mbt_fit_sums   504dc7b  22,070  yes     0    812.9     1,461.8   90.6     17.8     12.0     PASS
-mbt_fit_solve  e679724  25,009  yes     0    497.5     1,349.3   87.6     17.1     8.4      PASS
-mbt_fit_opp    e61a9bf  3,446   yes     0    917.3     1,518.2   76.8     1.4      1.7      PASS
-mbt_mod        bcfd6d8  25,567  yes     0    865.4     1,703.0   79.2     10.9     6.8      PASS
-mbt_lim        66c574c  35,415  yes     0    190.8     1,185.3   80.8     11.2     18.4     PASS
-mbt_chk        a265b1f  38,179  yes     0    315.5     1,247.6   77.5     11.3     20.8     PASS
-mbt_glk        f71d32c  22,011  yes     0    838.5     995.8     84.6     5.4      8.1      PASS
-mbt_reg        75196a0  56,312  yes     0    159.2     1,116.9   89.1     11.3     15.5     PASS
-mbt_ecg        bcfd6d8  24,177  yes     0    232.0     1,207.3   77.7     3.9      6.9      PASS
-mbt_fit        ceaae5d  60,270  yes     0    424.0     1,474.4   79.3     12.8     20.2     PASS
-=============  =======  ======  ======  ===  ========  ========  =======  =======  =======  =========
+The following table gives the hold buffers that the repair inserted after
+clock tree synthesis (CTS) and after global routing (GRT), the wall time
+of the run on the shared machine, and the worst slack of the paths that
+start at an input port or end at an output port, for setup at WC and for
+hold at BC.
 
-``mbt_log`` needed 1,112 hold buffers after clock tree synthesis. The
-endpoints that the repair lists are register inputs (the tag pipeline
-first), not ports. The 60 ps clock uncertainty applies to hold as well, so
-a register that feeds the next one through little logic needs some tens of
-picoseconds of added delay at BC. The router's last iteration reported no
-violation.
+=============  ================  ================  =========  =========  ==========  =========  ==========
+Unit           Hold buffers CTS  Hold buffers GRT  Wall time  Inputs WC  Outputs WC  Inputs BC  Outputs BC
+=============  ================  ================  =========  =========  ==========  =========  ==========
+mbt_rst_sync   37                0                 2:46.30    none       368.7       none       13.7
+mbt_view_join  4,536             0                 16:32.33   1,183.3    618.4       16.6       19.2
+mbt_ing        1,605             36                28:38.30   119.5      119.5       10.5       7.2
+mbt_log        1,261             57                31:32.44   648.6      649.1       10.2       7.1
+mbt_red        854               0                 14:46.95   1,432.2    670.2       13.8       9.1
+mbt_mod        2,968             48                34:28.10   1,253.3    608.6       15.9       17.9
+=============  ================  ================  =========  =========  ==========  =========  ==========
 
-``mbt_ing`` passes with the constraints of section 3, where it failed hold
-before. It received 1,298 hold buffers after clock tree synthesis and 5
-after global routing, most on paths between its own registers. It took
-9.5 GB for 8,402 cells, because its four RAM macros set the size of the
-floorplan.
+The units not in the first table were laid out only on the earlier
+constraints, whose port delays (900 ps maximum and 150 ps minimum on every
+input and every output) did not add up across a boundary. Those layouts
+passed at both corners, as listed below, but they do not sign off the
+assembled block, and the layouts under the present constraints are still to
+be run. ``mbt_reg`` of commit 75196a0 also lacks its ECG registers.
 
-``mbt_red`` was laid out twice. The first layout ran with the earlier
-virtual-clock constraints (section 3.1) and ended at -6.0 ps of hold slack
-at BC on the output ``mbt_red_metric[6]`` (5,629 cells). The second, under
-the constraints of section 3 with ``SYN_CORES=2``, passes, and its figures
-are in the table.
+=======  =======  ======  ========  ========  =======  =======  =======
+Unit     RTL      Cells   Setup WC  Setup BC  Hold WC  Hold BC  Peak GB
+=======  =======  ======  ========  ========  =======  =======  =======
+mbt_ang  812a2d6  19,140  598.1     1,096.2   80.0     12.8     4.9
+mbt_zrf  03375d6  29,174  538.1     1,358.7   75.8     0.7      14.6
+mbt_fit  ceaae5d  60,270  424.0     1,474.4   79.3     12.8     20.2
+mbt_ecg  bcfd6d8  24,177  232.0     1,207.3   77.7     3.9      6.9
+mbt_lim  66c574c  35,415  190.8     1,185.3   80.8     11.2     18.4
+mbt_chk  a265b1f  38,179  315.5     1,247.6   77.5     11.3     20.8
+mbt_glk  f71d32c  22,011  838.5     995.8     84.6     5.4      8.1
+mbt_reg  75196a0  56,312  159.2     1,116.9   89.1     11.3     15.5
+=======  =======  ======  ========  ========  =======  =======  =======
 
-``mbt_ang`` was laid out three times. The first run stopped in clock tree
-synthesis (RSZ-0060, maximum buffer count) after 3,027 hold buffers, with
-hold slack at +1.7 ps and the 10 ps margin not reached. The second run, with
-``HOLD_SLACK_MARGIN=0`` given to ``make pnr-mbt_ang``, routed without a
-router violation and met setup at both corners and hold at WC, but ended at
--7.4 ps of hold slack at BC after extraction (16,424 cells). Most of the
-hold buffers sit between registers of the unit's long pass-through
-pipelines (the view number and step stages), where the 60 ps uncertainty
-is applied to hold as well. The third run, with the repair aimed 20 ps past
-zero through ``cts_repair.tcl``, inserted 4,726 hold buffers after clock
-tree synthesis and 16 after global routing, and passes with 12.8 ps of hold
-slack at BC. The table gives the third run.
-
-``mbt_glk`` stopped in floorplanning on its first run (IFP-0002), because a
-core sized from 40 % utilization is 120 µm square and its readback-history
-RAM macro is 166.6 µm tall. The second run, with a core utilization of
-15 % (now the unit's setting in ``config.mk``), routed without a router
-violation and met setup at both corners and hold at WC. It ended at
--12.3 ps of hold slack at BC on 14 endpoints. The five worst paths end on
-data and address inputs of the history RAM macro (``u_hist``), whose hold
-time at BC is 50 ps. On the worst of them the macro clock pin is reached
-24.7 ps after the launching register. The repair had inserted 3,747 hold
-buffers after clock tree synthesis and 17 after global routing. The third
-run built one clock tree and gave the repair after global routing the hold
-uncertainty of ``macro_hold.tcl`` (section 5.1). It inserted 3,747 hold
-buffers after clock tree synthesis and 118 after global routing, where 25
-endpoints fell short of the larger margin. Its detailed routing was stopped
-once to leave the memory to ``mbt_reg`` and resumed with three threads. It
-routed without a router violation in 29 min and passes at both corners. Its
-worst hold paths at BC (3.9 ps) end on registers of the readback tolerance
-(``mbt_glk_rb_tol``), and no macro input is among the five worst. The table gives
-the third run. Its peak was measured from detailed routing on, because the
-run was resumed there, and the earlier steps stay under 1.2 GB.
-
-``mbt_zrf`` stopped in floorplanning on its first run (IFP-0002), because a
-core sized from 40 % utilization is 154 µm square. The second run, with a
-core utilization of 25 % (197 µm square), routed without a router violation
-and met setup at both corners and hold at WC. It ended at -13.4 ps of hold
-slack at BC on 9 endpoints. The five worst paths run from
-``mbt_zrf_index_s12`` to address inputs of one z reference RAM macro, as in
-``mbt_glk``. The worst path carries no hold buffer, and its macro clock pin
-is reached 8.6 ps before the launching register. The repair had inserted
-4,897 hold buffers after clock tree synthesis and 26 after global routing,
-with the 10 ps margin. The run took 13.7 GB, all of it in detailed
-routing.
-
-The third run of ``mbt_zrf`` built one clock tree and gave the repair after
-global routing the hold uncertainty of ``macro_hold.tcl``. Its RAM macro
-inputs met hold, but it ended at -3.3 ps at BC on four paths between two
-registers of the interpolation product (``mbt_zrf_pp_hh_s9`` to
-``mbt_zrf_pp_hh_s10``), which the repair had aimed only 10 ps past zero
-for. The fourth run, on the release RTL, aims 20 ps past zero as
-``mbt_ang`` and ``mbt_mod`` do. It inserted 7,253 hold buffers after clock
-tree synthesis and 224 after global routing, routed without a router
-violation in 1 h 34 min of detailed routing with two threads (2 h 9 min
-for the whole run) and passes at both corners, with 0.7 ps of hold slack
-at BC on the path from ``mbt_zrf_pp_hh_s10`` to ``mbt_zrf_high_s11``. No
-macro input is among the five worst. The table gives the fourth run.
-
-``mbt_fit_sums`` was laid out twice, on a core of 192 µm square (25 %),
-with the hold repair aimed 25 ps past zero. The first run, with a separate
-macro clock tree, routed without a router violation and met setup at both
-corners and hold at WC, but ended at -19.6 ps of hold slack at BC on 81
-endpoints (21,711 cells). The five worst paths ran from
-``mbt_fit_addr_leave_s1`` to address inputs of both fit ring macros. On the
-worst of them the macro clock pin was reached 39.4 ps after the launching
-register, against 60 ps of uncertainty and a macro hold time of 50 ps. The
-repair had inserted 2,621 hold buffers after clock tree synthesis and 286
-after global routing. The second run built one clock tree and gave the
-repair after global routing the hold uncertainty of ``macro_hold.tcl``
-(section 5.1). It inserted 2,959 hold buffers after clock tree synthesis
-and 321 after global routing, where 145 endpoints fell short of the larger
-margin, routed without a router violation in 59 min of detailed routing
-with three threads (``SYN_CORES=3``), and passes at both corners. Its worst hold paths at BC
-(17.8 ps) are the removal checks of the asynchronous reset, and no macro
-input is among the five worst. The table gives the second run. Its peak,
-12.0 GB, is that of three routing threads.
-
-``mbt_lim`` stopped in detailed placement on its first run (DPL-0036),
-because at 40 % utilization its four macros fill 166.6 µm of a 208 µm core
-and eight input buffers found no free row near their pins. The second run,
-at 30 % with one clock tree (section 5.1) and the repair aimed 20 ps past
-zero, inserted 1,536 hold buffers after clock tree synthesis, routed
-without a router violation in 1 h 29 min of detailed routing with two
-threads, and met setup at both corners and hold at WC. It ended at
--16.5 ps of hold slack at BC on 18 endpoints, all address and data inputs
-of the history ring macros, where the macro clock pin is reached 60 ps
-after the launching register (``u_hist.mbt_lim_ring_addr``). The repair after
-global routing had found 21 endpoints short and inserted 17 hold buffers.
-The third run, on the release RTL with one clock tree and the hold
-uncertainty of ``macro_hold.tcl`` at the macro clock pins, inserted 2,862
-hold buffers after clock tree synthesis and 97 after global routing,
-routed without a router violation in 1 h 4 min of detailed routing with
-four threads (``SYN_CORES=4``, 2 h 9 min for the whole run), and passes at
-both corners. Its worst hold path at BC (11.2 ps) runs between two
-registers of the decay product (``u_hist.u_decay.mbt_lim_prod_lh_s1`` to
-``mbt_lim_carry_s2``), and no macro input is among the five worst. The
-table gives the third run.
-
-``mbt_chk`` stopped in detailed placement on its first run at 30 %
-(DPL-0036), with four cells left without a row between its macros. The
-second run, at 25 % (a core of 69,885 µm²) with one clock tree and the hold
-uncertainty of ``macro_hold.tcl``, inserted 5,019 hold buffers after clock
-tree synthesis and 33 after global routing, where 34 endpoints fell short
-of the larger margin. It routed without a router violation in 1 h 12 min
-of detailed routing and passes at both corners. Its worst hold path at BC
-(11.7 ps) runs between two registers, and no macro input is among the
-worst paths. The table gives the second run.
-
-``mbt_fit_solve`` has no macros. Its run inserted 2,080 hold buffers after
-clock tree synthesis and reached detailed routing, which was stopped twice
-to leave the memory to ``mbt_lim`` and then to ``mbt_chk``. It was resumed
-a third time with five threads (``NUM_CORES=5``) once the machine was free,
-routed without a router violation in 16 min and passes at both corners.
-Its peak, 8.4 GB, is that of five routing threads.
-
-``mbt_reg`` has no macros. Its first run, on a core at 40 % utilization
-with the repair aimed 20 ps past zero through ``cts_repair.tcl``, inserted
-15,755 hold buffers after clock tree synthesis, more than any other unit.
-The endpoints were not analysed one by one. The unit holds many copies
-from register to register through little logic (shadow to active set, live
-statistics to snapshot), where the 60 ps uncertainty applies to hold as
-well. It inserted 7 more after global routing, was held before detailed
-routing until the machine had the memory, routed without a router
-violation in 1 h 43 min with four threads, and passed at both corners. Its
-worst setup path (207.7 ps at WC) and its worst hold paths at BC (10.4 ps)
-were the recovery and removal checks of the asynchronous reset. The run on
-the release RTL, with the same settings and four threads from the start,
-inserted 12,444 hold buffers after clock tree synthesis and 13 after global
-routing, routed without a router violation and passes at both corners in
-1 h 23 min in all. Its peak, 15.5 GB, is the largest of a unit without
-macros.
-
-The ``mbt_fit`` row is the unit in one piece (commit ceaae5d, whose fit
-RTL equals the release's, 1 h 14 min with four threads) with the settings
-of ``mbt_fit_sums``, which holds its macros: one clock tree, the macro hold
-uncertainty and the repair aimed 25 ps past zero. It inserted 7,194 hold
-buffers after clock tree synthesis and 315 after global routing, and
-detailed routing ended without a violation after four iterations.
-
-The ``mbt_ecg`` and ``mbt_mod`` rows are of the design with ECG gating
-(commit bcfd6d8, the RTL of commit f7f5e98), laid out side by side with two
-threads each in 45 and 47 min. ``mbt_ecg`` has no macros and runs with the
-default settings. Its repair inserted 2,319 hold buffers after clock tree
-synthesis and 14 after global routing, and it passes with 3.9 ps of hold
-slack at BC. The ``mbt_mod`` row includes the weighted mantissa of the ECG
-weight and inserted 4,875 and 6 hold buffers. Its earlier layout before
-ECG gating (commit cb91422, 25,589 cells, hold 10.0 ps at BC) is described
-below.
-
-``mbt_mod`` met setup at both corners and hold at WC on its first run and
-ended at -1.2 ps of hold slack at BC on one endpoint
-(``mbt_mod_win_inside_s11`` to ``mbt_mod_win_weight[1]`` in the organ
-window, one buffer and one NOR gate with 9.6 ps of clock skew against it).
-The repair had inserted 3,031 hold buffers after clock tree synthesis and
-17 after global routing (23,852 cells in all). The second run, with the
-repair aimed 20 ps past zero through ``cts_repair.tcl``, inserted 4,774 hold
-buffers after clock tree synthesis and 11 after global routing, and passes
-with 10.0 ps of hold slack at BC. The table gives the second run.
-
-The layouts took 15 minutes (``mbt_fit_opp``) to 2.4 hours each on a
-machine shared with other jobs (load average 7 to 24), so not every unit
-could be laid out in the time available (section 7).
+With these runs, every path across a boundary between two units of the
+first table is covered by the sender's and the receiver's checks. Three
+parts of the assembled block are in no layout: the wires between unit
+ports at the top level, for which the 60 ps of uncertainty taken at each
+end of a path are the only allowance, the net from the reset synchronizer
+to the 13 units' ``rst_n`` ports, which must meet the reset budget of
+section 3, and the chip-level clock distribution that must align the
+registers of every unit.
 
 6 Gate-level checks
 ===================
