@@ -683,35 +683,24 @@ unchanged, so another case (``GL_TOP_CASE``) runs without a new build. Where
 ccache is present, a new build of the same netlist also reuses the compiled
 C++ and takes about 5.5 min in all.
 
-The following table lists the results on the netlist of the design with
-ECG gating (commit f7f5e98, 242,100 cells, section 4). The case
-``ecg_commit`` of ``dv/model/ecg_cases.py`` places its packets and trigger
-pulses in exact cycles, runs a gated scan at 120 beats per minute with
-commits that switch gating and move the window, and compares every frame
-and its ``ECG_REDUCED`` flag with the model.
-
-===============  ==========================================================
-Target           Result
-===============  ==========================================================
-make gl-reset    PASS
-make gl-top      PASS, case ``ecg_commit``, 3,000 frames equal to the
-                 model's, 1,997 of them reduced, 0 resends, 7.4 min with
-                 a new build, 4.2 GB peak
-make gl-top      PASS, case ``axial``, 1,800 frames equal to the model's
-===============  ==========================================================
-
-The following table lists the results on the netlist of an earlier state
-of the design (217,264 cells), before the safe-state rules.
+The following table lists the results on the netlist of commit cb2415d
+(240,527 cells, section 4), and of ``make gl-red`` on the routed netlist of
+``mbt_red`` (section 5.3). The case ``ecg_commit`` of
+``dv/model/ecg_cases.py`` places its packets and trigger pulses in exact
+cycles, runs a gated scan at 120 beats per minute with commits that switch
+gating and move the window, and compares every frame and its
+``ECG_REDUCED`` flag with the model.
 
 ===============  ==========================================================
 Target           Result
 ===============  ==========================================================
 make gl-reset    PASS, after reset the outputs read ready on both stream
                  inputs, no frame, no interrupt and safe state held
-make gl-red      not run (section 7)
-make gl-top      PASS, case ``short``, 48 frames equal to the model's,
-                 0 resends, 9.8 min for both targets together with a new
-                 build, 3.7 GB peak
+make gl-red      PASS, ``mbt_red_valid`` known in every cycle, one view out
+make gl-top      PASS, case ``short``, 48 frames equal to the model's
+make gl-top      PASS, case ``ecg_commit``, 3,000 frames equal to the
+                 model's, 1,997 of them reduced, 0 resends
+make gl-top      PASS, case ``axial``, 1,800 frames equal to the model's
 ===============  ==========================================================
 
 The following table lists further cases of ``dv/model/cases.py``, each run
@@ -752,15 +741,10 @@ differ in the case ``axial`` (16 channels, one row group, 1,800 views),
 where 1,500 of the 1,800 expected frames differ between the builds, and in
 ``errors``, where 384 of 694 do. Both were therefore run as well.
 
-The three cases and ``make gl-reset BUILD_VARIANT=minimum`` were run on
-the minimum netlist of the release RTL (commit 75196a0, 182,187 cells, 14
-macros) and pass: ``short`` with 48 frames, ``axial`` with 1,800 and
-``errors`` with 694, each equal to the model's. Synthesis took 8.4 min
-and 0.9 GB there, the gate-level build 5.9 min and 3.1 GB. The minimum
-netlist of the design with ECG gating (182,399 cells) passes ``make
-gl-reset BUILD_VARIANT=minimum`` and the case ``ecg_inert`` (trigger pulses
-during a scan with no ECG unit, 4,000 frames equal to the model's), 5.3 min
-and 3.1 GB for the gate-level build and run.
+The minimum netlist of commit cb2415d (182,544 cells, 14 macros) passes
+``make gl-reset BUILD_VARIANT=minimum`` and the cases ``short`` (48 frames),
+``ecg_inert`` (trigger pulses during a scan with no ECG unit, 4,000 frames)
+and ``axial`` (1,800 frames), each frame equal to the model's.
 
 The following table lists the results on the minimum netlist of the
 design before the safe-state rules (181,726 cells, 14 macros), each case
