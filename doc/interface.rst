@@ -113,6 +113,19 @@ start was cut by reset is not accepted, because the block is disabled after
 reset. The remainder of a packet that was in progress when reset asserted is
 seen as a packet of its own after reset.
 
+The block is timed at 333 MHz (3,000 ps) with the port budgets below, given
+against a clock edge that reaches the registers around the block at the
+same time as the block's own registers, within 60 ps. Every input is
+driven as if by a ``BUFx2_ASAP7_75t_R`` cell and every output drives 4 fF.
+``mbt_rst_n`` and ``mbt_ecg_trigger`` are asynchronous and carry no budget.
+
+==================  =========================================  ===========================
+Ports               Valid                                      Held
+==================  =========================================  ===========================
+inputs              from 900 ps after the edge                 until 60 ps after the edge
+outputs             from 840 ps after the edge                 until 60 ps after the edge
+==================  =========================================  ===========================
+
 4 Preview stream
 ================
 
