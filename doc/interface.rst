@@ -119,12 +119,16 @@ same time as the block's own registers, within 60 ps. Every input is
 driven as if by a ``BUFx2_ASAP7_75t_R`` cell and every output drives 4 fF.
 ``mbt_rst_n`` and ``mbt_ecg_trigger`` are asynchronous and carry no budget.
 
-==================  =========================================  ===========================
-Ports               Valid                                      Held
-==================  =========================================  ===========================
-inputs              from 900 ps after the edge                 until 60 ps after the edge
-outputs             from 840 ps after the edge                 until 60 ps after the edge
-==================  =========================================  ===========================
+A value launched at one edge must be valid at the port by the time in the
+first column and must not change before the time in the second, both after
+that edge.
+
+==================  ====================  ====================
+Ports               Valid at the latest   Held at least
+==================  ====================  ====================
+inputs              900 ps                60 ps
+outputs             840 ps                60 ps
+==================  ====================  ====================
 
 4 Preview stream
 ================
