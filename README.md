@@ -193,11 +193,11 @@ are cycle counts, taken from simulation or proved.
 | ECG unit area and setup slack before placement | no negative slack | 20,786 cells, +469.7 ps | `make synth-unit UNIT=mbt_ecg` |
 | Line and branch coverage | 90 % | 99.6 % of lines (6,107 of 6,129), 98.7 % of branches (3,315 of 3,360), the ECG unit 99.0 % and 97.3 %, every cover point of the test plan hit | `make coverage` |
 | Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
-| Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 29,930, 29,073, 19,275 and 38,131 cells (42,176, 34,871, 24,206 and 40,498 before the sharing), the register unit before the second write of its event FIFO | `make synth-unit` |
-| Setup slack before placement, 333 MHz, slow corner | no negative slack | +235.8 ps for the full design with ECG gating (242,100 cells, 17 macros), +422.0 ps on the release RTL (219,759 cells), every unit alone positive | `make synth`, `make synth-unit` |
-| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default and the minimum netlist with ECG gating and on the minimum netlist of the release RTL | `make gl-reset`, with and without `BUILD_VARIANT=minimum` |
-| Synthesized netlist, one top-level test | passes | on the default netlist with ECG gating `ecg_commit` (3,000 frames, 1,997 of them reduced) and `axial` (1,800 frames) equal to the model's; on the minimum netlist with ECG gating left out `ecg_inert` (4,000 frames with trigger pulses during the scan, each equal to the model's); on the minimum netlist of the release RTL `short` (48), `axial` (1,800) and `errors` (694) | `make gl-top GL_TOP_CASE=<case>`, with and without `BUILD_VARIANT=minimum` |
-| Minimum build, setup slack before placement, slow corner | no negative slack | +13.3 ps with ECG gating left out (182,399 cells, 14 macros), +38.3 ps on the release RTL (182,187 cells) | `make synth BUILD_VARIANT=minimum` |
+| Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 30,231, 29,060, 19,168 and 42,990 cells (42,176, 34,871, 24,206 and 40,498 before the sharing, on earlier RTL) | `make synth-unit` |
+| Setup slack before placement, 333 MHz, slow corner, port budgets of `doc/implementation.rst` section 3 | no negative slack | +292.6 ps for the full design (240,527 cells, 17 macros), every unit and both targets of the top-level logic alone positive (+152.2 ps to +718.4 ps) | `make synth`, `make synth-unit` |
+| Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default and the minimum netlist; on the routed `mbt_red`, its valid known in every cycle | `make gl-reset`, with and without `BUILD_VARIANT=minimum`; `make gl-red` |
+| Synthesized netlist, one top-level test | passes | on the default netlist `short` (48 frames), `ecg_commit` (3,000 frames, 1,997 of them reduced) and `axial` (1,800 frames); on the minimum netlist `short`, `ecg_inert` (4,000 frames with trigger pulses during the scan) and `axial`; every frame equal to the model's | `make gl-top GL_TOP_CASE=<case>`, with and without `BUILD_VARIANT=minimum` |
+| Minimum build, setup slack before placement, slow corner | no negative slack | +190.3 ps (182,544 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
 | Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | every layout target passes at both corners. `mbt_ecg` (hold +3.9 ps at BC) and `mbt_mod` (+10.9 ps) were laid out with ECG gating; `mbt_lim` (+11.2 ps), `mbt_zrf` (+0.7 ps), `mbt_glk` (+5.4 ps), `mbt_reg` (+11.3 ps) and `mbt_fit` in one piece (+12.8 ps, 60,270 cells) on the release RTL, `mbt_chk` (+11.3 ps), `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_reg` not with its ECG registers (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
