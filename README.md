@@ -337,15 +337,12 @@ view and error in the test log.
   names its commit (`doc/implementation.rst` 5.3).
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
-  gl-reset` looks for unknown values. On the default netlist with ECG
-  gating `ecg_commit` and `axial` were run, and on the minimum netlist of
-  the release RTL `short`, `axial` and `errors`. On the minimum netlist
-  with ECG gating left out (+13.3 ps before placement, a thin margin on the
-  APB decode to the event drop counter) `make gl-reset` and `ecg_inert`
-  were run.
-  `make synth` checks that the six optional blocks are present in the
-  default netlist and absent from the minimum one by their instance names
-  only.
+  gl-reset` looks for unknown values. On the present default netlist
+  `short`, `ecg_commit` and `axial` were run, and on the present minimum
+  netlist `short`, `ecg_inert` and `axial`; the other cases of
+  `dv/model/cases.py` were run only on earlier netlists. `make synth`
+  checks that the six optional blocks are present in the default netlist
+  and absent from the minimum one by their instance names only.
 - ECG gating is not closed. `mbt_ecg` and `mbt_mod` pass their layouts
   with ECG gating, but `mbt_reg` was not laid out with its ECG registers
   (its layout in the table is of the release RTL). The release field stays
