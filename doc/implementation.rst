@@ -179,9 +179,10 @@ unit assumes that its input changes no earlier than 60 ps after the edge.
 The minimum output delay equals the uncertainty less the minimum input
 delay, so the hold requirement of a boundary path, with the skew between
 two clock trees counted once, is the sum of the two checks. A register
-output reaches its port 40 ps to 50 ps after its clock edge at BC and needs
-a hold buffer or two, while an input captured straight into a register
-needs none beyond the library hold time. The minimum input delay was chosen
+output reaches its port through the output buffer about 60 ps after its
+clock edge at BC (``mbt_red_valid`` in 58 ps with one hold buffer), while
+an input captured straight into a register needs no delay beyond the
+library hold time. The minimum input delay was chosen
 so, because an output bit is padded once and an input bit may reach many
 registers.
 
