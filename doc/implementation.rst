@@ -85,14 +85,16 @@ flat one, because no logic is optimized across module boundaries (section
 4.1).
 
 ``make pnr`` runs outside CI. It first runs ``make gl-reset`` and then, for
-each unit in ``PNR_UNITS`` (by default every unit, ``mbt_fit`` in one
-piece), the stock flow from
+each unit in ``PNR_UNITS`` (by default the reset synchronizer, the view
+join and every unit, ``mbt_fit`` in one piece), the stock flow from
 synthesis to the final report, followed by ``signoff.tcl`` on the final
 database with the extracted parasitics. It ends with ``make gl-red`` when
-``mbt_red`` is among the units. A unit passes when every net is
-routed, the detailed router reports no violation, and the setup and hold
-slack are not negative at WC or at BC. The flow uses ``SYN_CORES`` threads
-(2 by default).
+``mbt_red`` is among the units. A unit passes when every net is routed,
+the detailed router reports no violation, and the setup, hold, recovery and
+removal slack are not negative at WC or at BC. ``check_layout.sh`` also
+fails a unit in which no path from an input, to an output or to an
+asynchronous reset pin is timed, except the reset synchronizer, whose one
+input is a false path. The flow uses ``SYN_CORES`` threads (2 by default).
 
 ``make gl-top`` runs one case of the top-level testbench (``GL_TOP_CASE``,
 by default ``short``) on the netlist of ``make synth``. It runs outside CI.
