@@ -13,9 +13,9 @@ clock) with a SystemVerilog testbench and a Python reference model.
 This is release 1.0 with ECG-gated cardiac modulation added. `FEATURE`
 bits 31:16 read 0x0100 (major 1, minor 0), and `sw/mbt_regs.h` gives
 `MBT_RELEASE_MAJOR` and `MBT_RELEASE_MINOR`. ECG gating runs end to end and
-is tested at the top level, but its closure (layouts, gate-level run on its
-netlist, release 1.1) is not complete, and the release field stays at 1.0
-until it is. With the ECG enable off, which is its state after reset, the
+is tested at the top level, but its closure (layout sign-off of the
+assembled block, release 1.1) is not complete, and the release field stays
+at 1.0 until it is. With the ECG enable off, which is its state after reset, the
 block behaves as release 1.0. The measured results and known issues
 follow, each figure with the make target that measured it.
 
@@ -198,7 +198,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default and the minimum netlist; on the routed `mbt_red`, its valid known in every cycle | `make gl-reset`, with and without `BUILD_VARIANT=minimum`; `make gl-red` |
 | Synthesized netlist, one top-level test | passes | on the default netlist `short` (48 frames), `ecg_commit` (3,000 frames, 1,997 of them reduced) and `axial` (1,800 frames); on the minimum netlist `short`, `ecg_inert` (4,000 frames with trigger pulses during the scan) and `axial`; every frame equal to the model's | `make gl-top GL_TOP_CASE=<case>`, with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +190.3 ps (182,544 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
-| Layout, every net routed, no DRC, no negative slack at WC and BC | every unit | every layout target passes at both corners. `mbt_ecg` (hold +3.9 ps at BC) and `mbt_mod` (+10.9 ps) were laid out with ECG gating; `mbt_lim` (+11.2 ps), `mbt_zrf` (+0.7 ps), `mbt_glk` (+5.4 ps), `mbt_reg` (+11.3 ps) and `mbt_fit` in one piece (+12.8 ps, 60,270 cells) on the release RTL, `mbt_chk` (+11.3 ps), `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang` and the three parts of `mbt_fit` on RTL that eqy finds equal to it; `mbt_reg` not with its ECG registers (known issue) | `make pnr-<u>` |
+| Layout under port budgets that add up across every unit boundary, every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC | every unit and the top-level logic | 8 of the 14 targets pass at both corners on the present RTL: `mbt_rst_sync`, `mbt_view_join`, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ecg`, `mbt_mod` and `mbt_reg` (hold at BC +3.0 ps to +16.3 ps); `mbt_ang`, `mbt_zrf`, `mbt_fit`, `mbt_lim`, `mbt_chk` and `mbt_glk` not yet laid out under these budgets (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -322,19 +322,28 @@ view and error in the test log.
   more than half an hour, past the limit of `make mutants`). Every
   checker row was then run again (`run.py --units chk`): 12 killed and
   M39 equivalent by its renewed record.
-- Layout: every one of the 13 layout targets of release 1.0 passes at both
-  corners on the release RTL or on RTL that eqy finds equal to it, `mbt_chk`
-  and `mbt_reg` included. `mbt_fit` passes in one piece as well, and
-  `mbt_ecg` passes as a new target, with hold at BC by 3.9 ps. `mbt_zrf` passes hold at BC
-  by 0.7 ps on its fourth run, the second with one clock tree and the
-  macro hold uncertainty of `syn/macro_hold.tcl`. Detailed routing took up
-  to 1.7 hours, and a run up to 20.8 GB (`mbt_chk`, 38,179 cells, four macros), so only
-  one unit with four macros can be routed at a time on the 24 GB machine.
-  The full design (219,759 cells, 17 macros) would need about 100 GB for
-  one layout, so it is laid out unit by unit. `mbt_fit` in one piece
-  (60,270 cells after the flow) passes with 20.2 GB, nearly all of the
-  machine, so no other build may run beside it. Each row of the layout table
-  names its commit (`doc/implementation.rst` 5.3).
+- Layout: the assembled block is signed off unit by unit, with port
+  budgets that add up across every boundary between units
+  (`doc/implementation.rst` section 3), not by one timing run over the
+  placed units. Under these budgets 8 of the 14 layout targets pass at
+  both corners on the present RTL (section 5.3 of that document, each row
+  with its commit). `mbt_ang`, `mbt_zrf`, `mbt_fit`, `mbt_lim`, `mbt_chk` and `mbt_glk` were laid out only on the earlier
+  constraints, whose port delays (900 ps maximum and 150 ps minimum on
+  every input and output) did not add up across a boundary. Those layouts
+  passed, but the assembled block is not signed off until these units are
+  laid out again. Three parts of the assembled block are in no layout: the
+  wires between unit ports at the top level, whose only allowance is the
+  60 ps of uncertainty taken at each end of a path; the net from the reset
+  synchronizer to the `rst_n` ports of the units, which must deliver the
+  synchronized reset by 540 ps after the clock edge (the tree of each unit
+  behind its port, with recovery and removal at every reset pin, is in the
+  unit's layout); and the chip-level clock distribution, which must align
+  the registers of every unit within the 60 ps uncertainty although the
+  trees of the units differ in depth (31 ps in `mbt_rst_sync` to about
+  190 ps in `mbt_ing` at BC). A layout needs up to 20.8 GB (`mbt_chk` on
+  the earlier constraints), so only one unit with four macros can be routed
+  at a time on the 24 GB machine, and the full design, which would need
+  about 100 GB, is not laid out in one piece.
 - Gate level: `make gl-top` simulates two-state functions without delays,
   and the bound checkers are not compiled for the netlist. Only `make
   gl-reset` looks for unknown values. On the present default netlist
@@ -343,10 +352,11 @@ view and error in the test log.
   `dv/model/cases.py` were run only on earlier netlists. `make synth`
   checks that the six optional blocks are present in the default netlist
   and absent from the minimum one by their instance names only.
-- ECG gating is not closed. `mbt_ecg` and `mbt_mod` pass their layouts
-  with ECG gating, but `mbt_reg` was not laid out with its ECG registers
-  (its layout in the table is of the release RTL). The release field stays
-  at 1.0.
+- ECG gating is not closed. `mbt_ecg`, `mbt_mod` and `mbt_reg` with its
+  ECG registers pass their layouts under the present port budgets, but the
+  assembled block is not signed off (the layout item above), the phase
+  product and the interval sum are checked in simulation only, and the
+  release field stays at 1.0.
 - ECG tests run on a scaled time base. A heartbeat at 75 beats per minute
   is 2.7e8 cycles at 333 MHz, so the top-level cases take 24 cycles per view
   and a rotation time of 0.28 s (17,136 to 617,136 cycles per beat), and the
