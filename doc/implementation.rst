@@ -554,6 +554,7 @@ mbt_view_join  60ec518  12,355  0    618.4     743.5     35.0     16.3     1,801
 mbt_ing        cb2415d  8,673   0    119.5     184.8     26.9     5.8      1,892.2   23.6      11.3     PASS
 mbt_log        60ec518  12,773  0    648.6     752.0     29.4     4.4      2,036.8   19.6      5.3      PASS
 mbt_red        60ec518  5,490   0    670.2     764.2     30.1     6.4      1,862.4   13.8      4.1      PASS
+mbt_ang        cb2415d  19,827  0    566.4     725.0     30.2     9.1      1,656.8   21.2      6.2      PASS
 mbt_ecg        cb2415d  24,311  0    220.1     613.8     35.5     3.0      1,467.6   25.7      7.9      PASS
 mbt_mod        cb2415d  25,764  0    608.6     736.9     35.5     12.3     1,513.6   31.4      7.7      PASS
 mbt_reg        cb2415d  61,389  0    158.0     525.4     23.5     14.1     1,461.2   17.2      16.7     PASS
@@ -573,6 +574,7 @@ mbt_view_join  4,536             0                 16:32.33   1,183.3    618.4  
 mbt_ing        1,605             36                28:38.30   119.5      119.5       10.5       7.2
 mbt_log        1,261             57                31:32.44   648.6      649.1       10.2       7.1
 mbt_red        854               0                 14:46.95   1,432.2    670.2       13.8       9.1
+mbt_ang        5,072             51                20:27.14   566.4      585.4       20.4       11.7
 mbt_ecg        2,463             55                29:16.91   220.1      356.8       12.6       9.0
 mbt_mod        2,968             48                34:28.10   1,253.3    608.6       15.9       17.9
 mbt_reg        14,829            44                1:33:07    251.8      158.0       17.2       17.7
@@ -583,12 +585,11 @@ constraints, whose port delays (900 ps maximum and 150 ps minimum on every
 input and every output) did not add up across a boundary. Those layouts
 passed at both corners, as listed below, but they do not sign off the
 assembled block, and the layouts under the present constraints are still to
-be run. ``mbt_reg`` of commit 75196a0 also lacks its ECG registers.
+be run. The rows of ``mbt_glk`` is of RTL before the outputs of the unit were made independent of its inputs.
 
 =======  =======  ======  ========  ========  =======  =======  =======
 Unit     RTL      Cells   Setup WC  Setup BC  Hold WC  Hold BC  Peak GB
 =======  =======  ======  ========  ========  =======  =======  =======
-mbt_ang  812a2d6  19,140  598.1     1,096.2   80.0     12.8     4.9
 mbt_zrf  03375d6  29,174  538.1     1,358.7   75.8     0.7      14.6
 mbt_fit  ceaae5d  60,270  424.0     1,474.4   79.3     12.8     20.2
 mbt_lim  66c574c  35,415  190.8     1,185.3   80.8     11.2     18.4
