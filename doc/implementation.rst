@@ -557,6 +557,7 @@ mbt_red        60ec518  5,490   0    670.2     764.2     30.1     6.4      1,862
 mbt_ang        cb2415d  19,827  0    566.4     725.0     30.2     9.1      1,656.8   21.2      6.2      PASS
 mbt_ecg        cb2415d  24,311  0    220.1     613.8     35.5     3.0      1,467.6   25.7      7.9      PASS
 mbt_mod        cb2415d  25,764  0    608.6     736.9     35.5     12.3     1,513.6   31.4      7.7      PASS
+mbt_glk        cb2415d  22,226  0    64.8      136.9     27.6     3.5      1,404.1   19.1      9.4      PASS
 mbt_reg        cb2415d  61,389  0    158.0     525.4     23.5     14.1     1,461.2   17.2      16.7     PASS
 =============  =======  ======  ===  ========  ========  =======  =======  ========  ========  =======  ======
 
@@ -577,6 +578,7 @@ mbt_red        854               0                 14:46.95   1,432.2    670.2  
 mbt_ang        5,072             51                20:27.14   566.4      585.4       20.4       11.7
 mbt_ecg        2,463             55                29:16.91   220.1      356.8       12.6       9.0
 mbt_mod        2,968             48                34:28.10   1,253.3    608.6       15.9       17.9
+mbt_glk        3,773             229               37:39.95   64.8       64.8        13.0       7.0
 mbt_reg        14,829            44                1:33:07    251.8      158.0       17.2       17.7
 =============  ================  ================  =========  =========  ==========  =========  ==========
 
@@ -585,7 +587,7 @@ constraints, whose port delays (900 ps maximum and 150 ps minimum on every
 input and every output) did not add up across a boundary. Those layouts
 passed at both corners, as listed below, but they do not sign off the
 assembled block, and the layouts under the present constraints are still to
-be run. The rows of ``mbt_glk`` is of RTL before the outputs of the unit were made independent of its inputs.
+be run.
 
 =======  =======  ======  ========  ========  =======  =======  =======
 Unit     RTL      Cells   Setup WC  Setup BC  Hold WC  Hold BC  Peak GB
@@ -594,7 +596,6 @@ mbt_zrf  03375d6  29,174  538.1     1,358.7   75.8     0.7      14.6
 mbt_fit  ceaae5d  60,270  424.0     1,474.4   79.3     12.8     20.2
 mbt_lim  66c574c  35,415  190.8     1,185.3   80.8     11.2     18.4
 mbt_chk  a265b1f  38,179  315.5     1,247.6   77.5     11.3     20.8
-mbt_glk  f71d32c  22,011  838.5     995.8     84.6     5.4      8.1
 =======  =======  ======  ========  ========  =======  =======  =======
 
 With these runs, every path across a boundary between two units of the

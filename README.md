@@ -198,7 +198,7 @@ are cycle counts, taken from simulation or proved.
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default and the minimum netlist; on the routed `mbt_red`, its valid known in every cycle | `make gl-reset`, with and without `BUILD_VARIANT=minimum`; `make gl-red` |
 | Synthesized netlist, one top-level test | passes | on the default netlist `short` (48 frames), `ecg_commit` (3,000 frames, 1,997 of them reduced) and `axial` (1,800 frames); on the minimum netlist `short`, `ecg_inert` (4,000 frames with trigger pulses during the scan) and `axial`; every frame equal to the model's | `make gl-top GL_TOP_CASE=<case>`, with and without `BUILD_VARIANT=minimum` |
 | Minimum build, setup slack before placement, slow corner | no negative slack | +190.3 ps (182,544 cells, 14 macros) | `make synth BUILD_VARIANT=minimum` |
-| Layout under port budgets that add up across every unit boundary, every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC | every unit and the top-level logic | 9 of the 14 targets pass at both corners on the present RTL: `mbt_rst_sync`, `mbt_view_join`, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_ecg`, `mbt_mod` and `mbt_reg` (hold at BC +3.0 ps to +16.3 ps); `mbt_zrf`, `mbt_fit`, `mbt_lim`, `mbt_chk` and `mbt_glk` not yet laid out under these budgets (known issue) | `make pnr-<u>` |
+| Layout under port budgets that add up across every unit boundary, every net routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC | every unit and the top-level logic | 10 of the 14 targets pass at both corners on the present RTL: `mbt_rst_sync`, `mbt_view_join`, `mbt_ing`, `mbt_log`, `mbt_red`, `mbt_ang`, `mbt_ecg`, `mbt_mod`, `mbt_glk` and `mbt_reg` (hold at BC +3.0 ps to +16.3 ps); `mbt_zrf`, `mbt_fit`, `mbt_lim` and `mbt_chk` not yet laid out under these budgets (known issue) | `make pnr-<u>` |
 
 The top-level tests compare every frame byte for byte with the reference
 model in both builds, and the statistics tests compare every field of every
@@ -325,9 +325,9 @@ view and error in the test log.
 - Layout: the assembled block is signed off unit by unit, with port
   budgets that add up across every boundary between units
   (`doc/implementation.rst` section 3), not by one timing run over the
-  placed units. Under these budgets 9 of the 14 layout targets pass at
+  placed units. Under these budgets 10 of the 14 layout targets pass at
   both corners on the present RTL (section 5.3 of that document, each row
-  with its commit). `mbt_zrf`, `mbt_fit`, `mbt_lim`, `mbt_chk` and `mbt_glk` were laid out only on the earlier
+  with its commit). `mbt_zrf`, `mbt_fit`, `mbt_lim` and `mbt_chk` were laid out only on the earlier
   constraints, whose port delays (900 ps maximum and 150 ps minimum on
   every input and output) did not add up across a boundary. Those layouts
   passed, but the assembled block is not signed off until these units are
