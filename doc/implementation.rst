@@ -200,7 +200,9 @@ outputs of ``mbt_ing`` and ``mbt_glk`` (``mbt_das_tready``,
 budget of an ordinary port cannot hold. The synchronizer must deliver its
 output by 540 ps after the edge and every unit takes its ``rst_n`` at
 600 ps, which leaves the units 240 ps from ``rst_n`` to those outputs and
-the whole rest of the cycle for recovery at their reset pins.
+the whole rest of the cycle for recovery at their reset pins. In the layouts of
+section 5.3 this is the worst setup path of both units, met with 64.8 ps
+to spare in ``mbt_glk`` and 119.5 ps in ``mbt_ing`` at WC.
 
 The budgets hold only when the clock arrives at the registers of every unit
 at the same time, within the uncertainty. The clock trees of the units are
