@@ -15,8 +15,8 @@ bits 31:16 read 0x0100 (major 1, minor 0), and `sw/mbt_regs.h` gives
 `MBT_RELEASE_MAJOR` and `MBT_RELEASE_MINOR`. ECG gating runs end to end and
 is tested at the top level, but its closure (layout sign-off of the
 assembled block, release 1.1) is not complete, and the release field stays
-at 1.0 until it is. With the ECG enable off, which is its state after reset, the
-block behaves as release 1.0. The measured results and known issues
+at 1.0 until it is. With the ECG enable off, which is its state after
+reset, the block behaves as release 1.0. The measured results and known issues
 follow, each figure with the make target that measured it.
 
 ## Block diagram
@@ -190,9 +190,9 @@ are cycle counts, taken from simulation or proved.
 | ECG phase against float64 E/mean mod 1, on the circle | within 2^-12 | at most 0.062 of 2^-12 (one Q0.16 step) in every record of every unit test | `make test`, `ecg_phase` and every `ecg_*` test |
 | ECG reaction bound after an early R wave, a late crossing or a loss | e = 1.0 from the record sampled in the cycle after the decision (0 cycles, specification 10.11.8) | met for 17 such causes, every record sampled in the cycle after at 1.0 | `make test`, `ecg_reaction` |
 | ECG return after a premature beat with its pause, an interpolated beat, a glitch and one missed R wave | GATING within two beats, mean unchanged | 2.00, 1.00, 1.00 and 2.00 beats, mean unchanged | `make test`, `ecg_dr20`, `top_ecg_dr20` |
-| ECG unit area and setup slack before placement | no negative slack | 20,786 cells, +469.7 ps | `make synth-unit UNIT=mbt_ecg` |
+| ECG unit area and setup slack before placement | no negative slack | 20,786 cells, +444.1 ps under the port budgets | `make synth-unit UNIT=mbt_ecg` |
 | Line and branch coverage | 90 % | 99.6 % of lines (6,107 of 6,129), 98.7 % of branches (3,315 of 3,360), the ECG unit 99.0 % and 97.3 %, every cover point of the test plan hit | `make coverage` |
-| Fit area | arithmetic shared where the record interval allows | 50,627 cells with the correction (99,740 before the solve shared its multipliers) | `make synth-unit UNIT=mbt_fit` |
+| Fit area | arithmetic shared where the record interval allows | 50,381 cells with the correction (99,740 before the solve shared its multipliers, on earlier RTL) | `make synth-unit UNIT=mbt_fit` |
 | Checker, limiter, modulation and register area | arithmetic shared where the record interval allows | 30,231, 29,060, 19,168 and 42,990 cells (42,176, 34,871, 24,206 and 40,498 before the sharing, on earlier RTL) | `make synth-unit` |
 | Setup slack before placement, 333 MHz, slow corner, port budgets of `doc/implementation.rst` section 3 | no negative slack | +292.6 ps for the full design (240,527 cells, 17 macros), every unit and both targets of the top-level logic alone positive (+152.2 ps to +718.4 ps) | `make synth`, `make synth-unit` |
 | Synthesized netlist from X through reset | every control output known | known in every cycle, safe state held in reset, on the default and the minimum netlist; on the routed `mbt_red`, its valid known in every cycle | `make gl-reset`, with and without `BUILD_VARIANT=minimum`; `make gl-red` |
@@ -327,9 +327,10 @@ view and error in the test log.
   (`doc/implementation.rst` section 3), not by one timing run over the
   placed units. Under these budgets 10 of the 14 layout targets pass at
   both corners on the present RTL (section 5.3 of that document, each row
-  with its commit). `mbt_zrf`, `mbt_fit`, `mbt_lim` and `mbt_chk` were laid out only on the earlier
-  constraints, whose port delays (900 ps maximum and 150 ps minimum on
-  every input and output) did not add up across a boundary. Those layouts
+  with its commit). `mbt_zrf`, `mbt_fit`, `mbt_lim` and `mbt_chk` were
+  laid out only on the earlier constraints, whose port delays (900 ps
+  maximum and 150 ps minimum on every input and output) did not add up
+  across a boundary. Those layouts
   passed, but the assembled block is not signed off until these units are
   laid out again. Three parts of the assembled block are in no layout: the
   wires between unit ports at the top level, whose only allowance is the
