@@ -218,7 +218,7 @@ The flops that drive an input port and load an output port belong to a
 neighbouring unit, or to the logic around ``mbt_top``. On the chip they hang
 on the same balanced clock tree, so they are clocked about as late as the
 unit's own flops. A port delay given against the ideal clock edge ignores
-this. Once the unit's own tree is built, a minimum input delay of 150 ps
+this. Once the unit's own tree is built, the minimum input delay of 60 ps
 then fails hold by up to the full insertion delay (in ``mbt_ing`` the
 registers are clocked 190 ps and the RAM macros 350 ps after the ideal
 edge). Hold buffers would then pad every input for a launch that cannot
