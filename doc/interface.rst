@@ -165,7 +165,8 @@ beat a candidate is handled as follows:
 * A packet shorter than 21 beats is a runt. It is dropped, counted and
   logged, takes no sequence number and yields no frame.
 * Any other candidate is an accepted view. It takes the next sequence number
-  and yields exactly one frame.
+  and yields exactly one frame, unless its record is dropped on a full link
+  queue (section 10.10.3).
 * An accepted view whose length differs from 4 + NCH*NRG + 1 has a framing
   error. An accepted view of the right length whose CRC does not match has a
   CRC failure. Both are flagged ``PRED_ONLY``, their header is not trusted,
@@ -184,9 +185,10 @@ described in the ingest and checker sections.
 5.1 Frame format
 ----------------
 
-The link sends one 16-byte frame per accepted view, in view order. Bytes go
-out least-significant byte of word 0 first, and TLAST marks byte 15. The
-following table gives the frame layout.
+The link sends one 16-byte frame per accepted view whose record is not
+dropped (section 4.2), in view order. Bytes go out least-significant byte of
+word 0 first, and TLAST marks byte 15. The following table gives the frame
+layout.
 
 =======  ======  =================================================
 Bytes    Word    Content

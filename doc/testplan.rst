@@ -440,7 +440,8 @@ cycle after reset                                     ``glk_*``, ``ing_reset``
 remainder is a packet of its own
 4.2: runt dropped, counted and logged, no sequence    ``ing_framing``, ``top_errors``
 number
-4.2: accepted view yields exactly one frame           ``ing_*``, every top-level test
+4.2: accepted view yields exactly one frame, unless   ``ing_*``, every top-level test,
+its record is dropped on a full link queue            ``glk_overflow``, ``top_safe_queue``
 4.2: framing error and CRC failure flagged            ``ing_framing``, ``ing_crc``, ``top_errors``,
 ``PRED_ONLY``, header predicted                       ``ang_unit``, ``zrf_unit``
 4.2: beats past the trailer dropped                   ``ing_framing``
