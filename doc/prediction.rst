@@ -29,7 +29,9 @@ off centre at 16 channels (``top_prediction16_default``, a known issue). At
 other forms measured in the reference model reaches the figure there. At 32
 channels it is missed on off-centre ellipses of ratio 2.5 with a semi-major
 axis of 150 mm, and on one of 170 mm (``top_prediction32_default``, a known
-issue, section 6).
+issue, section 6). With the channels spaced evenly in fan angle, more
+off-centre ellipses miss at 32 channels, and off-centre circles of 150 mm
+miss at 16 channels on some noise seeds (section 6.4).
 
 2 Method
 ========
@@ -286,10 +288,11 @@ semi-axes along x and y. One whose y axis is the longer is the ellipse of
 the other orientation turned by 90 degrees.
 
 The scanner model spaces the channels evenly in ray distance from the
-isocentre, with the source 570 mm from it and a 500 mm field. A detector
-with its channels spaced evenly in fan angle is not modelled, and the
+isocentre, with the source 570 mm from it and a 500 mm field, and the
 reference detector sees a Poisson draw of I0, as the other channels do.
-Every share is taken over the 1,192 records from k = W on, as in section 2.
+Part ``angle`` spaces the channels evenly in fan angle instead and writes I0
+itself into every header (section 6.4). Every share is taken over the 1,192
+records from k = W on, as in section 2.
 
 6.2 At 32 channels
 ------------------
@@ -350,6 +353,40 @@ mm
 150 x 60         1,192 (100.0 %)     1,190 (99.8 %)      1,190 (99.8 %)
 ===============  ==================  ==================  ==================
 
+6.4 Channels evenly in fan angle
+--------------------------------
+
+Part ``angle`` of the script runs the design form with channel c of n at fan
+angle ((c + 0.5) / n - 0.5) * 2 asin(250 / 570), which spaces the channels
+evenly in fan angle, and with the header I0 equal to I0. The registers are
+those of section 6.1. Each phantom is run with several noise seeds of its
+own, and the table gives the smallest and largest count of records within
+0.05 of 1,192, and the number of seeds below 95 % (1,133 records).
+
+========  ===============  ============  =====  =====  ==============  ==========
+Channels  Ellipse          Centre        I0     Seeds  Within 0.05     Below 95 %
+          mm               mm                          (of 1,192)
+========  ===============  ============  =====  =====  ==============  ==========
+16        150 x 150        (-28, 28)     2^20   40     1,128 - 1,144   8
+16        150 x 150        (34, -20)     2^20   10     1,132 - 1,143   1
+16        150 x 150        (0, 0)        2^20   10     1,190 - 1,192   0
+32        170 x 68         (-28, 28)     2^20   5      1,122 - 1,127   5
+32        170 x 68         (-28, 28)     2^22   5      1,129 - 1,134   3
+32        170 x 68         (40, 0)       2^20   5      1,083 - 1,094   5
+32        170 x 68         (40, 0)       2^22   5      1,087 - 1,099   5
+32        170 x 68         (34, -20)     2^20   5      1,123 - 1,137   2
+32        170 x 68         (34, -20)     2^22   5      1,136 - 1,143   0
+========  ===============  ============  =====  =====  ==============  ==========
+
+The off-centre circles at 16 channels sit at the edge of the figure and miss
+it on 9 of their 50 seeds. With the channels evenly in ray distance the
+circle at (-28, 28) mm reaches 1,163 (section 6.3). The 170 x 68 mm ellipses
+at 32 channels, which meet the figure at (-28, 28) and (34, -20) mm with the
+channels evenly in ray distance (section 6.2), miss it on some or all seeds.
+At 64 channels the twelve ellipses of section 6.3 reach 1,175 to 1,192
+records (98.6 % to 100 %) on three seeds each, so the figure holds there with
+either spacing.
+
 7 Conclusion
 ============
 
@@ -364,4 +401,7 @@ kink, so even a 41-weight least-squares fit to each phantom stops at 90.7 %.
 The design form is therefore kept, and ``top_prediction16_default`` stays a
 known issue. At 32 channels the design form misses the figure on the
 off-centre ellipses of section 6.2, and ``top_prediction32_default`` is a
-known issue as well.
+known issue as well. With the channels evenly in fan angle, off-centre
+circles of 150 mm miss at 16 channels on some seeds and more ellipses miss at
+32 channels (section 6.4), and every phantom run at 64 channels meets the
+figure.

@@ -1269,13 +1269,14 @@ PREDICTION32_PHANTOMS = [((150.0, 60.0), (34.0, -20.0), 1 << 20),
                          ((68.0, 170.0), (-28.0, 28.0), 1 << 20)]
 
 
-def ellipse_scan(nch, axes, centre, i0, seed):
+def ellipse_scan(nch, axes, centre, i0, seed, **scanner):
     """Scan of a water ellipse with the given semi-axes along x and y, from
-    gantry angle 0. A longer y axis is the same ellipse turned by 90 degrees."""
+    gantry angle 0. A longer y axis is the same ellipse turned by 90 degrees.
+    ``scanner`` takes the ``spacing`` and ``header_i0`` of ``Scan``."""
     major = max(axes)
     phi = math.pi / 2 if axes[1] > axes[0] else 0.0
     phantom = axis_ratio_phantom(major / min(axes), major=major, off_centre=centre, phi=phi)
-    return Scan(nch=nch, nrg=1, nviews=1200, phantom=phantom, seed=seed, i0=i0)
+    return Scan(nch=nch, nrg=1, nviews=1200, phantom=phantom, seed=seed, i0=i0, **scanner)
 
 
 def ellipse_label(axes, centre, i0):

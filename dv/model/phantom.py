@@ -14,8 +14,11 @@ isocentre. Channel ``c`` of ``nch`` sees the ray at fan angle
 ``x cos phi + y sin phi = t`` with ``phi = theta + gamma_c`` and
 ``t = source_distance * sin gamma_c = u_c``. A view half a rotation later
 sees the same lines mirrored in the channel index, so the opposite view is
-close to, but not the same as, the view it stands for. ``geometry="parallel"``
-sets ``gamma_c = 0`` and gives parallel rays at distance ``u_c``.
+close to, but not the same as, the view it stands for. ``spacing="angle"``
+spreads the channels evenly in fan angle instead, ``gamma_c = ((c + 0.5) /
+nch - 0.5) * 2 asin(fov / 2 / source_distance)``, with ``t = source_distance *
+sin gamma_c``. ``geometry="parallel"`` sets ``gamma_c = 0`` and gives parallel
+rays at distance ``u_c``.
 
 An ellipse of semi-axes ``a`` and ``b`` (mm), rotated by ``phi`` and centred at
 ``(x0, y0)``, of linear attenuation ``mu`` (1/mm), has the line integral::
@@ -34,7 +37,8 @@ Counts
 A ray of line integral ``p`` receives ``I0 exp(-p)`` quanta on average. The
 DAS count is a Poisson draw of that mean from a generator with a fixed seed,
 plus the channel offset, divided by the channel gain, clamped to the 24-bit
-range. The reference detector sees ``I0`` with its own Poisson draw.
+range. The reference detector sees ``I0`` with its own Poisson draw, or
+``header_i0="mean"`` writes ``I0`` itself into every header.
 """
 
 import numpy as np
@@ -78,7 +82,10 @@ class Scanner:
 
     def __init__(self, nch=16, nrg=1, nviews=1200, fov=500.0, row_pitch=5.0,
                  i0=1 << 22, angle_start=0, couch_start=0, couch_step=0,
-                 seed=1, geometry="fan", source_distance=570.0):
+                 seed=1, geometry="fan", source_distance=570.0, spacing="distance",
+                 header_i0="draw"):
+        if spacing not in ("distance", "angle") or header_i0 not in ("draw", "mean"):
+            raise ValueError("unknown spacing %r or header I0 %r" % (spacing, header_i0))
         self.nch = nch
         self.nrg = nrg
         self.nviews = nviews
@@ -88,10 +95,15 @@ class Scanner:
         self.angle_start = int(angle_start)
         self.couch_start = int(couch_start)      # micrometres
         self.couch_step = int(couch_step)        # micrometres per view
+        self.header_i0 = header_i0
         self.rng = np.random.default_rng(seed)
         self.pitch = self.fov / nch
         self.t = (np.arange(nch) - (nch - 1) / 2.0) * self.pitch
-        if geometry == "fan":
+        if geometry == "fan" and spacing == "angle":
+            half = np.arcsin(self.fov / 2.0 / source_distance)
+            self.gamma = ((np.arange(nch) + 0.5) / nch - 0.5) * 2.0 * half
+            self.t = source_distance * np.sin(self.gamma)
+        elif geometry == "fan":
             self.gamma = np.arcsin(self.t / source_distance)
         else:
             self.gamma = np.zeros(nch)
@@ -125,7 +137,10 @@ class Scanner:
         if offset is not None:
             quanta = quanta + offset
         raw = np.clip(np.rint(quanta), 0, SAMPLE_MAX).astype(np.int64)
-        i0 = int(np.clip(self.rng.poisson(self.i0), 1, SAMPLE_MAX))
+        if self.header_i0 == "mean":
+            i0 = min(self.i0, SAMPLE_MAX)
+        else:
+            i0 = int(np.clip(self.rng.poisson(self.i0), 1, SAMPLE_MAX))
         return i0, raw
 
 

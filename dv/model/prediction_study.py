@@ -6,8 +6,8 @@
 
 usage: prediction_study.py [PART ...]
 
-PART is ``decompose``, ``forms``, ``grid``, ``widths``, ``held-out`` or
-``reach``, all of them when none is given.
+PART is ``decompose``, ``forms``, ``grid``, ``widths``, ``held-out``,
+``reach`` or ``angle``, all of them when none is given.
 """
 
 import math
@@ -486,12 +486,58 @@ def reach_part():
     decompose(32, *sources)
 
 
+# Channels, semi-axes along x and y, centre, I0 and seeds of each phantom of
+# the angle part
+ANGLE_PHANTOMS = (
+    [(16, (150.0, 150.0), (-28.0, 28.0), 1 << 20, range(340, 380)),
+     (16, (150.0, 150.0), (34.0, -20.0), 1 << 20, range(380, 390)),
+     (16, (150.0, 150.0), (0.0, 0.0), 1 << 20, range(390, 400))]
+    + [(32, (170.0, 68.0), centre, i0, range(400 + 10 * i, 405 + 10 * i))
+       for i, (centre, i0) in enumerate(
+           (centre, i0) for centre in ((-28.0, 28.0), (40.0, 0.0), (34.0, -20.0))
+           for i0 in (1 << 20, 1 << 22))]
+    + [(64, (150.0, 150.0 / ratio), centre, 1 << 20, range(500 + 10 * i, 503 + 10 * i))
+       for i, (ratio, centre) in enumerate(
+           (ratio, centre) for ratio in cases.PREDICTION_RATIOS
+           for centre in cases.PREDICTION_CENTRES)])
+
+
+def angle_part():
+    """The design form with the channels spaced evenly in fan angle and the
+    header I0 equal to I0, over several noise seeds per phantom, scored as
+    the test does."""
+    print("\nDesign form, channels evenly in fan angle, header I0 equal to I0,"
+          " MA_REF 200 mA, views %d to %d" % (W, VIEWS - D - 1))
+    print("%8s  %-40s %5s %13s %15s %9s" % ("channels", "phantom", "seeds", "within",
+                                           "share", "below 95 %"))
+    for nch, axes, centre, i0, seeds in ANGLE_PHANTOMS:
+        values = cases.prediction_values(nch, ma_ref=3200)
+        scorer = Scorer(values)
+        scans = [cases.ellipse_scan(nch, axes, centre, i0, seed, spacing="angle",
+                                    header_i0="mean") for seed in seeds]
+        phantoms = [(max(axes) / min(axes), centre, seed) for seed in seeds]
+        records = scan_records(values, scans, phantoms)
+        check_design(records, scorer)
+        within = []
+        for scan in records:
+            errors = np.abs(scorer.errors(scan, scan.setpoint))
+            if len(errors) != VIEWS - W - D:
+                raise AssertionError("safe records in a scan of the angle part")
+            within.append(int(np.count_nonzero(errors <= LIMIT)))
+        views = VIEWS - W - D
+        below = sum(1 for n in within if n < 0.95 * views)
+        print("%8d  %-40s %5d %6d-%-6d %6.1f-%5.1f%% %4d of %d" % (
+            nch, cases.ellipse_label(axes, centre, i0), len(within), min(within),
+            max(within), 100.0 * min(within) / views, 100.0 * max(within) / views,
+            below, len(within)))
+
+
 def legend(phantoms):
     print("\nLegend: " + ", ".join("%d %s" % (i, label(p)) for i, p in enumerate(phantoms)))
 
 
 def main():
-    known = ["decompose", "forms", "grid", "widths", "held-out", "reach"]
+    known = ["decompose", "forms", "grid", "widths", "held-out", "reach", "angle"]
     parts = sys.argv[1:] or known
     if set(parts) - set(known):
         print(__doc__)
@@ -535,6 +581,8 @@ def main():
               ["%d" % i for i in range(len(HELD_OUT_PHANTOMS))], rows)
     if "reach" in parts:
         reach_part()
+    if "angle" in parts:
+        angle_part()
     return 0
 
 

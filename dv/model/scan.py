@@ -17,9 +17,10 @@ class Scan:
 
     def __init__(self, nch=16, nrg=1, nviews=1200, phantom=None, couch_step=0,
                  angle_start=0, couch_start=0, seed=1, offset=None, gain=None,
-                 bad=None, i0=1 << 22, jitter=0):
+                 bad=None, i0=1 << 22, jitter=0, spacing="distance", header_i0="draw"):
         self.scanner = Scanner(nch, nrg, nviews, i0=i0, angle_start=angle_start,
-                               couch_start=couch_start, couch_step=couch_step, seed=seed)
+                               couch_start=couch_start, couch_step=couch_step, seed=seed,
+                               spacing=spacing, header_i0=header_i0)
         self.phantom = phantom or axis_ratio_phantom(1.5)
         self.nch = nch
         self.nrg = nrg

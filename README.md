@@ -180,7 +180,7 @@ are cycle counts, taken from simulation or proved.
 | Prediction, ellipses of ratio 1.0, 1.5, 2.0 and 2.5, each centred and at (34, −20) and (−28, 28) mm, 1,200 views, lookahead 8, 64 channels, default build | 95 % within 0.05 on each | 99.2 % to 100 % on each, 99.8 % in all (14,270 of 14,304 views) | `make test`, `top_prediction_default` |
 | Prediction, same twelve phantoms on a 1,024-channel detector, default build | 95 % within 0.05 on each | 99.3 % to 100 % on each, 99.8 % in all (14,274 of 14,304 views) | `make test-full`, `full_prediction_1024` |
 | Full-size scans, 1,024 × 8 channels, axial and helical at 600 and 4,800 views per rotation and the minimum build at 4,800, 1.5 rotations each | every frame equal to the model's | 900 to 7,200 frames a scan, all equal, with the fit window full, the opposite view and its correction in use (default build) and the budget ring wrapped | `make test-full` |
-| Prediction, same phantoms at 16 channels (semi-major axis 170 mm, I0 2^22), default build; a circle of 150 mm at (−28, 28) mm and I0 2^20 in the model | 95 % within 0.05 on each | centred and at ratio 1.0, 1,184 of 1,192 views (99.3 %) to 100 %; off centre at ratio 1.5 to 2.5, 878 to 1,069 of 1,192 (73.7 % to 89.7 %, known issue); the 150 mm circle 1,163 of 1,192 (97.6 %) | `make test`, `top_prediction16_default`; `make prediction-study`, part `reach` |
+| Prediction, same phantoms at 16 channels (semi-major axis 170 mm, I0 2^22), default build; circles of 150 mm at I0 2^20 in the model | 95 % within 0.05 on each | centred and at ratio 1.0, 1,184 of 1,192 views (99.3 %) to 100 %; off centre at ratio 1.5 to 2.5, 878 to 1,069 of 1,192 (73.7 % to 89.7 %, known issue); the 150 mm circle at (−28, 28) mm 1,163 of 1,192 (97.6 %); with the channels evenly in fan angle and the header I0 equal to I0, the 150 mm circles at (−28, 28) and (34, −20) mm 1,128 to 1,144 of 1,192 (94.6 % to 96.0 %), below 95 % on 9 of 50 noise seeds (known issue), and the centred one 1,190 to 1,192 | `make test`, `top_prediction16_default`; `make prediction-study`, parts `reach` and `angle` |
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Prediction at lookaheads 8 to 256, four ellipses, `OPP_WEIGHT` 1.0 and 0 | 95 % within 0.05 at lookahead 8, others reported | 99.5 % at 8 with weight 1.0; 57.2 % to 65.1 % from 64 views (table in `doc/testplan.rst` 2.1) | `make test`, `top_prediction_long_default` |
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, 77 in the minimum build, proved on `mbt_top` | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
@@ -207,12 +207,19 @@ view and error in the test log.
 
 - Prediction on a 16-channel detector (`top_prediction16_default`, listed in
   `dv/known_issues.txt`): off-centre ellipses of ratio 1.5 to 2.5 reach
-  73.7 % to 89.7 % within 0.05. The 9-channel boxcar spans more than half
-  the field at 16 channels and its maximum jumps as the ellipse edges cross
-  channels. Two forms of the odd-part correction were measured in the
-  model (first order reached 88.3 % to 93.6 % at ratio 2.0 and 2.5 on 64
-  channels), and the second-order form was built, which meets the figure on
-  every phantom at 64 channels. A study in the model (`make
+  73.7 % to 89.7 % within 0.05. With the channels spaced evenly in fan
+  angle and the header I0 equal to I0, circles of 150 mm at I0 2^20 miss
+  off centre as well (`make prediction-study`, part `angle`): at (−28, 28)
+  mm they reach 1,128 to 1,144 of 1,192 views over 40 noise seeds, below
+  95 % on 8 of them, and at (34, −20) mm 1,132 to 1,143 over 10 seeds,
+  below 95 % on 1. The same circle at (−28, 28) mm with the channels evenly
+  in ray distance, as the tests space them, reaches 1,163 (part `reach`).
+  The 9-channel boxcar spans more than half the field at 16 channels and
+  its maximum jumps as the ellipse edges cross channels. Two forms of the
+  odd-part correction were measured in the model (first order reached
+  88.3 % to 93.6 % at ratio 2.0 and 2.5 on 64 channels), and the
+  second-order form was built, which meets the figure on every phantom at
+  64 channels. A study in the model (`make
   prediction-study`, `doc/prediction.rst`) found no form within the
   architecture that reaches 95 % at 16 channels: the best, a damped
   extrapolation, reaches 88.2 % there and falls to 41.0 % at 64 channels.
@@ -230,16 +237,18 @@ view and error in the test log.
   to 98.7 % at 2^20 and 95.6 % to 99.1 % at 2^22. The misses come from the
   kinks of the boxcar maximum, as at 16 channels (`doc/prediction.rst`
   section 6). At 64 channels, ellipses of 150 mm at ratio 1.0 to 2.5 and
-  I0 2^20 reach 98.5 % to 100 % in the model. The model's detector spaces
-  its channels evenly in ray distance, and a detector with channels evenly
-  spaced in fan angle is not modelled. Runs outside the project's scripts
-  with that spacing and the header I0 equal to the mean found further
-  misses at 32 channels, on 170 × 68 mm at (−28, 28) mm (93.7 % to 94.5 %
-  at both doses) and at (40, 0) mm (93.0 %), and put the 150 mm circle at
-  16 channels at 1,134 to 1,150 of 1,192 views over five seeds. Register
-  settings (`OPP_WEIGHT`, `BLEND` from 0 to 1.0) and the other forms of the
-  prediction tried in the same way reach at most 92.7 % on the worst
-  32-channel ellipse, so the figure is met from 64 channels only.
+  I0 2^20 reach 98.5 % to 100 % in the model. The tests space the
+  channels evenly in ray distance. With the channels evenly in fan angle
+  and the header I0 equal to I0 (part `angle`, five noise seeds per
+  ellipse), 170 × 68 mm ellipses miss as well: at (−28, 28) mm 94.1 % to
+  94.5 % at 2^20 and 94.7 % to 95.1 % at 2^22, at (40, 0) mm 90.9 % to
+  92.2 % at both doses, and at (34, −20) mm 94.2 % to 95.4 % at 2^20. With
+  that spacing the 150 mm ellipses of ratio 1.0 to 2.5 at 64 channels reach
+  98.6 % to 100 % (three seeds each). Register settings (`OPP_WEIGHT`,
+  `BLEND` from 0 to 1.0) and the other forms of the prediction, tried with
+  that spacing in runs outside the project's scripts, reach at most 92.7 %
+  on the worst 32-channel ellipse, so the figure is met from 64 channels
+  only.
 - The correction assumes a short lookahead. At 1,200 views per rotation
   (`top_prediction_long_default`, four of the twelve ellipses) the full
   weight reaches 99.5 % within 0.05 at a lookahead of 8, 65.1 % at 64
