@@ -130,8 +130,8 @@ ignore every write, read-only or not, locked or not and whatever its
 The block has drained in every cycle in which all of the following hold:
 
 * ``mbt_ing_busy`` is low,
-* ``mbt_ing_seq_next`` equals ``mbt_glk_seq_next``, so every accepted view
-  has entered the link queue,
+* ``mbt_ing_seq_next`` equals ``mbt_glk_seq_next``, so the record of every
+  accepted view has reached the link,
 * the cycle is r + 16 or later, where r is the cycle in which the last
   record reached the link (``mbt_chk_rec_valid``).
 
