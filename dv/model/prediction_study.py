@@ -456,6 +456,25 @@ def reach_phantoms():
     return rows
 
 
+def design_scans(nch, specs, **scanner):
+    """Records of the design form on scans of (semi-axes, centre, I0, seed)
+    at nch channels, with a reference current of 200 mA, with the scorer and
+    the count of records within the limit and of records scored for each
+    scan. ``scanner`` takes the ``spacing`` and ``header_i0`` of the scans."""
+    values = cases.prediction_values(nch, ma_ref=3200)
+    scorer = Scorer(values)
+    scans = [cases.ellipse_scan(nch, axes, centre, i0, seed, **scanner)
+             for axes, centre, i0, seed in specs]
+    phantoms = [(max(axes) / min(axes), centre, seed) for axes, centre, _, seed in specs]
+    records = scan_records(values, scans, phantoms)
+    check_design(records, scorer)
+    counts = []
+    for scan in records:
+        errors = np.abs(scorer.errors(scan, scan.setpoint))
+        counts.append((int(np.count_nonzero(errors <= LIMIT)), len(errors)))
+    return records, scorer, counts
+
+
 def reach_part():
     """The design form on ellipses of 150 and 170 mm at 16, 32 and 64
     channels, with a reference current of 200 mA, scored as the test does."""
@@ -465,22 +484,13 @@ def reach_part():
     rows = reach_phantoms()
     sources = None
     for nch in sorted({row[0] for row in rows}):
-        group = [row for row in rows if row[0] == nch]
-        values = cases.prediction_values(nch, ma_ref=3200)
-        scorer = Scorer(values)
-        scans = [cases.ellipse_scan(nch, axes, centre, i0, seed)
-                 for _, axes, centre, i0, seed in group]
-        phantoms = [(max(axes) / min(axes), centre, seed) for _, axes, centre, _, seed in group]
-        records = scan_records(values, scans, phantoms)
-        check_design(records, scorer)
-        names = [cases.ellipse_label(axes, centre, i0) for _, axes, centre, i0, _ in group]
-        for name, scan in zip(names, records):
-            errors = np.abs(scorer.errors(scan, scan.setpoint))
-            within = int(np.count_nonzero(errors <= LIMIT))
+        group = [row[1:] for row in rows if row[0] == nch]
+        records, scorer, counts = design_scans(nch, group)
+        names = [cases.ellipse_label(axes, centre, i0) for axes, centre, i0, _ in group]
+        for name, scan, (within, views) in zip(names, records, counts):
             print("%8d  %-40s %6d %6d %6.1f%% %10.1f%s" % (
-                nch, name, within, len(errors),
-                100.0 * within / len(errors), max(scan.setpoint) / 16.0,
-                "" if within >= 0.95 * len(errors) else "  below 95 %"))
+                nch, name, within, views, 100.0 * within / views, max(scan.setpoint) / 16.0,
+                "" if within >= 0.95 * views else "  below 95 %"))
         if nch == 32:
             sources = (records, scorer, names)
     decompose(32, *sources)
@@ -510,21 +520,13 @@ def angle_part():
           " MA_REF 200 mA, views %d to %d" % (W, VIEWS - D - 1))
     print("%8s  %-40s %5s %13s %15s %9s" % ("channels", "phantom", "seeds", "within",
                                            "share", "below 95 %"))
+    views = VIEWS - W - D
     for nch, axes, centre, i0, seeds in ANGLE_PHANTOMS:
-        values = cases.prediction_values(nch, ma_ref=3200)
-        scorer = Scorer(values)
-        scans = [cases.ellipse_scan(nch, axes, centre, i0, seed, spacing="angle",
-                                    header_i0="mean") for seed in seeds]
-        phantoms = [(max(axes) / min(axes), centre, seed) for seed in seeds]
-        records = scan_records(values, scans, phantoms)
-        check_design(records, scorer)
-        within = []
-        for scan in records:
-            errors = np.abs(scorer.errors(scan, scan.setpoint))
-            if len(errors) != VIEWS - W - D:
-                raise AssertionError("safe records in a scan of the angle part")
-            within.append(int(np.count_nonzero(errors <= LIMIT)))
-        views = VIEWS - W - D
+        _, _, counts = design_scans(nch, [(axes, centre, i0, seed) for seed in seeds],
+                                    spacing="angle", header_i0="mean")
+        if any(scored != views for _, scored in counts):
+            raise AssertionError("safe records in a scan of the angle part")
+        within = [n for n, _ in counts]
         below = sum(1 for n in within if n < 0.95 * views)
         print("%8d  %-40s %5d %6d-%-6d %6.1f-%5.1f%% %4d of %d" % (
             nch, cases.ellipse_label(axes, centre, i0), len(within), min(within),
