@@ -55,7 +55,8 @@ alone, and the hindsight bound takes, for each view, whichever of two forms
 turns out better. The least-squares bound is scored on the metric directly.
 
 Each phantom is written as its axis ratio and the position of its centre in
-mm. One Poisson noise seed is used per phantom, as in the tests.
+mm. One Poisson noise seed is used per phantom, as in the tests, except in
+part ``angle`` (section 6.4), which runs several.
 
 3 Error sources
 ===============
