@@ -298,7 +298,7 @@ and sets ``INT_STATUS.EVT_OVERFLOW``.
 
 Registers are static or dynamic. Static registers and both tables can be
 written only while the block is disabled and has drained, which means that
-the record of every accepted view has reached the link and limiter and
+the record of every accepted view has reached the link, and limiter and
 checker have finished the history update of the last one. Dynamic
 registers are written to a shadow set. Enabling validates the static and
 shadow sets together and, if they pass, loads them at once. A commit while
