@@ -9,12 +9,13 @@ The link (``mbt_glk``) turns each view record from the checker into one
 16-byte command frame on the byte-wide command stream, unless the record is
 dropped on a full queue (10.10.3). Records wait in a 4-entry queue. A frame
 is formed in the cycle it starts, so the setpoint and flags it carries
-reflect the safe state of that cycle. Every frame sent is kept, as sent, in a 16-entry ack table until the generator acknowledges it on
-the readback stream. A frame not acknowledged within the ack deadline is sent
-once more, and a frame whose second copy is not acknowledged within the
-deadline puts the block in safe state. The readback monitor, present when
-``READBACK_ON`` is 1, compares the measured current in each ack with the
-setpoint commanded L frames earlier.
+reflect the safe state of that cycle. Every frame sent is kept, as sent, in a
+16-entry ack table until the generator acknowledges it on the readback
+stream. A frame not acknowledged within the ack deadline is sent once more,
+and a frame whose second copy is not acknowledged within the deadline puts
+the block in safe state. The readback monitor, present when ``READBACK_ON``
+is 1, compares the measured current in each ack with the setpoint commanded L
+frames earlier.
 
 All cycle numbers count clock cycles, and cycle c+1 is the cycle after c. A
 record arrives in the cycle ``mbt_chk_rec_valid`` is high. A byte is
