@@ -30,14 +30,14 @@ other forms measured in the reference model reaches the figure there. At 32
 channels it is missed on off-centre ellipses of ratio 2.5 with a semi-major
 axis of 150 mm, and on one of 170 mm (``top_prediction32_default``, a known
 issue, section 6). With the channels spaced evenly in fan angle, more
-off-centre ellipses miss at 32 channels, and off-centre circles of 150 mm
-miss at 16 channels on some noise seeds (section 6.4).
+off-centre ellipses miss at 32 channels, and an off-centre circle of 150 mm
+misses at 16 channels on some noise seeds (section 6.4).
 
 2 Method
 ========
 
 Every figure below comes from ``make prediction-study``, which runs
-``dv/model/prediction_study.py`` outside CI in about five minutes. The script
+``dv/model/prediction_study.py`` outside CI in about six minutes. The script
 drives the block model with the registers, phantoms, seeds and view counts of
 the prediction tests (1,800 views per phantom, N = 1,200, W = 600, d = 8) and
 takes the metric, PPRED and setpoint of every record. Other forms are computed
@@ -359,34 +359,64 @@ mm
 
 Part ``angle`` of the script runs the design form with channel c of n at fan
 angle ((c + 0.5) / n - 0.5) * 2 asin(250 / 570), which spaces the channels
-evenly in fan angle, and with the header I0 equal to I0. The registers are
-those of section 6.1. Each phantom is run with several noise seeds of its
-own, and the table gives the smallest and largest count of records within
-0.05 of 1,192, and the number of seeds below 95 % (1,133 records).
+evenly in fan angle, and with I0 itself in every header in place of a
+Poisson draw. The registers are those of section 6.1. Each phantom is run
+with noise seeds of its own, and the following table gives the smallest and
+largest count of records within 0.05 of 1,192, and the number of seeds below
+95 % (1,133 records).
 
 ========  ===============  ============  =====  =====  ==============  ==========
 Channels  Ellipse          Centre        I0     Seeds  Within 0.05     Below 95 %
           mm               mm                          (of 1,192)
 ========  ===============  ============  =====  =====  ==============  ==========
-16        150 x 150        (-28, 28)     2^20   40     1,128 - 1,144   8
-16        150 x 150        (34, -20)     2^20   10     1,132 - 1,143   1
+16        150 x 150        (-28, 28)     2^20   40     1,130 - 1,147   8
+16        150 x 150        (34, -20)     2^20   10     1,138 - 1,148   0
 16        150 x 150        (0, 0)        2^20   10     1,190 - 1,192   0
-32        170 x 68         (-28, 28)     2^20   5      1,122 - 1,127   5
-32        170 x 68         (-28, 28)     2^22   5      1,129 - 1,134   3
-32        170 x 68         (40, 0)       2^20   5      1,083 - 1,094   5
-32        170 x 68         (40, 0)       2^22   5      1,087 - 1,099   5
-32        170 x 68         (34, -20)     2^20   5      1,123 - 1,137   2
-32        170 x 68         (34, -20)     2^22   5      1,136 - 1,143   0
+32        170 x 68         (-28, 28)     2^20   5      1,122 - 1,135   4
+32        170 x 68         (-28, 28)     2^22   5      1,131 - 1,134   1
+32        170 x 68         (40, 0)       2^20   5      1,083 - 1,090   5
+32        170 x 68         (40, 0)       2^22   5      1,090 - 1,096   5
+32        170 x 68         (34, -20)     2^20   5      1,128 - 1,139   2
+32        170 x 68         (34, -20)     2^22   5      1,137 - 1,146   0
 ========  ===============  ============  =====  =====  ==============  ==========
 
-The off-centre circles at 16 channels sit at the edge of the figure and miss
-it on 9 of their 50 seeds. With the channels evenly in ray distance the
-circle at (-28, 28) mm reaches 1,163 (section 6.3). The 170 x 68 mm ellipses
-at 32 channels, which meet the figure at (-28, 28) and (34, -20) mm with the
-channels evenly in ray distance (section 6.2), miss it on some or all seeds.
-At 64 channels the twelve ellipses of section 6.3 reach 1,175 to 1,192
-records (98.6 % to 100 %) on three seeds each, so the figure holds there with
-either spacing.
+The circle at (-28, 28) mm sits at the edge of the figure at 16 channels and
+misses it on 8 of its 40 seeds. With the channels evenly in ray distance and
+a drawn header I0 it reaches 1,163 (section 6.3). At 32 channels the
+170 x 68 mm ellipse misses on every seed at (40, 0) mm, and on some seeds at
+(-28, 28) mm at both values of I0 and at (34, -20) mm at 2^20. With the
+channels evenly in ray distance it meets the figure at (-28, 28) and
+(34, -20) mm (section 6.2). At 64 channels the twelve ellipses of section
+6.3 reach 1,174 to 1,192 records (98.5 % to 100 %) on three seeds each, so
+the figure holds there with either spacing.
+
+The part then tries other register settings and the forms of section 4.1 on
+the worst of these ellipses, 170 x 68 mm at (40, 0) mm, with the same seeds.
+``OPP_WEIGHT`` below 1.0 is scored as the form with that weight, and
+``BLEND`` below 1.0 by running the block model with it. The following table
+gives the share within 0.05 over the five seeds.
+
+==================================  ===============  ===============
+Setting or form                     I0 2^20          I0 2^22
+                                    %                %
+==================================  ===============  ===============
+design, as in the table above       90.9 - 91.4      91.4 - 91.9
+``OPP_WEIGHT`` 0 to 0.75            18.4 - 82.4      18.5 - 82.1
+``BLEND`` 0 to 0.75                 18.0 - 59.5      18.1 - 59.1
+first order                         85.7 - 86.7      86.3 - 86.8
+opposite entries 4 views earlier    91.1 - 91.6      91.4 - 91.9
+opposite entries 4 views later      90.7 - 91.6      91.6 - 92.1
+row-group sum                       43.5 - 45.1      44.0 - 44.8
+median of three                     93.3 - 93.9      94.0 - 94.5
+linear extrapolation                94.7 - 95.2      95.0 - 95.4
+damped extrapolation                52.8 - 54.0      53.1 - 53.7
+adaptive switch                     90.3 - 91.2      90.4 - 90.9
+==================================  ===============  ===============
+
+Every register setting other than the design's does worse than the design.
+The linear extrapolation 2 p(k) - p(k - d), which the design does not offer,
+comes nearest and still misses the figure on some seeds. At 16 channels it reaches 82.6 % on the test
+phantoms (section 4.1).
 
 7 Conclusion
 ============
@@ -402,7 +432,8 @@ kink, so even a 41-weight least-squares fit to each phantom stops at 90.7 %.
 The design form is therefore kept, and ``top_prediction16_default`` stays a
 known issue. At 32 channels the design form misses the figure on the
 off-centre ellipses of section 6.2, and ``top_prediction32_default`` is a
-known issue as well. With the channels evenly in fan angle, off-centre
-circles of 150 mm miss at 16 channels on some seeds and more ellipses miss at
-32 channels (section 6.4), and every phantom run at 64 channels meets the
-figure.
+known issue as well. With the channels evenly in fan angle, the off-centre
+circle of 150 mm at (-28, 28) mm misses at 16 channels on some seeds, more
+ellipses miss at 32 channels, and no register setting or other form meets
+the figure on the worst of them (section 6.4). Every phantom run at 64
+channels meets it with either spacing.

@@ -86,6 +86,8 @@ class Scanner:
                  header_i0="draw"):
         if spacing not in ("distance", "angle") or header_i0 not in ("draw", "mean"):
             raise ValueError("unknown spacing %r or header I0 %r" % (spacing, header_i0))
+        if spacing == "angle" and geometry != "fan":
+            raise ValueError("spacing in fan angle needs the fan geometry")
         self.nch = nch
         self.nrg = nrg
         self.nviews = nviews
@@ -138,7 +140,7 @@ class Scanner:
             quanta = quanta + offset
         raw = np.clip(np.rint(quanta), 0, SAMPLE_MAX).astype(np.int64)
         if self.header_i0 == "mean":
-            i0 = min(self.i0, SAMPLE_MAX)
+            i0 = int(np.clip(self.i0, 1, SAMPLE_MAX))
         else:
             i0 = int(np.clip(self.rng.poisson(self.i0), 1, SAMPLE_MAX))
         return i0, raw

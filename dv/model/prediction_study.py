@@ -456,14 +456,14 @@ def reach_phantoms():
     return rows
 
 
-def design_scans(nch, specs, **scanner):
+def design_scans(nch, specs):
     """Records of the design form on scans of (semi-axes, centre, I0, seed)
     at nch channels, with a reference current of 200 mA, with the scorer and
     the count of records within the limit and of records scored for each
-    scan. ``scanner`` takes the ``spacing`` and ``header_i0`` of the scans."""
+    scan."""
     values = cases.prediction_values(nch, ma_ref=3200)
     scorer = Scorer(values)
-    scans = [cases.ellipse_scan(nch, axes, centre, i0, seed, **scanner)
+    scans = [cases.ellipse_scan(nch, axes, centre, i0, seed)
              for axes, centre, i0, seed in specs]
     phantoms = [(max(axes) / min(axes), centre, seed) for axes, centre, _, seed in specs]
     records = scan_records(values, scans, phantoms)
@@ -499,39 +499,102 @@ def reach_part():
 # Channels, semi-axes along x and y, centre, I0 and seeds of each phantom of
 # the angle part
 ANGLE_PHANTOMS = (
-    [(16, (150.0, 150.0), (-28.0, 28.0), 1 << 20, range(340, 380)),
-     (16, (150.0, 150.0), (34.0, -20.0), 1 << 20, range(380, 390)),
-     (16, (150.0, 150.0), (0.0, 0.0), 1 << 20, range(390, 400))]
-    + [(32, (170.0, 68.0), centre, i0, range(400 + 10 * i, 405 + 10 * i))
+    [(16, (150.0, 150.0), (-28.0, 28.0), 1 << 20, range(1000, 1040)),
+     (16, (150.0, 150.0), (34.0, -20.0), 1 << 20, range(1040, 1050)),
+     (16, (150.0, 150.0), (0.0, 0.0), 1 << 20, range(1050, 1060))]
+    + [(32, (170.0, 68.0), centre, i0, range(1100 + 10 * i, 1105 + 10 * i))
        for i, (centre, i0) in enumerate(
            (centre, i0) for centre in ((-28.0, 28.0), (40.0, 0.0), (34.0, -20.0))
            for i0 in (1 << 20, 1 << 22))]
-    + [(64, (150.0, 150.0 / ratio), centre, 1 << 20, range(500 + 10 * i, 503 + 10 * i))
+    + [(64, (150.0, 150.0 / ratio), centre, 1 << 20, range(1200 + 10 * i, 1203 + 10 * i))
        for i, (ratio, centre) in enumerate(
            (ratio, centre) for ratio in cases.PREDICTION_RATIOS
            for centre in cases.PREDICTION_CENTRES)])
 
+# the ellipse of the angle part on which other settings and forms are tried
+ANGLE_WORST = ((170.0, 68.0), (40.0, 0.0))
+
+# forms that read only ring entries and the row-group sums
+SETTING_FORMS = [
+    ("OPP_WEIGHT 0", plain_opposite),
+    ("OPP_WEIGHT 0.25", second_order(0x2000)),
+    ("OPP_WEIGHT 0.5", second_order(0x4000)),
+    ("OPP_WEIGHT 0.75", second_order(0x6000)),
+    ("first order", first_order),
+    ("opposite entries 4 earlier", shifted_opposite(-4)),
+    ("opposite entries 4 later", shifted_opposite(4)),
+    ("row-group sum, second order", sum_change),
+    ("median of design, first, linear", median_of_three),
+    ("linear extrapolation of p(k)", linear),
+    ("damped extrapolation, a = 0.25", damped(0x2000)),
+]
+SETTING_BLENDS = [0, 0x2000, 0x4000, 0x6000]
+
+
+def angle_scans(nch, axes, centre, i0, seeds, blend=0x8000):
+    """Scans of one phantom over its seeds, channels evenly in fan angle and
+    the header carrying I0 itself, with the scorer of the scans."""
+    values = cases.prediction_values(nch, ma_ref=3200)
+    scans = [cases.ellipse_scan(nch, axes, centre, i0, seed, spacing="angle",
+                                header_i0="mean") for seed in seeds]
+    phantoms = [(max(axes) / min(axes), centre, seed) for seed in seeds]
+    return scan_records(values, scans, phantoms, blend), Scorer(values)
+
 
 def angle_part():
     """The design form with the channels spaced evenly in fan angle and the
-    header I0 equal to I0, over several noise seeds per phantom, scored as
-    the test does."""
-    print("\nDesign form, channels evenly in fan angle, header I0 equal to I0,"
+    header carrying I0 itself rather than a draw, over several noise seeds
+    per phantom, scored as the test does. Other register settings and forms
+    are then tried on the worst ellipse."""
+    print("\nDesign form, channels evenly in fan angle, header I0 not drawn,"
           " MA_REF 200 mA, views %d to %d" % (W, VIEWS - D - 1))
     print("%8s  %-40s %5s %13s %15s %9s" % ("channels", "phantom", "seeds", "within",
                                            "share", "below 95 %"))
     views = VIEWS - W - D
+    worst = {}
     for nch, axes, centre, i0, seeds in ANGLE_PHANTOMS:
-        _, _, counts = design_scans(nch, [(axes, centre, i0, seed) for seed in seeds],
-                                    spacing="angle", header_i0="mean")
-        if any(scored != views for _, scored in counts):
-            raise AssertionError("safe records in a scan of the angle part")
-        within = [n for n, _ in counts]
+        records, scorer = angle_scans(nch, axes, centre, i0, seeds)
+        check_design(records, scorer)
+        within = []
+        for scan in records:
+            errors = np.abs(scorer.errors(scan, scan.setpoint))
+            if len(errors) != views:
+                raise AssertionError("safe records in a scan of the angle part")
+            within.append(int(np.count_nonzero(errors <= LIMIT)))
         below = sum(1 for n in within if n < 0.95 * views)
         print("%8d  %-40s %5d %6d-%-6d %6.1f-%5.1f%% %4d of %d" % (
             nch, cases.ellipse_label(axes, centre, i0), len(within), min(within),
             max(within), 100.0 * min(within) / views, 100.0 * max(within) / views,
             below, len(within)))
+        if nch == 32 and (axes, centre) == ANGLE_WORST:
+            worst[i0] = (records, scorer, seeds)
+
+    (width, height), (x0, y0) = ANGLE_WORST
+    print("\nOther settings and forms, 32 channels, %g x %g mm at (%g, %g) mm,"
+          " share within %.2f over the seeds" % (width, height, x0, y0, LIMIT))
+    doses = sorted(worst)
+    print("%-36s %s" % ("setting or form", " ".join("%15s" % ("I0 2^%d" % (i0.bit_length() - 1))
+                                                    for i0 in doses)))
+    rows = []
+    for name, form in SETTING_FORMS:
+        rows.append((name, [[share_of(scorer, scan, form, {"sums": Ring(scan.sums)})
+                             for scan in records]
+                            for records, scorer, _ in (worst[i0] for i0 in doses)]))
+    rows.append(("adaptive switch, design or damped",
+                 [[adaptive_switch(scan, scorer) for scan in records]
+                  for records, scorer, _ in (worst[i0] for i0 in doses)]))
+    for blend in SETTING_BLENDS:
+        shares = []
+        for i0 in doses:
+            _, scorer, seeds = worst[i0]
+            records, _ = angle_scans(32, ANGLE_WORST[0], ANGLE_WORST[1], i0, seeds, blend)
+            shares.append([scorer.share(scan, scan.setpoint) for scan in records])
+        rows.append(("BLEND %.2f" % (blend / 32768.0), shares))
+    for name, shares in rows:
+        print("%-36s %s" % (name, " ".join("%6.1f-%5.1f%%  " % (100 * min(s), 100 * max(s))
+                                           for s in shares)))
+    best = max(max(max(s) for s in shares) for _, shares in rows)
+    print("highest share of any setting or form on any seed: %.1f%%" % (100 * best))
 
 
 def legend(phantoms):

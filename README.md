@@ -180,7 +180,7 @@ are cycle counts, taken from simulation or proved.
 | Prediction, ellipses of ratio 1.0, 1.5, 2.0 and 2.5, each centred and at (34, −20) and (−28, 28) mm, 1,200 views, lookahead 8, 64 channels, default build | 95 % within 0.05 on each | 99.2 % to 100 % on each, 99.8 % in all (14,270 of 14,304 views) | `make test`, `top_prediction_default` |
 | Prediction, same twelve phantoms on a 1,024-channel detector, default build | 95 % within 0.05 on each | 99.3 % to 100 % on each, 99.8 % in all (14,274 of 14,304 views) | `make test-full`, `full_prediction_1024` |
 | Full-size scans, 1,024 × 8 channels, axial and helical at 600 and 4,800 views per rotation and the minimum build at 4,800, 1.5 rotations each | every frame equal to the model's | 900 to 7,200 frames a scan, all equal, with the fit window full, the opposite view and its correction in use (default build) and the budget ring wrapped | `make test-full` |
-| Prediction, same phantoms at 16 channels (semi-major axis 170 mm, I0 2^22), default build; circles of 150 mm at I0 2^20 in the model | 95 % within 0.05 on each | centred and at ratio 1.0, 1,184 of 1,192 views (99.3 %) to 100 %; off centre at ratio 1.5 to 2.5, 878 to 1,069 of 1,192 (73.7 % to 89.7 %, known issue); the 150 mm circle at (−28, 28) mm 1,163 of 1,192 (97.6 %); with the channels evenly in fan angle and the header I0 equal to I0, the 150 mm circles at (−28, 28) and (34, −20) mm 1,128 to 1,144 of 1,192 (94.6 % to 96.0 %), below 95 % on 9 of 50 noise seeds (known issue), and the centred one 1,190 to 1,192 | `make test`, `top_prediction16_default`; `make prediction-study`, parts `reach` and `angle` |
+| Prediction, same phantoms at 16 channels (semi-major axis 170 mm, I0 2^22), default build; circles of 150 mm at I0 2^20 in the model | 95 % within 0.05 on each | centred and at ratio 1.0, 1,184 of 1,192 views (99.3 %) to 100 %; off centre at ratio 1.5 to 2.5, 878 to 1,069 of 1,192 (73.7 % to 89.7 %, known issue); the 150 mm circle at (−28, 28) mm 1,163 of 1,192 (97.6 %); with the channels evenly in fan angle and I0 itself in every header, that circle 1,130 to 1,147 of 1,192 (94.8 % to 96.2 %), below 95 % on 8 of 40 noise seeds (known issue), at (34, −20) mm 1,138 to 1,148 and centred 1,190 to 1,192 on 10 seeds each | `make test`, `top_prediction16_default`; `make prediction-study`, parts `reach` and `angle` |
 | Prediction, 64-channel phantoms, minimum build | reported | 36.1 % (5,167 of 14,304) | `make test`, `top_prediction_minimum` |
 | Prediction at lookaheads 8 to 256, four ellipses, `OPP_WEIGHT` 1.0 and 0 | 95 % within 0.05 at lookahead 8, others reported | 99.5 % at 8 with weight 1.0; 57.2 % to 65.1 % from 64 views (table in `doc/testplan.rst` 2.1) | `make test`, `top_prediction_long_default` |
 | Commit heat margin, attach to heat update | within 83 cycles, three views (specification, registers 11.5.1) | 80 cycles, 77 in the minimum build, proved on `mbt_top` | `make formal`, `lat:top_latency:bound`, `lat:top_latency:bound_min` |
@@ -208,12 +208,13 @@ view and error in the test log.
 - Prediction on a 16-channel detector (`top_prediction16_default`, listed in
   `dv/known_issues.txt`): off-centre ellipses of ratio 1.5 to 2.5 reach
   73.7 % to 89.7 % within 0.05. With the channels spaced evenly in fan
-  angle and the header I0 equal to I0, circles of 150 mm at I0 2^20 miss
-  off centre as well (`make prediction-study`, part `angle`): at (−28, 28)
-  mm they reach 1,128 to 1,144 of 1,192 views over 40 noise seeds, below
-  95 % on 8 of them, and at (34, −20) mm 1,132 to 1,143 over 10 seeds,
-  below 95 % on 1. The same circle at (−28, 28) mm with the channels evenly
-  in ray distance, as the tests space them, reaches 1,163 (part `reach`).
+  angle and I0 itself in every header (`make prediction-study`, part
+  `angle`), the circle of 150 mm at (−28, 28) mm and I0 2^20 misses as
+  well. It reaches 1,130 to 1,147 of 1,192 views over 40 noise seeds, below
+  95 % on 8 of them. At (34, −20) mm the same circle reaches 1,138 to 1,148
+  over 10 seeds. With the channels evenly in ray distance and the header I0
+  drawn, as the tests make them, the circle at (−28, 28) mm reaches 1,163
+  (part `reach`).
   The 9-channel boxcar spans more than half the field at 16 channels and
   its maximum jumps as the ellipse edges cross channels. Two forms of the
   odd-part correction were measured in the model (first order reached
@@ -239,16 +240,17 @@ view and error in the test log.
   section 6). At 64 channels, ellipses of 150 mm at ratio 1.0 to 2.5 and
   I0 2^20 reach 98.5 % to 100 % in the model. The tests space the
   channels evenly in ray distance. With the channels evenly in fan angle
-  and the header I0 equal to I0 (part `angle`, five noise seeds per
-  ellipse), 170 × 68 mm ellipses miss as well: at (−28, 28) mm 94.1 % to
-  94.5 % at 2^20 and 94.7 % to 95.1 % at 2^22, at (40, 0) mm 90.9 % to
-  92.2 % at both doses, and at (34, −20) mm 94.2 % to 95.4 % at 2^20. With
-  that spacing the 150 mm ellipses of ratio 1.0 to 2.5 at 64 channels reach
-  98.6 % to 100 % (three seeds each). Register settings (`OPP_WEIGHT`,
-  `BLEND` from 0 to 1.0) and the other forms of the prediction, tried with
-  that spacing in runs outside the project's scripts, reach at most 92.7 %
-  on the worst 32-channel ellipse, so the figure is met from 64 channels
-  only.
+  and I0 itself in every header (`make prediction-study`, part `angle`,
+  five noise seeds per ellipse), 170 × 68 mm ellipses miss as well. At
+  (−28, 28) mm they reach 94.1 % to 95.2 % at 2^20 and 94.9 % to 95.1 % at
+  2^22, at (40, 0) mm 90.9 % to 91.9 % at both doses, and at (34, −20) mm
+  94.6 % to 95.6 % at 2^20. With that spacing the 150 mm ellipses of ratio
+  1.0 to 2.5 at 64 channels reach 98.5 % to 100 % (three seeds each). On
+  the ellipse at (40, 0) mm, `OPP_WEIGHT` and `BLEND` from 0 to 0.75 reach
+  at most 82.4 %. The nearest of the other forms measured there, a linear
+  extrapolation 2 p(k) − p(k − d) that the design does not offer, reaches
+  94.7 % to 95.4 % and misses on some seeds. The figure is therefore met
+  from 64 channels only.
 - The correction assumes a short lookahead. At 1,200 views per rotation
   (`top_prediction_long_default`, four of the twelve ellipses) the full
   weight reaches 99.5 % within 0.05 at a lookahead of 8, 65.1 % at 64
