@@ -456,18 +456,20 @@ def reach_phantoms():
     return rows
 
 
-def design_scans(nch, specs):
-    """Records of the design form on scans of (semi-axes, centre, I0, seed)
-    at nch channels, with a reference current of 200 mA, with the scorer and
-    the count of records within the limit and of records scored for each
-    scan."""
+def design_scans(nch, specs, blend=0x8000, **scanner):
+    """Records of scans of (semi-axes, centre, I0, seed) at nch channels, with
+    a reference current of 200 mA, with the scorer and the count of records
+    within the limit and of records scored for each scan. ``scanner`` takes
+    the ``spacing`` and ``header_i0`` of the scans. At a ``BLEND`` of 1.0 the
+    design form must give the model's own records."""
     values = cases.prediction_values(nch, ma_ref=3200)
     scorer = Scorer(values)
-    scans = [cases.ellipse_scan(nch, axes, centre, i0, seed)
+    scans = [cases.ellipse_scan(nch, axes, centre, i0, seed, **scanner)
              for axes, centre, i0, seed in specs]
     phantoms = [(max(axes) / min(axes), centre, seed) for axes, centre, _, seed in specs]
-    records = scan_records(values, scans, phantoms)
-    check_design(records, scorer)
+    records = scan_records(values, scans, phantoms, blend)
+    if blend == 0x8000:
+        check_design(records, scorer)
     counts = []
     for scan in records:
         errors = np.abs(scorer.errors(scan, scan.setpoint))
@@ -531,16 +533,6 @@ SETTING_FORMS = [
 SETTING_BLENDS = [0, 0x2000, 0x4000, 0x6000]
 
 
-def angle_scans(nch, axes, centre, i0, seeds, blend=0x8000):
-    """Scans of one phantom over its seeds, channels evenly in fan angle and
-    the header carrying I0 itself, with the scorer of the scans."""
-    values = cases.prediction_values(nch, ma_ref=3200)
-    scans = [cases.ellipse_scan(nch, axes, centre, i0, seed, spacing="angle",
-                                header_i0="mean") for seed in seeds]
-    phantoms = [(max(axes) / min(axes), centre, seed) for seed in seeds]
-    return scan_records(values, scans, phantoms, blend), Scorer(values)
-
-
 def angle_part():
     """The design form with the channels spaced evenly in fan angle and the
     header carrying I0 itself rather than a draw, over several noise seeds
@@ -551,23 +543,21 @@ def angle_part():
     print("%8s  %-40s %5s %13s %15s %9s" % ("channels", "phantom", "seeds", "within",
                                            "share", "below 95 %"))
     views = VIEWS - W - D
+    angle = {"spacing": "angle", "header_i0": "mean"}
     worst = {}
     for nch, axes, centre, i0, seeds in ANGLE_PHANTOMS:
-        records, scorer = angle_scans(nch, axes, centre, i0, seeds)
-        check_design(records, scorer)
-        within = []
-        for scan in records:
-            errors = np.abs(scorer.errors(scan, scan.setpoint))
-            if len(errors) != views:
-                raise AssertionError("safe records in a scan of the angle part")
-            within.append(int(np.count_nonzero(errors <= LIMIT)))
+        specs = [(axes, centre, i0, seed) for seed in seeds]
+        records, scorer, counts = design_scans(nch, specs, **angle)
+        if any(scored != views for _, scored in counts):
+            raise AssertionError("safe records in a scan of the angle part")
+        within = [n for n, _ in counts]
         below = sum(1 for n in within if n < 0.95 * views)
         print("%8d  %-40s %5d %6d-%-6d %6.1f-%5.1f%% %4d of %d" % (
             nch, cases.ellipse_label(axes, centre, i0), len(within), min(within),
             max(within), 100.0 * min(within) / views, 100.0 * max(within) / views,
             below, len(within)))
         if nch == 32 and (axes, centre) == ANGLE_WORST:
-            worst[i0] = (records, scorer, seeds)
+            worst[i0] = (records, scorer, specs)
 
     (width, height), (x0, y0) = ANGLE_WORST
     print("\nOther settings and forms, 32 channels, %g x %g mm at (%g, %g) mm,"
@@ -586,9 +576,8 @@ def angle_part():
     for blend in SETTING_BLENDS:
         shares = []
         for i0 in doses:
-            _, scorer, seeds = worst[i0]
-            records, _ = angle_scans(32, ANGLE_WORST[0], ANGLE_WORST[1], i0, seeds, blend)
-            shares.append([scorer.share(scan, scan.setpoint) for scan in records])
+            _, _, counts = design_scans(32, worst[i0][2], blend, **angle)
+            shares.append([within / scored for within, scored in counts])
         rows.append(("BLEND %.2f" % (blend / 32768.0), shares))
     for name, shares in rows:
         print("%-36s %s" % (name, " ".join("%6.1f-%5.1f%%  " % (100 * min(s), 100 * max(s))
