@@ -207,26 +207,24 @@ view and error in the test log.
 
 - Prediction on a 16-channel detector (`top_prediction16_default`, listed in
   `dv/known_issues.txt`): off-centre ellipses of ratio 1.5 to 2.5 reach
-  73.7 % to 89.7 % within 0.05. With the channels spaced evenly in fan
-  angle and I0 itself in every header (`make prediction-study`, part
-  `angle`), the circle of 150 mm at (−28, 28) mm and I0 2^20 misses as
-  well. It reaches 1,130 to 1,147 of 1,192 views over 40 noise seeds, below
-  95 % on 8 of them. At (34, −20) mm the same circle reaches 1,138 to 1,148
-  over 10 seeds. With the channels evenly in ray distance and the header I0
-  drawn, as the tests make them, the circle at (−28, 28) mm reaches 1,163
-  (part `reach`).
-  The 9-channel boxcar spans more than half the field at 16 channels and
-  its maximum jumps as the ellipse edges cross channels. Two forms of the
-  odd-part correction were measured in the model (first order reached
-  88.3 % to 93.6 % at ratio 2.0 and 2.5 on 64 channels), and the
-  second-order form was built, which meets the figure on every phantom at
-  64 channels. A study in the model (`make
-  prediction-study`, `doc/prediction.rst`) found no form within the
-  architecture that reaches 95 % at 16 channels: the best, a damped
-  extrapolation, reaches 88.2 % there and falls to 41.0 % at 64 channels.
-  At 32 channels the design meets 95 % on those twelve phantoms
-  (semi-major axis 170 mm, I0 2^22), but not on every ellipse of the
-  requirement (next item).
+  73.7 % to 89.7 % within 0.05. With the channels spaced evenly in fan angle and
+  I0 itself in every header (`make prediction-study`, part `angle`), the
+  circle of 150 mm at (−28, 28) mm and I0 2^20 misses as well. It reaches
+  1,130 to 1,147 of 1,192 views over 40 noise seeds, below 95 % on 8 of
+  them. At (34, −20) mm the same circle reaches 1,138 to 1,148 over 10
+  seeds. With the channels evenly in ray distance and the header I0 drawn,
+  as the tests make them, the circle at (−28, 28) mm reaches 1,163 (part
+  `reach`). The 9-channel boxcar spans more than half the field at 16
+  channels and its maximum jumps as the ellipse edges cross channels. Two
+  forms of the odd-part correction were measured in the model (first order
+  reached 88.3 % to 93.6 % at ratio 2.0 and 2.5 on 64 channels), and the
+  second-order form was built, which meets the figure on every phantom at 64
+  channels. A study in the model (`make prediction-study`,
+  `doc/prediction.rst`) found no form within the architecture that reaches
+  95 % at 16 channels: the best, a damped extrapolation, reaches 88.2 %
+  there and falls to 41.0 % at 64 channels. At 32 channels the design meets
+  95 % on those twelve phantoms (semi-major axis 170 mm, I0 2^22), but not
+  on every ellipse of the requirement (next item).
 - Prediction on a 32-channel detector (`top_prediction32_default`, listed
   in `dv/known_issues.txt`): off-centre ellipses of ratio 2.5 miss 95 %
   within 0.05. At I0 2^20 the ellipses of 150 × 60 and 60 × 150 mm at
