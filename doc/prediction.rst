@@ -415,8 +415,8 @@ adaptive switch                     90.3 - 91.2      90.4 - 90.9
 
 Every register setting other than the design's does worse than the design.
 The linear extrapolation 2 p(k) - p(k - d), which the design does not offer,
-comes nearest and still misses the figure on some seeds. At 16 channels it reaches 82.6 % on the test
-phantoms (section 4.1).
+comes nearest and still misses the figure on some seeds at 2^20. At 16
+channels it reaches 82.6 % on the test phantoms (section 4.1).
 
 7 Conclusion
 ============
