@@ -101,7 +101,7 @@ class Scanner:
         self.rng = np.random.default_rng(seed)
         self.pitch = self.fov / nch
         self.t = (np.arange(nch) - (nch - 1) / 2.0) * self.pitch
-        if geometry == "fan" and spacing == "angle":
+        if spacing == "angle":
             half = np.arcsin(self.fov / 2.0 / source_distance)
             self.gamma = ((np.arange(nch) + 0.5) / nch - 0.5) * 2.0 * half
             self.t = source_distance * np.sin(self.gamma)
